@@ -1,0 +1,600 @@
+..
+   ============================================================================
+   architecture.rst : slice microarchitecture of shn_llc
+   ============================================================================
+
+=================================
+Schilthorn LLC microarchitecture
+=================================
+
+1 Design
+========
+
+shn_llc holds the reset synchronizer, NUM_SLICES instances of
+shn_llc_slice and the shared register block shn_llc_regs. Each slice is a
+complete home for its share of the address space, with its own link, its own
+AXI4 master and no path to another slice. What is seen at the ports is
+specified in the interface specification. This document describes how a slice
+is built, so that the designers of its units share one picture of it.
+
+A slice is a one-request-per-cycle tag pipeline fed by a pool of transaction
+trackers, with a banked data array behind it. A request is checked at ingress,
+given a tracker, issued into the tag pipeline and decided at T3. A hit with
+nothing to wait for completes in that one pass. A request that must wait for
+a forward answer, an Inv ack, a fill or owner IDs takes a hold on its words or
+line at T3, waits in its tracker, and finishes with a commit or install pass.
+
+2 Units
+=======
+
+The units of a slice and their files are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Unit
+     - Module
+     - Job
+   * - Network port
+     - shn_llc_netport
+     - Input buffers with credit return, output credit counters, link-ready
+       levels, per-class output registers and RSP arbitration
+   * - Ingress
+     - shn_llc_ingress
+     - Decode and checks of REQ, RspErr for refused requests, the general and
+       writeback request paths into the tracker
+   * - Tracker
+     - shn_llc_trk*
+     - NUM_TRACKERS entries, allocation with the reserved writeback tracker,
+       payload pull, issue, dependency vectors, answer counting, completion
+   * - Tag pipeline
+     - shn_llc_tp*
+     - Issue, T1 to T3, hit and victim choice, hold lookup, the protocol
+       decision, tag parity, the commit report
+   * - Sharer directory
+     - shn_llc_shr
+     - Sharer vectors, Inv fan-out, ack counting (full build only)
+   * - Owner engine
+     - shn_llc_owner
+     - Forwards and RvkO grouped by owner, owner-answer handling, the
+       ReqWB and ReqS owner-ID checks
+   * - Line buffers
+     - shn_llc_lbuf
+     - One line per tracker, banked by chunk
+   * - Response builder
+     - shn_llc_resp
+     - RSP and DAT responses from the line buffer or the data result
+   * - Data unit
+     - shn_llc_data
+     - Four banks, per-bank queues, SECDED, merge, atomics, owner-ID words, B3
+   * - Miss unit
+     - shn_llc_miss
+     - Fills, victim buffers, write-pending table, the AXI4 master
+   * - Register block
+     - shn_llc_regs
+     - APB slave, registers, counters, first-error capture, interrupt
+
+3 Request flow
+==============
+
+A REQ flit enters the general or writeback input buffer of the network port by
+opcode. Ingress pops the head of each buffer, checks it and presents a decoded
+request to the tracker one cycle later, or sends RspErr itself. The tracker
+allocates an entry to a general request only while more than one entry is
+free, so one entry is always left for ReqWB. ReqWT, ReqWT+data and ReqWB send
+DataPull at allocation and wait for their payload in the line buffer. A
+request is eligible for issue when its payload is complete and no older
+request of the same client on an overlapping word is still waiting for issue.
+
+The hit path has the stages listed below. It takes 12 cycles from the REQ flit
+to the first DAT flit, within the 16 that the interface specification allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 1
+     - Ingress
+     - Buffer head decoded and checked
+   * - 2
+     - Allocate
+     - Tracker entry written
+   * - 3
+     - Issue
+     - Arbitration (S2), set spacing (S3), data-unit room (S1)
+   * - 4
+     - T1
+     - Tag, sharer and PLRU RAM reads
+   * - 5
+     - T2
+     - Way compare, parity, hit, victim choice, hold lookup, B1
+   * - 6
+     - T3
+     - Decision, tag, sharer and PLRU writes, commit report, data command
+   * - 7
+     - Bank queue
+     - Waits only while the bank is busy
+   * - 8
+     - SRAM
+     - Bank read
+   * - 9
+     - ECC
+     - Correction and owner-ID vote
+   * - 10
+     - Merge
+     - Merge or atomic, result out
+   * - 11
+     - Response
+     - Flit formatted
+   * - 12
+     - Output
+     - Output register, flit on the link
+
+Stages may be added for timing as long as the bypasses cover every stage
+between a read and its write.
+
+4 Tag pipeline
+==============
+
+4.1 Passes
+----------
+
+Three kinds of pass use the tag pipeline. A request pass is the first issue or
+a replay of a request. A commit pass writes the final line state of a request
+that waited for answers or owner IDs. An install pass writes a filled line into
+the tag and data arrays and completes the request that missed. Issue priority
+(S2) is install and commit passes first, then replays, then new requests, then
+maintenance, with age order inside each class. Only request passes are
+reported on the commit report.
+
+4.2 Stalls and bypasses
+-----------------------
+
+Only requests to the same set can interact, because holds, ways and victims
+are per line. These are the only stalls and bypasses of the slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Name
+     - Rule
+   * - S1
+     - An operation waits in its bank queue while the bank is busy, and issue
+       stops while dp_room is low, so the bank queues never overflow.
+   * - S2
+     - Issue priority is install and commit passes, then replays, then new
+       requests, then maintenance, oldest first inside each.
+   * - S3
+     - Issue never sends a pass to a set in the cycle after a pass to the
+       same set. A younger pass therefore reads the RAMs no earlier than the
+       cycle in which the older one writes them, and its T2 hold lookup sees
+       every hold the older one took.
+   * - B1
+     - The registered T3 write of tag, state, sharer vector or PLRU bits is
+       forwarded into T2 of a pass to the same set whose RAM read fell in the
+       cycle of that write.
+   * - B3
+     - The data unit forwards the newest value of a granule to a younger
+       operation on that granule that has read the array but not yet merged.
+
+S3 removes any combinational path from T3 into T2, so the T3 decision and its
+RAM writes start from registers. This is what lets the hold lookup, the
+decision and the writes each fit one 2.5 ns cycle.
+
+4.3 Decision at T3
+------------------
+
+T3 decides from the line state, the owned mask, the sharer vector and the
+named words. It sees no owner IDs, because they live in the data array. The
+cases that need an owner ID are therefore resolved after T3.
+
+* ReqWB clears the owned bits of its named owned words at T3 and holds them.
+  The data unit writes only the words whose stored owner ID is the requester
+  (dp_cmd_own_check), and a word found owned by another client is set owned
+  again by a commit pass before the hold is released.
+* ReqS to an O line holds the line. The owner engine reads the owner IDs and
+  chooses a forwarded ReqS or RvkO, and a commit pass writes the S state and
+  the sharer vector.
+* A request naming owned words holds them, and the owner engine checks the
+  owner IDs for the requester (ERR_OWNED) before it sends any forward.
+
+A miss chooses its victim at T2 and, at T3, takes the victim's tag, state,
+owned mask and sharer vector into its tracker, allocates a victim buffer and
+writes the new tag in the fill-pending state into the victim way. The next
+miss to the set therefore never picks the same way. Victim choice takes an
+invalid way first, then tree-PLRU among the unheld ways with no owned words,
+then tree-PLRU among the unheld ways. A miss with no unheld way, or with a
+valid victim and no free victim buffer, parks.
+
+5 Holds, parking and replay
+===========================
+
+A tracker holds the words it acts on from its T3 pass until it completes, and
+the whole line when it acts on the line (fill, eviction, Inv fan-out, ReqS to
+an O line). A miss holds both its line and the victim line. A request that
+completes inside the pipeline takes no hold, because the in-order pipeline
+orders it.
+
+The hold lookup runs in T2 against every tracker (a CAM on line address with a
+word mask per entry). A request whose words meet an older hold parks at T3
+with a dependency vector naming the holders. A parked request holds its own
+words, so nothing younger overtakes it. When its vector is empty it is issued
+again, oldest first, and recomputes its footprint from the line state it then
+reads. The lookup counts every hold of a tracker that has passed T3 and not
+completed, and the holds of older parked trackers. The hold of a younger
+parked tracker is ignored, because counting it lets two parked requests wait
+for each other when a replay finds a smaller footprint than the one it parked
+with (model case model_park_cycle).
+
+A release clears the releasing tracker's bit in every parked tracker's
+dependency vector, in the vector held in the T3 input register and in the T2
+result of that cycle. A request whose vector becomes empty at T3 does not park
+and acts in that pass. Without this, a ReqWB that releases its hold from the
+merge result, outside the pipeline, can leave a request parked on a free
+tracker (model case model_release_in_flight). Releases by commit and install
+passes cannot meet this case, because S3 keeps T2 and T3 from holding passes
+of the same set in one cycle. Same-client order needs no hold, because a request is not
+issued before an older request of the same client on an overlapping word has
+been issued, and the in-order pipeline keeps them in that order.
+
+Requests to disjoint words of one line do not meet in the lookup and proceed
+concurrently, which is the non-blocking ownership transfer of the reference
+talk "Spandex: Flexible Heterogeneous Coherence Interface" (section "Spandex
+LLC").
+
+6 Owner engine and sharer directory
+===================================
+
+Owner IDs come from the data array, so a forwarding request reads its line in
+the data pipeline (result kind DK_OWN or DK_LBUF). The owner engine groups the
+named owned words by owner and sends one FWD per distinct owner per cycle. The
+tracker counts the answers and merges their data into its line buffer, or into
+the victim buffer for an eviction. A ReqWB that crosses an RvkO is resolved by
+the client obligations. The owner answers the RvkO from its writeback copy,
+and the later ReqWB finds the words no longer owned. A ReqO that crosses an
+eviction is resolved by holds. The eviction holds the line, so the ReqO parks,
+replays after the eviction and misses.
+
+The sharer directory (full build only) holds a NUM_CLIENTS-bit vector per way.
+It adds sharers on ReqS, and on a write to an S line, an eviction or a
+maintenance operation it sends Inv to every sharer except the requester and
+counts the InvAcks. The line stays held until the last ack.
+
+7 Data unit
+===========
+
+The data array has four single-port banks with 288-bit rows, one 32-byte chunk
+and 32 check bits each. The chunks of a line sit in different banks, so a line
+is read or written in one cycle. Every write is a read-modify-write through the
+merge unit, which corrects, merges the enabled bytes of the named words,
+applies the atomic and re-encodes. Owner-ID words are written with the owner
+ID five times and read by majority vote. Poison is stored as the check bits
+XORed with ECC_POISON_MASK. B3 lets atomics to one word run back to back, so
+with S3 and the read and write of a one-port bank one atomic per word can
+complete every 2 cycles.
+
+The core sends one command per cycle while dp_room is high. The data unit
+never refuses a command and returns one result per command, in command order
+per granule, within DP_LATENCY + 1 cycles when unloaded.
+
+8 Miss unit
+===========
+
+A fill is requested the cycle after the miss's T3 pass, once the write-pending
+table has no entry for the line. The AR carries the tracker index as its ID.
+Beats go to the core in R order. A ReqV's response leaves from the beats as
+they arrive, and an install pass writes the line after the last beat. After a
+read error the miss unit marks the failing beat and every later beat of the
+burst as failed and reports one error at the last beat.
+
+A victim buffer receives the victim's array data and any revoked words, and
+writes the line to memory when it is dirty or held revoked words. It is free
+once its last W beat is accepted, and its address stays in the write-pending
+table until the B response. The AW carries the buffer index as its ID.
+
+9 Registers and maintenance
+===========================
+
+shn_llc_regs holds the global registers, the per-slice counters and capture
+registers and the interrupt. Slices report events as one-cycle pulses and
+errors with their capture fields. The maintenance sequencer is not yet built.
+When built it will issue operations into the tracker, one at a time per slice,
+at the lowest issue priority.
+
+10 RAMs
+=======
+
+Every RAM sits behind shn_ram_1rw or shn_ram_1r1w with a behavioral model. In
+synthesis an array over 4,096 bits maps to ASAP7 fakeram (one port, no write
+mask) or fakeregfile (one read and one write port), and smaller arrays become
+flops. The RAMs of one slice are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - RAM
+     - Ports
+     - Shape
+   * - Tag
+     - 1R1W
+     - NUM_SETS rows of NUM_WAYS entries (tag, state, dirty, owned mask,
+       parity)
+   * - Sharer (full build)
+     - 1R1W
+     - NUM_SETS rows of NUM_WAYS x NUM_CLIENTS bits
+   * - PLRU
+     - 1R1W
+     - NUM_SETS rows of NUM_WAYS - 1 bits
+   * - Data
+     - 4 x 1RW
+     - NUM_SETS x NUM_WAYS x LINE_BYTES / 128 rows of 288 bits per bank
+   * - Line buffers
+     - 1R1W per chunk
+     - NUM_TRACKERS lines, one bank per chunk
+   * - Victim buffers
+     - flops or 1R1W
+     - NUM_VBUFS lines
+
+11 Internal interfaces
+======================
+
+11.1 Network port
+-----------------
+
+The network port connects to the link (interface specification, section 3)
+and to the units through the signals below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Signals
+     - Dir
+     - Meaning
+   * - init_done
+     - in
+     - Tag walk finished, lnk_rdy_o may rise
+   * - np_link_up
+     - out
+     - Both link-ready levels high
+   * - np_reqg_valid, np_reqg_flit, np_reqg_pop
+     - out, out, in
+     - General REQ buffer head, pop returns a credit
+   * - np_reqw_valid, np_reqw_flit, np_reqw_pop
+     - out, out, in
+     - Writeback REQ buffer head
+   * - np_rspi_valid, np_rspi_flit, np_rspi_pop
+     - out, out, in
+     - Client-to-home RSP buffer head
+   * - np_dati_valid, np_dati_flit, np_dati_pop
+     - out, out, in
+     - Client-to-home DAT buffer head
+   * - np_fwdo_valid, np_fwdo_ready, np_fwdo_flit
+     - in, out, in
+     - FWD out
+   * - np_rspo_valid, np_rspo_ready, np_rspo_flit
+     - in, out, in
+     - RSP out from the core
+   * - np_erro_valid, np_erro_ready, np_erro_flit
+     - in, out, in
+     - RSP out from ingress, round robin with the core
+   * - np_dato_valid, np_dato_ready, np_dato_flit
+     - in, out, in
+     - DAT out
+
+Output flits are registered. Ready means a credit is available and follows the
+RSP grant, so a source raises valid without waiting for ready.
+
+11.2 Ingress
+------------
+
+Ingress presents two decoded requests to the tracker, each registered one
+stage after the buffer head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Signals
+     - Dir
+     - Meaning
+   * - ig_gen_valid, ig_gen_ready
+     - out, in
+     - General request handshake
+   * - ig_gen_op, ig_gen_gran, ig_gen_wmask
+     - out
+     - Opcode, granularity, WORDS-bit mask
+   * - ig_gen_laddr, ig_gen_src, ig_gen_txn
+     - out
+     - LADDR_W line address, requester, txn
+   * - ig_gen_amo_op, ig_gen_amo_size
+     - out
+     - Atomic fields
+   * - ig_wb_valid, ig_wb_ready
+     - out, in
+     - ReqWB handshake
+   * - ig_wb_wmask, ig_wb_laddr, ig_wb_src, ig_wb_txn
+     - out
+     - ReqWB fields
+   * - ig_rej_pulse
+     - out
+     - A request was refused, for CNT_REJ
+
+11.3 Data unit
+--------------
+
+The command and result of the data unit are listed below. The opcodes
+DOP_READ, DOP_WRITE and DOP_AMO are in shn_data.vh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Signals
+     - Dir
+     - Meaning
+   * - dp_cmd_valid, dp_cmd_op
+     - in
+     - Command and opcode
+   * - dp_cmd_set, dp_cmd_way
+     - in
+     - Line location
+   * - dp_cmd_wmask, dp_cmd_be, dp_cmd_wdata
+     - in
+     - Named words, byte enables, data
+   * - dp_cmd_own_mask, dp_cmd_owner
+     - in
+     - Words that become owner-ID words, and the owner
+   * - dp_cmd_own_check
+     - in
+     - Write a word only if its stored owner is dp_cmd_owner (ReqWB)
+   * - dp_cmd_amo_op, dp_cmd_amo_size
+     - in
+     - Atomic
+   * - dp_cmd_wpoison
+     - in
+     - Granules to store poisoned
+   * - dp_cmd_tag
+     - in
+     - Opaque tag returned with the result
+   * - dp_room
+     - out
+     - Every bank queue has room for DP_ROOM_OPS more operations
+   * - dp_res_valid, dp_res_tag
+     - out
+     - Result and its tag, no backpressure
+   * - dp_res_data, dp_res_poison
+     - out
+     - Corrected contents before the write (old value for AMO), poisoned
+       granules
+   * - dp_res_owner, dp_res_own_match
+     - out
+     - Voted owner ID per word, words written under own_check
+   * - dp_res_ce, dp_res_ue, dp_res_err_granule, dp_res_syndrome
+     - out
+     - Error report for the log
+
+11.4 Miss unit
+--------------
+
+The miss unit's signals toward the core are listed below. Its AXI4 ports are
+those of the slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Signals
+     - Dir
+     - Meaning
+   * - ms_fill_valid, ms_fill_trk, ms_fill_laddr
+     - in
+     - Fill request, always accepted, one per tracker at most
+   * - ms_beat_valid, ms_beat_ready
+     - out, in
+     - Fill beat handshake, in R order
+   * - ms_beat_trk, ms_beat_chunk, ms_beat_data
+     - out
+     - Beat tracker, chunk and data
+   * - ms_beat_poison, ms_beat_err, ms_beat_last
+     - out
+     - RUSER poison, failed beat, last beat
+   * - ms_vb_free, ms_vb_free_id, ms_vb_alloc, ms_vb_alloc_laddr
+     - out, out, in, in
+     - Victim buffer allocation
+   * - ms_vbw_valid, ms_vbw_id, ms_vbw_wmask, ms_vbw_data, ms_vbw_poison
+     - in
+     - Words into a victim buffer
+   * - ms_vb_done_valid, ms_vb_done_id, ms_vb_done_write
+     - in
+     - Release a buffer, with or without a memory write
+   * - ms_wpt_laddr, ms_wpt_hit, ms_wpt_free
+     - in, out, out
+     - Write-pending lookup and release pulse
+   * - ms_rerr_valid, ms_rerr_laddr
+     - out
+     - Read error event
+   * - ms_werr_valid, ms_werr_laddr, ms_werr_resp
+     - out
+     - Write error event
+
+11.5 Register block
+-------------------
+
+Each slice drives the per-slice inputs of the register block, packed by
+slice, and receives rg_s_capable. The inputs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Signals
+     - Meaning
+   * - ev_hit, ev_miss, ev_rvk, ev_inv, ev_fwd, ev_rej
+     - One-cycle event pulses for the counters
+   * - init_done
+     - Tag walk finished
+   * - log_ce_valid, log_ue_valid, log_ecc_laddr, log_ecc_granule,
+       log_ecc_syndrome
+     - ECC events and their capture fields
+   * - log_tpar_valid, log_tpar_set, log_tpar_way
+     - Tag parity event
+   * - log_axi_valid, log_axi_write, log_axi_resp, log_axi_laddr
+     - AXI error event
+   * - log_proto_valid, log_proto_client, log_proto_trk
+     - Unexpected client answer
+
+12 Reset and initialization
+===========================
+
+shn_rst_sync synchronizes rst_n once in shn_llc, and every unit gets the
+synchronized reset. After reset each slice walks its sets, one per cycle,
+writing every tag invalid and every sharer and PLRU row zero, then raises
+init_done. Only then does its network port raise lnk_rdy_o and return credits.
+Control state is reset. RAM contents and data-path flops are not, and nothing
+reads them before it has been written.
+
+13 Budgets
+==========
+
+How the design reaches each target is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Target
+     - How it is met
+   * - 0.85 accepted requests per cycle per slice
+     - One pass per cycle through the tag pipeline. Every request of the
+       measured mix takes one pass, ReqWB included. Per request the mix needs
+       on average 0.71 DAT flits out, 0.86 RSP flits out, 0.43 DAT flits in and
+       1.86 of 4 bank slots, because every write is a read-modify-write. 47
+       usable trackers allow an average residency of 55 cycles, which covers
+       the payload pull round trip.
+   * - Read hit within 16 cycles
+     - 12 cycles on the hit path of section 3
+   * - Zero revocations for disjoint ReqO
+     - Ownership and holds are per word
+   * - One atomic per 4 cycles to a hot word
+     - Atomics to an unowned word of a line without sharers complete in the
+       pipeline without holds. S3 and the one-port bank allow one every 2
+       cycles, with B3 forwarding each result to the next. The same-client
+       rule waits only for issue, so one GPU translation unit reaches the
+       rate too.
+   * - 23.5 bytes per cycle at 120-cycle latency
+     - 47 trackers hold one miss each. The fill read leaves the cycle after T3
+       and the response leaves from the fill data, so a miss holds its tracker
+       at most 8 cycles beyond the memory latency, and 47 lines of 64 bytes in
+       128 cycles is 23.5 bytes per cycle. Victim buffers free on their last W
+       beat, so dirty victims do not throttle fills.
+   * - 400 MHz on ASAP7
+     - The hold lookup runs in T2 and S3 removes the bypass into T2. The
+       tracker CAM, the T3 decision, SECDED correction with the owner-ID vote
+       and the 64-bit atomic ALU each fit one 2.5 ns stage.

@@ -1,0 +1,227 @@
+..
+   ============================================================================
+   design_review.rst : review findings, fixes and covering tests
+   ============================================================================
+
+=============================
+Schilthorn LLC design review
+=============================
+
+1 Review
+========
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and got only the requirements and the plan. They worked concrete cases
+through it, recomputed its budgets and reported only faults they could show
+with a failing case. The plan was then fixed. A second review of the fixed plan
+worked the client obligations, fill errors and link reset through again and
+found the cases S1 to S5.
+
+Each finding below gives the failing case, its severity, the fix and the test
+or run that covers it. The tests are named as they will appear in dv/tests. No
+test named here has landed yet and make synth has not been run. The only runs
+made so far are the two protocol models of make model, which are noted where
+they cover a finding.
+
+2 First review
+==============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - MESI clients C1 and C2 share a line and both upgrade. C2's upgrade
+       sends Inv to C1, C1's upgrade parks behind C2's hold, and C1 holds the
+       Inv until its own response, which never comes. If C1 instead acks at
+       once while its ReqS data is in flight, it installs a stale S copy.
+     - critical
+     - A client never holds an Inv. With a ReqS outstanding it acks at once,
+       uses the data for that one access and does not install it. A client
+       holds only forwards for words whose ownership it has requested.
+     - test_r1_inv_during_upgrade, test not yet landed
+   * - R2
+     - A MESI client writes back all 16 words of a line just after an
+       accelerator took word 3 by a forwarded ReqO. T3 sees word 3 owned and
+       cannot tell that it is no longer the writer's, so the writeback
+       overwrites it. ReqS to an O line has the same blind spot.
+     - critical
+     - ReqWB clears its named owned bits at T3 and holds them. The merge
+       writes only words whose owner ID is the sender, and a commit pass sets
+       a word owned by another client owned again. ReqS to an O line holds
+       the line and finishes with a commit pass.
+     - test_r2_wb_after_forwarded_reqo, test not yet landed. The pipeline
+       model passes with both ReqWB release paths.
+   * - R3
+     - Two misses to one set in back-to-back cycles both see invalid way 5
+       and both fill into it.
+     - critical
+     - S3 spaces passes to one set by a cycle, and a miss writes its new tag
+       as fill pending into the victim way at T3.
+     - test_r3_back_to_back_miss_same_set and model case
+       model_same_set_misses, tests not yet landed. The pipeline model passes,
+       and fails with S3 or B1 removed.
+   * - R4
+     - A ReqV misses and its victim has word 3 owned by an accelerator. The
+       late RvkO answer overwrites word 3 of the fill, or the fill overwrites
+       the revoked data before it reaches memory.
+     - critical
+     - The miss takes a victim buffer at T3. Revoked data merges there, and
+       the line buffer receives only the fill.
+     - test_r4_revoked_victim_and_fill, test not yet landed
+   * - R5
+     - A CPU writes byte 1 of word 3, then the GPU stores byte 0 of the same
+       word. With a word mask only, the GPU unit must send bytes 1 to 3 from a
+       stale copy.
+     - critical
+     - DAT payloads carry byte enables and ReqWT writes only enabled bytes.
+       Coherence stays per word.
+     - test_r5_gpu_byte_store, test not yet landed
+   * - R6
+     - A MESI client owns many lines and the GPU stores to one word of each.
+       The stores fill the REQ buffer, the client must write back the rest of
+       each line with ReqWB, has no credit, fills its writeback buffers and
+       stops taking forwards.
+     - critical
+     - REQ has a separate credit pool for ReqWB, backed by its own input
+       buffer and the reserved tracker.
+     - test_r6_wb_credit_starvation, test not yet landed
+   * - R7
+     - An accelerator's ReqO waits behind a hold, the owner-ID granule of
+       that word reads a double error, and the RvkO broadcast reaches the
+       accelerator, which holds it until its RspO.
+     - critical
+     - The owner ID is stored five times in its word and read by majority
+       vote, and the broadcast is removed.
+     - test_r7_owner_id_double_error, test not yet landed
+   * - R8
+     - A GPU ReqWT to word 4 is acknowledged, the victim read finds a double
+       error in words 4 and 5, and memory keeps the old value without poison,
+       which a later ReqV returns as good data.
+     - critical
+     - The granule is written with its WUSER poison bit, memory returns it on
+       RUSER, and the array stores poison as a reserved check pattern.
+     - test_r8_victim_double_error_poison, test not yet landed
+   * - R9
+     - A MESI GetM becomes ReqO+data, its fill returns SLVERR, and the
+       poisoned RspO+data still grants ownership. An accelerator then fills the
+       line cleanly and also owns word 0.
+     - critical
+     - A fill read error answers a waiting ReqV with poisoned data and every
+       other waiting request with RspErr ERR_FILL, and installs nothing.
+     - test_r9_fill_error_no_grant, test not yet landed
+   * - R10
+     - With all seven request types in equal shares, and ReqWB and ReqS to O
+       lines taking a second pass, the tag pipeline needs 1.24 slots per
+       request and caps at 0.81 requests per cycle.
+     - critical
+     - The measured mix keeps each client on its own lines, so ReqS meets no
+       owned word and ReqWB takes one pass in the common case.
+     - test_r10_throughput_mix, test not yet landed
+   * - R11
+     - Victim buffers held until the write response, about 124 cycles each,
+       limit dirty evictions to about 2 bytes per cycle.
+     - critical
+     - A victim buffer frees on its last W beat, and a write-pending table
+       serves the miss-waits-for-writeback check.
+     - test_r11_dirty_victim_bandwidth, test not yet landed
+   * - R12
+     - A miss holds its tracker for the memory latency plus about 15 cycles
+       and one tracker is reserved, so the bandwidth is 22.3, not 25.6,
+       bytes per cycle.
+     - major
+     - The fill read leaves the cycle after T3 and the response leaves from
+       the fill data, bounding the overhead at 8 cycles for 23.5 bytes per
+       cycle. The test requires 23.5 and reports the figure.
+     - test_r12_miss_bandwidth, test not yet landed
+   * - R13
+     - The hold CAM, the T3 decision, the RAM writes and a bypass into T2
+       were in series, about 3.7 ns against a 2.5 ns cycle.
+     - critical
+     - The hold lookup moves to T2, and S3 replaces the bypass into T2 with a
+       one-cycle gap between passes to one set.
+     - make synth timing report, not yet run
+   * - R14
+     - The GPU unit sends every atomic under one client ID, and the
+       same-client rule waited for the older atomic to pass T3, exactly 4
+       cycles per atomic with no margin.
+     - major
+     - A same-client request waits only for the older one's issue, so one
+       atomic per word can complete every 2 cycles. The bound for a MESI
+       client that re-reads the word in S between atomics is stated.
+     - test_r14_hot_atomic_one_client, test not yet landed
+
+Two minor findings were also taken into the plan. The line buffer is banked by
+chunk, so an install moves a whole line in one cycle and an AXI beat and a DAT
+flit can land together. The tracker residency figure counts 47 usable
+trackers.
+
+3 Second review
+===============
+
+The findings of the second review are listed below. Each fix is part of the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A client holding line L in S writes word 3 with ReqWT. The home sends
+       Inv to the other sharers, not to the writer, and clears the sharer
+       vector. The writer keeps its S copy, and when another client later
+       writes word 5 no Inv reaches it, so it reads stale data.
+     - critical
+     - Before it sends ReqWT, ReqWT+data, or a ReqO or ReqO+data that names
+       part of a line, a client drops its S copy of the line and does not
+       install the data of an earlier outstanding ReqS of it.
+     - test_s1_stale_s_after_sharer_write, test not yet landed. The message
+       model passes, and finds a stale S copy with the rule removed.
+   * - S2
+     - Client C owns word 3 and sends ReqWB with value A. A forwarded ReqO
+       moves the word to another client, and C answers from its writeback
+       copy. C then takes the word back with ReqO+data and writes value B.
+       The delayed ReqWB finds the word owned by C and writes A over B.
+     - critical
+     - After it sends ReqWB a client sends no other request naming any of
+       its words until RspWB arrives.
+     - test_s2_delayed_wb_after_regain, test not yet landed
+   * - S3
+     - A GPU load misses in the L1 and sends ReqV. An acquire then completes
+       and invalidates the L1. The ReqV response arrives afterwards and
+       installs a value older than the acquire, which later loads hit.
+     - critical
+     - A ReqV outstanding when an acquire invalidates the L1 serves its load
+       and is not installed (l1_rsp_install low).
+     - test_s3_gpu_load_across_acquire, test not yet landed
+   * - S4
+     - A ReqO+data misses and is answered from the first fill beat, which
+       grants ownership. The second beat returns SLVERR, so nothing can be
+       installed while the requester already owns the words.
+     - critical
+     - Only ReqV is answered before the last fill beat. Every other miss is
+       answered after every beat has arrived without an error, and otherwise
+       gets RspErr ERR_FILL.
+     - test_s4_fill_error_later_beat, test not yet landed
+   * - S5
+     - A client end of a link is reset while the slice stays up. The slice
+       keeps counting credits for buffers that the reset emptied, while the
+       client, after its reset, is owed credits that the slice never returns
+       again, so one direction overflows and the other hangs.
+     - critical
+     - Each end drives a link-ready level. A sender clears its counters while
+       either level is low, and a receiver returns credits only while both
+       are high, starting with one per free entry after both rise.
+     - test_s5_one_sided_link_reset, test not yet landed

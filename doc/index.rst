@@ -1,0 +1,15 @@
+..
+   ============================================================================
+   index.rst : Schilthorn LLC documentation contents
+   ============================================================================
+
+==========================
+Schilthorn LLC documents
+==========================
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   design_review
