@@ -1,0 +1,40 @@
+# ============================================================================
+# Makefile : netport unit test
+# ============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     ?= $(ROOT)/build/unit/netport
+VERILATOR ?= verilator
+SEED      ?= 1
+
+EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
+             $(ROOT)/rtl/common/shn_rr_arb.v \
+             $(ROOT)/rtl/llc/shn_llc_netport.v \
+             $(ROOT)/rtl/llc/shn_llc_ingress.v \
+             $(ROOT)/rtl/llc/shn_llc_regs.v \
+             $(ROOT)/rtl/sva/shn_fifo_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_netport_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_ingress_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
+             $(ROOT)/rtl/sva/shn_bind_edge.sv
+# the simulations are short, so the C++ is built without optimization
+VFLAGS    := --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+             -I$(ROOT)/rtl/include --top-module tb_netport
+
+# default depths, and the smallest and largest legal buffers
+CFG_SMALL := -GREQ_GEN_DEPTH=1 -GREQ_WB_DEPTH=1 -GRSP_IN_DEPTH=16 -GDAT_IN_DEPTH=2
+
+.PHONY: run
+run: $(BUILD)/default/Vtb_netport $(BUILD)/small/Vtb_netport
+	$(BUILD)/default/Vtb_netport +verilator+seed+$(SEED)
+	$(BUILD)/small/Vtb_netport +verilator+seed+$(SEED)
+
+$(BUILD)/default/Vtb_netport: tb_netport.sv $(EDGE_SRCS)
+	mkdir -p $(BUILD)/default
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/default -o Vtb_netport $(EDGE_SRCS) tb_netport.sv \
+	  > $(BUILD)/default/build.log
+
+$(BUILD)/small/Vtb_netport: tb_netport.sv $(EDGE_SRCS)
+	mkdir -p $(BUILD)/small
+	$(VERILATOR) $(VFLAGS) $(CFG_SMALL) --Mdir $(BUILD)/small -o Vtb_netport $(EDGE_SRCS) tb_netport.sv \
+	  > $(BUILD)/small/build.log
