@@ -1,0 +1,39 @@
+# ============================================================================
+# Makefile : register block unit test
+# ============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     ?= $(ROOT)/build/unit/regs
+VERILATOR ?= verilator
+SEED      ?= 1
+
+EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
+             $(ROOT)/rtl/common/shn_rr_arb.v \
+             $(ROOT)/rtl/llc/shn_llc_netport.v \
+             $(ROOT)/rtl/llc/shn_llc_ingress.v \
+             $(ROOT)/rtl/llc/shn_llc_regs.v \
+             $(ROOT)/rtl/sva/shn_fifo_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_netport_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_ingress_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
+             $(ROOT)/rtl/sva/shn_bind_edge.sv
+# the simulations are short, so the C++ is built without optimization
+VFLAGS    := --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+             -I$(ROOT)/rtl/include --top-module tb_regs
+
+# the full-size configuration, three slices, and one small slice
+CFG_full  := -GNUM_SLICES=8 -GFULL_SIZE=1
+CFG_three := -GNUM_SLICES=3 -GS_CAPABLE_RESET=32\'h0000_5A5A
+CFG_small := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=2 \
+             -GNUM_TRACKERS=8 -GPADDR_WIDTH=40 -GSHARERS_EN=0 -GNUM_VBUFS=1
+CONFIGS   := full three small
+
+.PHONY: run
+run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_regs)
+	@set -e; for c in $(CONFIGS); do echo "config $$c"; \
+	  $(BUILD)/$$c/Vtb_regs +verilator+seed+$(SEED); done
+
+$(BUILD)/%/Vtb_regs: tb_regs.sv $(EDGE_SRCS)
+	mkdir -p $(BUILD)/$*
+	$(VERILATOR) $(VFLAGS) $(CFG_$*) --Mdir $(BUILD)/$* -o Vtb_regs $(EDGE_SRCS) tb_regs.sv \
+	  > $(BUILD)/$*/build.log

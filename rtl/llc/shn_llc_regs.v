@@ -1,0 +1,536 @@
+// ============================================================================
+// shn_llc_regs.v : shared APB register block and error log
+// ============================================================================
+
+module shn_llc_regs #(
+    parameter NUM_SLICES      = 8,
+    parameter NUM_SETS        = 512,
+    parameter NUM_WAYS        = 16,
+    parameter LINE_BYTES      = 64,
+    parameter NUM_CLIENTS     = 32,
+    parameter NUM_TRACKERS    = 48,
+    parameter PADDR_WIDTH     = 48,
+    parameter SHARERS_EN      = 1,
+    parameter NUM_VBUFS       = 8,
+    parameter S_CAPABLE_RESET = 32'hFFFF_FFFF
+) (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    irq,
+    rg_s_capable,
+    init_done,
+    ev_hit,
+    ev_miss,
+    ev_rvk,
+    ev_inv,
+    ev_fwd,
+    ev_rej,
+    log_ce_valid,
+    log_ue_valid,
+    log_ecc_laddr,
+    log_ecc_granule,
+    log_ecc_syndrome,
+    log_tpar_valid,
+    log_tpar_set,
+    log_tpar_way,
+    log_axi_valid,
+    log_axi_write,
+    log_axi_resp,
+    log_axi_laddr,
+    log_proto_valid,
+    log_proto_client,
+    log_proto_trk
+);
+
+  `include "shn_cfg.vh"
+  `include "shn_regs.vh"
+
+  localparam GRAN_IDX_W = $clog2(GRANULES);
+  localparam SYND_W = 8;
+  localparam RESP_W = 2;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [REG_ADDR_W-1:0] apb_paddr;
+  input wire [31:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  // protection attributes are accepted and ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2:0] apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [31:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  output reg irq;
+  output wire [NUM_CLIENTS-1:0] rg_s_capable;
+
+  input wire [NUM_SLICES-1:0] init_done;
+  input wire [NUM_SLICES-1:0] ev_hit;
+  input wire [NUM_SLICES-1:0] ev_miss;
+  input wire [NUM_SLICES-1:0] ev_rvk;
+  input wire [NUM_SLICES-1:0] ev_inv;
+  input wire [NUM_SLICES-1:0] ev_fwd;
+  input wire [NUM_SLICES-1:0] ev_rej;
+
+  input wire [NUM_SLICES-1:0] log_ce_valid;
+  input wire [NUM_SLICES-1:0] log_ue_valid;
+  input wire [NUM_SLICES*LADDR_W-1:0] log_ecc_laddr;
+  input wire [NUM_SLICES*GRAN_IDX_W-1:0] log_ecc_granule;
+  input wire [NUM_SLICES*SYND_W-1:0] log_ecc_syndrome;
+  input wire [NUM_SLICES-1:0] log_tpar_valid;
+  input wire [NUM_SLICES*SET_W-1:0] log_tpar_set;
+  input wire [NUM_SLICES*WAY_W-1:0] log_tpar_way;
+  input wire [NUM_SLICES-1:0] log_axi_valid;
+  input wire [NUM_SLICES-1:0] log_axi_write;
+  input wire [NUM_SLICES*RESP_W-1:0] log_axi_resp;
+  input wire [NUM_SLICES*LADDR_W-1:0] log_axi_laddr;
+  input wire [NUM_SLICES-1:0] log_proto_valid;
+  input wire [NUM_SLICES*CLIENT_W-1:0] log_proto_client;
+  input wire [NUM_SLICES*TRK_W-1:0] log_proto_trk;
+
+  // ---------------------------------------------------------------------------
+  // Field layout
+  // ---------------------------------------------------------------------------
+
+  localparam INFO_VALID_BIT = 31;
+  localparam ECC_GRAN_LSB = 0;
+  localparam ECC_SYND_LSB = 8;
+  localparam TPAR_SET_LSB = 0;
+  localparam TPAR_WAY_LSB = 16;
+  localparam AXI_WRITE_BIT = 0;
+  localparam AXI_RESP_LSB = 1;
+  localparam PROTO_CLIENT_LSB = 0;
+  localparam PROTO_TRK_LSB = 8;
+
+  localparam MAINT_CMD_W = 4;
+  localparam MAINT_GO_BIT = 31;
+  localparam MAINT_SETWAY_W = 20;
+  localparam ADDR_HI_W = PADDR_WIDTH - 32;
+
+  localparam CFG_SLICES_LSB = 0;
+  localparam CFG_WAYS_LSB = 8;
+  localparam CFG_LINE_LSB = 16;
+  localparam CFG_CLIENTS_LSB = 24;
+  localparam CFG_SET_W_LSB = 0;
+  localparam CFG_TRACKERS_LSB = 8;
+  localparam CFG_SHARERS_BIT = 16;
+  localparam CFG_PADDR_LSB = 24;
+  localparam CFG_VBUFS_LSB = 0;
+
+  localparam STATUS_INIT_BIT = 0;
+
+  localparam [31:0] CFG0_VALUE = (NUM_SLICES << CFG_SLICES_LSB) | (NUM_WAYS << CFG_WAYS_LSB) |
+      (LINE_BYTES << CFG_LINE_LSB) | (NUM_CLIENTS << CFG_CLIENTS_LSB);
+  localparam [31:0] CFG1_VALUE = (SET_W << CFG_SET_W_LSB) | (NUM_TRACKERS << CFG_TRACKERS_LSB) |
+      (SHARERS_EN << CFG_SHARERS_BIT) | (PADDR_WIDTH << CFG_PADDR_LSB);
+  localparam [31:0] CFG2_VALUE = NUM_VBUFS << CFG_VBUFS_LSB;
+
+  localparam [31:0] S_CAPABLE_FULL = S_CAPABLE_RESET;
+  localparam [NUM_CLIENTS-1:0] S_CAPABLE_INIT = S_CAPABLE_FULL[NUM_CLIENTS-1:0];
+
+  // per-slice counters, in register order
+  localparam NUM_CNT = 9;
+  localparam CNT_HIT = 0;
+  localparam CNT_MISS = 1;
+  localparam CNT_RVK = 2;
+  localparam CNT_INV = 3;
+  localparam CNT_FWD = 4;
+  localparam CNT_REJ = 5;
+  localparam CNT_CE = 6;
+  localparam CNT_UE = 7;
+  localparam CNT_TPAR = 8;
+  localparam [NUM_CNT*7-1:0] CNT_OFFSETS = {
+    SREG_TPAR_CNT,
+    SREG_ECC_UE_CNT,
+    SREG_ECC_CE_CNT,
+    SREG_CNT_REJ,
+    SREG_CNT_FWD,
+    SREG_CNT_INV,
+    SREG_CNT_RVK,
+    SREG_CNT_MISS,
+    SREG_CNT_HIT
+  };
+
+  // ---------------------------------------------------------------------------
+  // APB access
+  // ---------------------------------------------------------------------------
+  // Read data and the decode error are sampled in every cycle of a transfer
+  // and returned from the register in the access phase, so the read path
+  // starts from flops. PREADY is held low until every slice has finished its
+  // tag walk.
+
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= &init_done;
+    end
+  end
+
+  wire access = apb_psel && apb_penable && ready_q;
+  wire wr_en = access && apb_pwrite;
+
+  wire [31:0] wr_bits = {
+    {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
+  };
+
+  // An unaligned address matches no register.
+  wire [REG_ADDR_W-1:0] reg_addr = apb_paddr;
+  wire [4:0] slice_block = reg_addr[REG_ADDR_W-1:7];
+  wire [6:0] slice_offset = reg_addr[6:0];
+  wire [4:0] slice_index = slice_block - 5'd8;
+  wire slice_space = (slice_block >= 5'd8) && ({1'b0, slice_index} < NUM_SLICES[5:0]);
+
+  // ---------------------------------------------------------------------------
+  // Global registers
+  // ---------------------------------------------------------------------------
+
+  reg [NUM_CLIENTS-1:0] s_capable_q;
+  reg [IRQ_W-1:0] irq_status_q;
+  reg [IRQ_W-1:0] irq_enable_q;
+  reg [MAINT_CMD_W-1:0] maint_cmd_q;
+  reg [31:0] maint_addr_lo_q;
+  reg [ADDR_HI_W-1:0] maint_addr_hi_q;
+  reg [MAINT_SETWAY_W-1:0] maint_setway_q;
+
+  wire wr_global = wr_en && (apb_paddr[REG_ADDR_W-1:10] == 2'b00);
+
+  wire [NUM_CLIENTS-1:0] s_capable_bits = wr_bits[NUM_CLIENTS-1:0];
+  wire [IRQ_W-1:0] irq_bits = wr_bits[IRQ_W-1:0];
+
+  // interrupt events, any slice
+  wire [IRQ_W-1:0] irq_event;
+  assign irq_event[IRQ_ECC_CE]     = |log_ce_valid;
+  assign irq_event[IRQ_ECC_UE]     = |log_ue_valid;
+  assign irq_event[IRQ_TAG_PAR]    = |log_tpar_valid;
+  assign irq_event[IRQ_AXI_RD_ERR] = |(log_axi_valid & ~log_axi_write);
+  assign irq_event[IRQ_AXI_WR_ERR] = |(log_axi_valid & log_axi_write);
+  assign irq_event[IRQ_PROTO_ERR]  = |log_proto_valid;
+  assign irq_event[IRQ_MAINT_DONE] = 1'b0;
+
+  wire [IRQ_W-1:0] irq_clear = (wr_global && (reg_addr == REG_IRQ_STATUS)) ?
+      (apb_pwdata[IRQ_W-1:0] & irq_bits) : {IRQ_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_capable_q     <= S_CAPABLE_INIT;
+      irq_status_q    <= {IRQ_W{1'b0}};
+      irq_enable_q    <= {IRQ_W{1'b0}};
+      maint_cmd_q     <= {MAINT_CMD_W{1'b0}};
+      maint_addr_lo_q <= 32'd0;
+      maint_addr_hi_q <= {ADDR_HI_W{1'b0}};
+      maint_setway_q  <= {MAINT_SETWAY_W{1'b0}};
+      irq             <= 1'b0;
+    end else begin
+      if (wr_global && (reg_addr == REG_S_CAPABLE)) begin
+        s_capable_q <= (s_capable_q & ~s_capable_bits) |
+            (apb_pwdata[NUM_CLIENTS-1:0] & s_capable_bits);
+      end
+      if (wr_global && (reg_addr == REG_IRQ_ENABLE)) begin
+        irq_enable_q <= (irq_enable_q & ~irq_bits) | (apb_pwdata[IRQ_W-1:0] & irq_bits);
+      end
+      // the sequencer is not built, so a write that sets go is ignored
+      if (wr_global && (reg_addr == REG_MAINT_CMD) &&
+          !(apb_pwdata[MAINT_GO_BIT] && apb_pstrb[3])) begin
+        maint_cmd_q <= (maint_cmd_q & ~wr_bits[MAINT_CMD_W-1:0]) |
+            (apb_pwdata[MAINT_CMD_W-1:0] & wr_bits[MAINT_CMD_W-1:0]);
+      end
+      if (wr_global && (reg_addr == REG_MAINT_ADDR_LO)) begin
+        maint_addr_lo_q <= (maint_addr_lo_q & ~wr_bits) | (apb_pwdata & wr_bits);
+      end
+      if (wr_global && (reg_addr == REG_MAINT_ADDR_HI)) begin
+        maint_addr_hi_q <= (maint_addr_hi_q & ~wr_bits[ADDR_HI_W-1:0]) |
+            (apb_pwdata[ADDR_HI_W-1:0] & wr_bits[ADDR_HI_W-1:0]);
+      end
+      if (wr_global && (reg_addr == REG_MAINT_SETWAY)) begin
+        maint_setway_q <= (maint_setway_q & ~wr_bits[MAINT_SETWAY_W-1:0]) |
+            (apb_pwdata[MAINT_SETWAY_W-1:0] & wr_bits[MAINT_SETWAY_W-1:0]);
+      end
+
+      // a new event wins over a clear in the same cycle
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq          <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign rg_s_capable = s_capable_q;
+
+  // ---------------------------------------------------------------------------
+  // Per-slice counters and error logs
+  // ---------------------------------------------------------------------------
+  // An event in the cycle of a clearing write counts as the first after the
+  // clear. An INFO register holds the first event after it was last written,
+  // and an event in the cycle of that write is captured.
+
+  wire wr_slice = wr_en && slice_space;
+  wire [NUM_SLICES*32-1:0] slice_rdata;
+  wire [NUM_CNT-1:0] cnt_offset_hit;
+
+  genvar s;
+  genvar k;
+  generate
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
+      wire wr_this = wr_slice && (slice_index == s);
+
+      // event counters
+      wire [NUM_CNT-1:0] cnt_event;
+
+      assign cnt_event[CNT_HIT]  = ev_hit[s];
+      assign cnt_event[CNT_MISS] = ev_miss[s];
+      assign cnt_event[CNT_RVK]  = ev_rvk[s];
+      assign cnt_event[CNT_INV]  = ev_inv[s];
+      assign cnt_event[CNT_FWD]  = ev_fwd[s];
+      assign cnt_event[CNT_REJ]  = ev_rej[s];
+      assign cnt_event[CNT_CE]   = log_ce_valid[s];
+      assign cnt_event[CNT_UE]   = log_ue_valid[s];
+      assign cnt_event[CNT_TPAR] = log_tpar_valid[s];
+
+      // counter read select, OR of the one addressed
+      wire [(NUM_CNT+1)*32-1:0] cnt_select;
+      assign cnt_select[31:0] = 32'd0;
+
+      for (k = 0; k < NUM_CNT; k = k + 1) begin : g_cnt
+        reg  [31:0] count_q;
+        wire        clear = wr_this && cnt_offset_hit[k];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            count_q <= 32'd0;
+          end else if (clear) begin
+            count_q <= {31'd0, cnt_event[k]};
+          end else if (cnt_event[k] && (count_q != 32'hFFFF_FFFF)) begin
+            count_q <= count_q + 32'd1;
+          end
+        end
+
+        assign cnt_select[(k+1)*32+:32] = cnt_select[k*32+:32] | ({32{cnt_offset_hit[k]}} & count_q);
+      end
+
+      // first-error capture
+      wire rearm_ce = wr_this && (slice_offset == SREG_ECC_CE_INFO);
+      wire rearm_ue = wr_this && (slice_offset == SREG_ECC_UE_INFO);
+      wire rearm_tpar = wr_this && (slice_offset == SREG_TPAR_INFO);
+      wire rearm_axi = wr_this && (slice_offset == SREG_AXI_ERR_INFO);
+      wire rearm_proto = wr_this && (slice_offset == SREG_PROTO_INFO);
+
+      reg  ce_valid_q;
+      reg  ue_valid_q;
+      reg  tpar_valid_q;
+      reg  axi_valid_q;
+      reg  proto_valid_q;
+
+      wire take_ce = log_ce_valid[s] && (!ce_valid_q || rearm_ce);
+      wire take_ue = log_ue_valid[s] && (!ue_valid_q || rearm_ue);
+      wire take_tpar = log_tpar_valid[s] && (!tpar_valid_q || rearm_tpar);
+      wire take_axi = log_axi_valid[s] && (!axi_valid_q || rearm_axi);
+      wire take_proto = log_proto_valid[s] && (!proto_valid_q || rearm_proto);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ce_valid_q    <= 1'b0;
+          ue_valid_q    <= 1'b0;
+          tpar_valid_q  <= 1'b0;
+          axi_valid_q   <= 1'b0;
+          proto_valid_q <= 1'b0;
+        end else begin
+          ce_valid_q    <= take_ce || (ce_valid_q && !rearm_ce);
+          ue_valid_q    <= take_ue || (ue_valid_q && !rearm_ue);
+          tpar_valid_q  <= take_tpar || (tpar_valid_q && !rearm_tpar);
+          axi_valid_q   <= take_axi || (axi_valid_q && !rearm_axi);
+          proto_valid_q <= take_proto || (proto_valid_q && !rearm_proto);
+        end
+      end
+
+      reg [LADDR_W-1:0] ce_laddr_q;
+      reg [GRAN_IDX_W-1:0] ce_granule_q;
+      reg [SYND_W-1:0] ce_syndrome_q;
+      reg [LADDR_W-1:0] ue_laddr_q;
+      reg [GRAN_IDX_W-1:0] ue_granule_q;
+      reg [SYND_W-1:0] ue_syndrome_q;
+      reg [SET_W-1:0] tpar_set_q;
+      reg [WAY_W-1:0] tpar_way_q;
+      reg [LADDR_W-1:0] axi_laddr_q;
+      reg axi_write_q;
+      reg [RESP_W-1:0] axi_resp_q;
+      reg [CLIENT_W-1:0] proto_client_q;
+      reg [TRK_W-1:0] proto_trk_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ce_laddr_q     <= {LADDR_W{1'b0}};
+          ce_granule_q   <= {GRAN_IDX_W{1'b0}};
+          ce_syndrome_q  <= {SYND_W{1'b0}};
+          ue_laddr_q     <= {LADDR_W{1'b0}};
+          ue_granule_q   <= {GRAN_IDX_W{1'b0}};
+          ue_syndrome_q  <= {SYND_W{1'b0}};
+          tpar_set_q     <= {SET_W{1'b0}};
+          tpar_way_q     <= {WAY_W{1'b0}};
+          axi_laddr_q    <= {LADDR_W{1'b0}};
+          axi_write_q    <= 1'b0;
+          axi_resp_q     <= {RESP_W{1'b0}};
+          proto_client_q <= {CLIENT_W{1'b0}};
+          proto_trk_q    <= {TRK_W{1'b0}};
+        end else begin
+          if (take_ce) begin
+            ce_laddr_q    <= log_ecc_laddr[s*LADDR_W+:LADDR_W];
+            ce_granule_q  <= log_ecc_granule[s*GRAN_IDX_W+:GRAN_IDX_W];
+            ce_syndrome_q <= log_ecc_syndrome[s*SYND_W+:SYND_W];
+          end
+          if (take_ue) begin
+            ue_laddr_q    <= log_ecc_laddr[s*LADDR_W+:LADDR_W];
+            ue_granule_q  <= log_ecc_granule[s*GRAN_IDX_W+:GRAN_IDX_W];
+            ue_syndrome_q <= log_ecc_syndrome[s*SYND_W+:SYND_W];
+          end
+          if (take_tpar) begin
+            tpar_set_q <= log_tpar_set[s*SET_W+:SET_W];
+            tpar_way_q <= log_tpar_way[s*WAY_W+:WAY_W];
+          end
+          if (take_axi) begin
+            axi_laddr_q <= log_axi_laddr[s*LADDR_W+:LADDR_W];
+            axi_write_q <= log_axi_write[s];
+            axi_resp_q  <= log_axi_resp[s*RESP_W+:RESP_W];
+          end
+          if (take_proto) begin
+            proto_client_q <= log_proto_client[s*CLIENT_W+:CLIENT_W];
+            proto_trk_q    <= log_proto_trk[s*TRK_W+:TRK_W];
+          end
+        end
+      end
+
+      // line byte addresses
+      wire [63:0] ce_addr = {{(64 - PADDR_WIDTH) {1'b0}}, ce_laddr_q, {LINE_SHIFT{1'b0}}};
+      wire [63:0] ue_addr = {{(64 - PADDR_WIDTH) {1'b0}}, ue_laddr_q, {LINE_SHIFT{1'b0}}};
+      wire [63:0] axi_addr = {{(64 - PADDR_WIDTH) {1'b0}}, axi_laddr_q, {LINE_SHIFT{1'b0}}};
+
+      reg  [31:0] rdata;
+
+      always @(*) begin
+        rdata = cnt_select[NUM_CNT*32+:32];
+        case (slice_offset)
+          SREG_ECC_CE_ADDR_LO: rdata = ce_addr[31:0];
+          SREG_ECC_CE_ADDR_HI: rdata = ce_addr[63:32];
+          SREG_ECC_CE_INFO: begin
+            rdata[INFO_VALID_BIT] = ce_valid_q;
+            rdata[ECC_GRAN_LSB+:GRAN_IDX_W] = ce_granule_q;
+            rdata[ECC_SYND_LSB+:SYND_W] = ce_syndrome_q;
+          end
+          SREG_ECC_UE_ADDR_LO: rdata = ue_addr[31:0];
+          SREG_ECC_UE_ADDR_HI: rdata = ue_addr[63:32];
+          SREG_ECC_UE_INFO: begin
+            rdata[INFO_VALID_BIT] = ue_valid_q;
+            rdata[ECC_GRAN_LSB+:GRAN_IDX_W] = ue_granule_q;
+            rdata[ECC_SYND_LSB+:SYND_W] = ue_syndrome_q;
+          end
+          SREG_TPAR_INFO: begin
+            rdata[INFO_VALID_BIT] = tpar_valid_q;
+            rdata[TPAR_SET_LSB+:SET_W] = tpar_set_q;
+            rdata[TPAR_WAY_LSB+:WAY_W] = tpar_way_q;
+          end
+          SREG_AXI_ERR_ADDR_LO: rdata = axi_addr[31:0];
+          SREG_AXI_ERR_ADDR_HI: rdata = axi_addr[63:32];
+          SREG_AXI_ERR_INFO: begin
+            rdata[INFO_VALID_BIT] = axi_valid_q;
+            rdata[AXI_WRITE_BIT] = axi_write_q;
+            rdata[AXI_RESP_LSB+:RESP_W] = axi_resp_q;
+          end
+          SREG_PROTO_INFO: begin
+            rdata[INFO_VALID_BIT] = proto_valid_q;
+            rdata[PROTO_CLIENT_LSB+:CLIENT_W] = proto_client_q;
+            rdata[PROTO_TRK_LSB+:TRK_W] = proto_trk_q;
+          end
+          default: ;
+        endcase
+      end
+
+      assign slice_rdata[s*32+:32] = rdata;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Read multiplexer
+  // ---------------------------------------------------------------------------
+
+  genvar o;
+  generate
+    for (o = 0; o < NUM_CNT; o = o + 1) begin : g_cnt_offset
+      assign cnt_offset_hit[o] = (slice_offset == CNT_OFFSETS[o*7+:7]);
+    end
+  endgenerate
+
+  reg [31:0] rd_value;
+  reg        rd_mapped;
+
+  always @(*) begin
+    rd_value  = 32'd0;
+    rd_mapped = 1'b1;
+    if (slice_space) begin
+      rd_value  = slice_rdata[slice_index[3:0]*32+:32];
+      rd_mapped = |cnt_offset_hit;
+      case (slice_offset)
+        SREG_ECC_CE_ADDR_LO, SREG_ECC_CE_ADDR_HI, SREG_ECC_CE_INFO,
+        SREG_ECC_UE_ADDR_LO, SREG_ECC_UE_ADDR_HI, SREG_ECC_UE_INFO,
+        SREG_TPAR_INFO, SREG_AXI_ERR_ADDR_LO, SREG_AXI_ERR_ADDR_HI,
+        SREG_AXI_ERR_INFO, SREG_PROTO_INFO:
+        rd_mapped = 1'b1;
+        default: ;
+      endcase
+    end else begin
+      case (reg_addr)
+        REG_ID:            rd_value = REG_ID_VALUE;
+        REG_VERSION:       rd_value = REG_VERSION_VALUE;
+        REG_CFG0:          rd_value = CFG0_VALUE;
+        REG_CFG1:          rd_value = CFG1_VALUE;
+        REG_CFG2:          rd_value = CFG2_VALUE;
+        REG_STATUS:        rd_value[STATUS_INIT_BIT] = ready_q;
+        REG_S_CAPABLE:     rd_value[NUM_CLIENTS-1:0] = s_capable_q;
+        REG_IRQ_STATUS:    rd_value[IRQ_W-1:0] = irq_status_q;
+        REG_IRQ_ENABLE:    rd_value[IRQ_W-1:0] = irq_enable_q;
+        REG_MAINT_CMD:     rd_value[MAINT_CMD_W-1:0] = maint_cmd_q;
+        REG_MAINT_ADDR_LO: rd_value = maint_addr_lo_q;
+        REG_MAINT_ADDR_HI: rd_value[ADDR_HI_W-1:0] = maint_addr_hi_q;
+        REG_MAINT_SETWAY:  rd_value[MAINT_SETWAY_W-1:0] = maint_setway_q;
+        REG_MAINT_STATUS:  rd_value = 32'd0;
+        default:           rd_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  reg [31:0] rdata_q;
+  reg        unmapped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q    <= 32'd0;
+      unmapped_q <= 1'b0;
+    end else if (apb_psel) begin
+      rdata_q    <= rd_value;
+      unmapped_q <= !rd_mapped;
+    end
+  end
+
+  assign apb_pready  = ready_q;
+  assign apb_prdata  = (access && !apb_pwrite && !unmapped_q) ? rdata_q : 32'd0;
+  assign apb_pslverr = access && unmapped_q;
+
+endmodule

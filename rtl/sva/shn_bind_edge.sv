@@ -1,0 +1,140 @@
+// ============================================================================
+// shn_bind_edge.sv : binds the FIFO, netport, ingress and register checkers
+// ============================================================================
+
+bind shn_fifo shn_fifo_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .CNT_W(CNT_W)
+) u_fifo_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .pop  (pop),
+    .full (full),
+    .empty(empty),
+    .count(count)
+);
+
+bind shn_llc_netport shn_llc_netport_chk #(
+    .REQ_GEN_DEPTH(REQ_GEN_DEPTH),
+    .REQ_WB_DEPTH (REQ_WB_DEPTH),
+    .RSP_IN_DEPTH (RSP_IN_DEPTH),
+    .DAT_IN_DEPTH (DAT_IN_DEPTH)
+) u_netport_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .lnk_rdy_o      (lnk_rdy_o),
+    .lnk_rdy_i      (lnk_rdy_i),
+    .lnk_req_valid  (lnk_req_valid),
+    .lnk_req_op     (lnk_req_flit[REQ_OP_LSB+:REQ_OP_W]),
+    .lnk_req_crd_gen(lnk_req_crd_gen),
+    .lnk_req_crd_wb (lnk_req_crd_wb),
+    .lnk_rspi_valid (lnk_rspi_valid),
+    .lnk_rspi_crd   (lnk_rspi_crd),
+    .lnk_dati_valid (lnk_dati_valid),
+    .lnk_dati_crd   (lnk_dati_crd),
+    .lnk_fwd_valid  (lnk_fwd_valid),
+    .lnk_fwd_flit   (lnk_fwd_flit),
+    .lnk_fwd_crd    (lnk_fwd_crd),
+    .lnk_rspo_valid (lnk_rspo_valid),
+    .lnk_rspo_flit  (lnk_rspo_flit),
+    .lnk_rspo_crd   (lnk_rspo_crd),
+    .lnk_dato_valid (lnk_dato_valid),
+    .lnk_dato_flit  (lnk_dato_flit),
+    .lnk_dato_crd   (lnk_dato_crd),
+    .np_reqg_valid  (np_reqg_valid),
+    .np_reqg_pop    (np_reqg_pop),
+    .np_reqw_valid  (np_reqw_valid),
+    .np_reqw_pop    (np_reqw_pop),
+    .np_rspi_valid  (np_rspi_valid),
+    .np_rspi_pop    (np_rspi_pop),
+    .np_dati_valid  (np_dati_valid),
+    .np_dati_pop    (np_dati_pop),
+    .np_fwdo_valid  (np_fwdo_valid),
+    .np_fwdo_ready  (np_fwdo_ready),
+    .np_fwdo_flit   (np_fwdo_flit),
+    .np_rspo_valid  (np_rspo_valid),
+    .np_rspo_ready  (np_rspo_ready),
+    .np_rspo_flit   (np_rspo_flit),
+    .np_erro_valid  (np_erro_valid),
+    .np_erro_ready  (np_erro_ready),
+    .np_erro_flit   (np_erro_flit),
+    .np_dato_valid  (np_dato_valid),
+    .np_dato_ready  (np_dato_ready),
+    .np_dato_flit   (np_dato_flit),
+    .rx_full        (rx_full),
+    .rx_count       (rx_count),
+    .rx_held        (rx_held),
+    .tx_credits     (tx_credits),
+    .tx_take        (tx_take)
+);
+
+bind shn_llc_ingress shn_llc_ingress_chk #(
+    .SLICE_ID    (SLICE_ID),
+    .NUM_SLICES  (NUM_SLICES),
+    .NUM_SETS    (NUM_SETS),
+    .NUM_WAYS    (NUM_WAYS),
+    .LINE_BYTES  (LINE_BYTES),
+    .NUM_CLIENTS (NUM_CLIENTS),
+    .NUM_TRACKERS(NUM_TRACKERS),
+    .PADDR_WIDTH (PADDR_WIDTH),
+    .SHARERS_EN  (SHARERS_EN)
+) u_ingress_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .np_reqg_valid  (np_reqg_valid),
+    .np_reqg_op     (np_reqg_flit[REQ_OP_LSB+:REQ_OP_W]),
+    .np_reqg_pop    (np_reqg_pop),
+    .np_reqw_valid  (np_reqw_valid),
+    .np_reqw_op     (np_reqw_flit[REQ_OP_LSB+:REQ_OP_W]),
+    .np_reqw_pop    (np_reqw_pop),
+    .ig_gen_valid   (ig_gen_valid),
+    .ig_gen_ready   (ig_gen_ready),
+    .ig_gen_op      (ig_gen_op),
+    .ig_gen_gran    (ig_gen_gran),
+    .ig_gen_wmask   (ig_gen_wmask),
+    .ig_gen_laddr   (ig_gen_laddr),
+    .ig_gen_src     (ig_gen_src),
+    .ig_gen_txn     (ig_gen_txn),
+    .ig_gen_amo_op  (ig_gen_amo_op),
+    .ig_gen_amo_size(ig_gen_amo_size),
+    .ig_wb_valid    (ig_wb_valid),
+    .ig_wb_ready    (ig_wb_ready),
+    .ig_wb_wmask    (ig_wb_wmask),
+    .ig_wb_laddr    (ig_wb_laddr),
+    .ig_wb_src      (ig_wb_src),
+    .ig_wb_txn      (ig_wb_txn),
+    .np_erro_valid  (np_erro_valid),
+    .np_erro_ready  (np_erro_ready),
+    .np_erro_flit   (np_erro_flit),
+    .ig_rej_pulse   (ig_rej_pulse),
+    .gen_valid_s1   (gen_valid_s1),
+    .gen_err_s1     (gen_err_s1),
+    .wb_valid_s1    (wb_valid_s1),
+    .wb_err_s1      (wb_err_s1)
+);
+
+bind shn_llc_regs shn_llc_regs_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .IRQ_BITS  (IRQ_W),
+    .ADDR_W    (REG_ADDR_W)
+) u_regs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pwrite  (apb_pwrite),
+    .apb_paddr   (apb_paddr),
+    .apb_pwdata  (apb_pwdata),
+    .apb_pstrb   (apb_pstrb),
+    .apb_prdata  (apb_prdata),
+    .apb_pready  (apb_pready),
+    .apb_pslverr (apb_pslverr),
+    .irq         (irq),
+    .init_done   (init_done),
+    .irq_status_q(irq_status_q),
+    .irq_enable_q(irq_enable_q),
+    .irq_event   (irq_event)
+);
