@@ -1,0 +1,48 @@
+# ============================================================================
+# Makefile : data array and merge unit tests
+# ============================================================================
+
+SHELL     := /bin/bash
+ROOT      := $(abspath ../../..)
+BUILD     ?= $(ROOT)/build/unit/data
+VERILATOR ?= verilator
+VFLAGS    := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+             -I$(ROOT)/rtl/include -j 0
+RTL       := $(ROOT)/rtl/common/shn_ram_1rw.v \
+             $(ROOT)/rtl/common/shn_secded_enc.v \
+             $(ROOT)/rtl/common/shn_secded_dec.v \
+             $(ROOT)/rtl/llc/shn_llc_amo.v \
+             $(ROOT)/rtl/llc/shn_llc_merge.v \
+             $(ROOT)/rtl/llc/shn_llc_data_bank.v \
+             $(ROOT)/rtl/llc/shn_llc_data.v \
+             $(ROOT)/rtl/sva/shn_llc_data_chk.sv
+
+# name : line bytes : clients : seeds
+CONFIGS   := l64:64:32:1,2 \
+             l128:128:2:3
+
+.PHONY: run secded data clean
+
+run: secded data
+
+secded: $(BUILD)/secded/Vtb_secded
+	$(BUILD)/secded/Vtb_secded
+
+$(BUILD)/secded/Vtb_secded: tb_secded.sv $(RTL)
+	mkdir -p $(BUILD)/secded
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/secded --top-module tb_secded \
+	  $(ROOT)/rtl/common/shn_secded_enc.v $(ROOT)/rtl/common/shn_secded_dec.v tb_secded.sv
+
+data:
+	@set -e; for cfg in $(CONFIGS); do \
+	  IFS=: read -r name line clients seeds <<< "$$cfg"; \
+	  mkdir -p $(BUILD)/$$name; \
+	  $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/$$name --top-module tb_data \
+	    -GLINE_BYTES=$$line -GNUM_CLIENTS=$$clients $(RTL) tb_data.sv >/dev/null; \
+	  for seed in $${seeds//,/ }; do \
+	    $(BUILD)/$$name/Vtb_data +shn_ram_random +seed=$$seed; \
+	  done; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,382 @@
+// ============================================================================
+// shn_llc_data.v : data array and merge unit of a slice
+// ============================================================================
+
+module shn_llc_data #(
+    parameter NUM_SETS    = 512,
+    parameter NUM_WAYS    = 16,
+    parameter LINE_BYTES  = 64,
+    parameter NUM_CLIENTS = 32,
+    parameter DP_TAG_W    = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // command
+    input  wire                           dp_cmd_valid,
+    input  wire [                    1:0] dp_cmd_op,
+    input  wire [   $clog2(NUM_SETS)-1:0] dp_cmd_set,
+    input  wire [   $clog2(NUM_WAYS)-1:0] dp_cmd_way,
+    input  wire [       LINE_BYTES/4-1:0] dp_cmd_wmask,
+    input  wire [         LINE_BYTES-1:0] dp_cmd_be,
+    input  wire [       LINE_BYTES*8-1:0] dp_cmd_wdata,
+    input  wire [       LINE_BYTES/4-1:0] dp_cmd_own_mask,
+    input  wire [$clog2(NUM_CLIENTS)-1:0] dp_cmd_owner,
+    input  wire                           dp_cmd_own_check,
+    input  wire [                    2:0] dp_cmd_amo_op,
+    input  wire                           dp_cmd_amo_size,
+    input  wire [       LINE_BYTES/8-1:0] dp_cmd_wpoison,
+    input  wire [           DP_TAG_W-1:0] dp_cmd_tag,
+    output wire                           dp_room,
+
+    // result
+    output wire                                        dp_res_valid,
+    output wire [                        DP_TAG_W-1:0] dp_res_tag,
+    output wire [                    LINE_BYTES*8-1:0] dp_res_data,
+    output wire [                    LINE_BYTES/8-1:0] dp_res_poison,
+    output wire [LINE_BYTES/4*$clog2(NUM_CLIENTS)-1:0] dp_res_owner,
+    output wire [                    LINE_BYTES/4-1:0] dp_res_own_match,
+    output wire                                        dp_res_ce,
+    output wire                                        dp_res_ue,
+    output wire [            $clog2(LINE_BYTES/8)-1:0] dp_res_err_granule,
+    output wire [                                 7:0] dp_res_syndrome
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "shn_data.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Derived sizes
+  // ---------------------------------------------------------------------------
+  localparam WORDS = LINE_BYTES / 4;
+  localparam CHUNKS = LINE_BYTES / 32;
+  localparam GRANULES = LINE_BYTES / 8;
+  localparam LINE_W = LINE_BYTES * 8;
+  localparam WAY_W = $clog2(NUM_WAYS);
+  localparam CLIENT_W = $clog2(NUM_CLIENTS);
+  localparam GRAN_IDX_W = $clog2(GRANULES);
+  localparam CHUNK_IDX_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
+  localparam BANK_ROWS = NUM_SETS * NUM_WAYS * LINE_BYTES / 128;
+  localparam ROW_AW = $clog2(BANK_ROWS);
+  localparam NUM_BANKS = DP_NUM_BANKS;
+  localparam ROB_DEPTH = DP_ROB_DEPTH;
+  localparam SLOT_W = $clog2(ROB_DEPTH);
+  localparam ROB_COUNT_W = $clog2(ROB_DEPTH + 1);
+  localparam CHUNK_OWNER_W = DP_CHUNK_WORDS * CLIENT_W;
+  localparam INDEX_W = SLOT_W + CHUNK_IDX_W;
+
+  // ---------------------------------------------------------------------------
+  // Bank map
+  // ---------------------------------------------------------------------------
+  // Rotation r = set[1:0] ^ way[1:0]. A 128-byte line keeps chunk c in bank
+  // c ^ r. A 64-byte line uses the bank pair r[0], with chunk c in bank
+  // {r[0], c ^ r[1]}, so the two ways sharing a row index land in different
+  // pairs and hot words spread over all four banks.
+  wire    [          1:0] rotate = dp_cmd_set[1:0] ^ dp_cmd_way[1:0];
+  wire    [   ROW_AW-1:0] cmd_row;
+  reg     [NUM_BANKS-1:0] bank_holds;
+  reg     [          1:0] bank_chunk                                 [0:NUM_BANKS-1];
+  reg     [   CHUNKS-1:0] chunk_touched;
+  reg     [NUM_BANKS-1:0] bank_push;
+  integer                 bank;
+  integer                 chunk;
+
+  generate
+    if (LINE_BYTES == 128) begin : g_row128
+      assign cmd_row = {dp_cmd_set, dp_cmd_way};
+    end else begin : g_row64
+      assign cmd_row = {dp_cmd_set, dp_cmd_way[WAY_W-1:1]};
+    end
+  endgenerate
+
+  always @(*) begin
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      case (dp_cmd_op)
+        DOP_READ: chunk_touched[chunk] = |dp_cmd_wmask[8*chunk+:8];
+        DOP_WRITE:
+        chunk_touched[chunk] = (|dp_cmd_wmask[8*chunk+:8]) | (|dp_cmd_own_mask[8*chunk+:8]) |
+            (|dp_cmd_wpoison[4*chunk+:4]);
+        DOP_AMO: chunk_touched[chunk] = |dp_cmd_wmask[8*chunk+:8];
+        default: chunk_touched[chunk] = 1'b0;
+      endcase
+    end
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (LINE_BYTES == 128) begin
+        bank_holds[bank] = 1'b1;
+        bank_chunk[bank] = bank[1:0] ^ rotate;
+      end else begin
+        bank_holds[bank] = (bank[1] == rotate[0]);
+        bank_chunk[bank] = {1'b0, bank[0] ^ rotate[1]};
+      end
+      bank_push[bank] = dp_cmd_valid & bank_holds[bank] &
+          chunk_touched[bank_chunk[bank][CHUNK_IDX_W-1:0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  reg  [       SLOT_W-1:0] rob_head_q;
+  reg  [       SLOT_W-1:0] rob_tail_q;
+  reg  [  ROB_COUNT_W-1:0] rob_count_q;
+  reg                      rob_room_q;
+
+  wire [    NUM_BANKS-1:0] bank_room;
+  wire [    NUM_BANKS-1:0] res_valid;
+  wire [       SLOT_W-1:0] res_slot       [0:NUM_BANKS-1];
+  wire [              1:0] res_chunk      [0:NUM_BANKS-1];
+  wire [            255:0] res_data       [0:NUM_BANKS-1];
+  wire [              3:0] res_poison     [0:NUM_BANKS-1];
+  wire [CHUNK_OWNER_W-1:0] res_owner      [0:NUM_BANKS-1];
+  wire [              7:0] res_own_match  [0:NUM_BANKS-1];
+  wire [    NUM_BANKS-1:0] res_ce;
+  wire [    NUM_BANKS-1:0] res_ue;
+  wire [              1:0] res_err_granule[0:NUM_BANKS-1];
+  wire [              7:0] res_syndrome   [0:NUM_BANKS-1];
+
+  genvar bank_gen;
+  generate
+    for (bank_gen = 0; bank_gen < NUM_BANKS; bank_gen = bank_gen + 1) begin : g_bank
+      wire [CHUNK_IDX_W-1:0] sel = bank_chunk[bank_gen][CHUNK_IDX_W-1:0];
+
+      shn_llc_data_bank #(
+          .ROWS       (BANK_ROWS),
+          .CLIENT_W   (CLIENT_W),
+          .SLOT_W     (SLOT_W),
+          .QUEUE_DEPTH(DP_QUEUE_DEPTH)
+      ) u_bank (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .bk_push           (bank_push[bank_gen]),
+          .bk_push_op        (dp_cmd_op),
+          .bk_push_row       (cmd_row),
+          .bk_push_chunk     (bank_chunk[bank_gen]),
+          .bk_push_slot      (rob_tail_q),
+          .bk_push_wmask     (dp_cmd_wmask[8*sel+:8]),
+          .bk_push_be        (dp_cmd_be[32*sel+:32]),
+          .bk_push_wdata     (dp_cmd_wdata[256*sel+:256]),
+          .bk_push_own_mask  (dp_cmd_own_mask[8*sel+:8]),
+          .bk_push_owner     (dp_cmd_owner),
+          .bk_push_own_check (dp_cmd_own_check),
+          .bk_push_amo_op    (dp_cmd_amo_op),
+          .bk_push_amo_size  (dp_cmd_amo_size),
+          .bk_push_wpoison   (dp_cmd_wpoison[4*sel+:4]),
+          .bk_room           (bank_room[bank_gen]),
+          .bk_res_valid      (res_valid[bank_gen]),
+          .bk_res_slot       (res_slot[bank_gen]),
+          .bk_res_chunk      (res_chunk[bank_gen]),
+          .bk_res_data       (res_data[bank_gen]),
+          .bk_res_poison     (res_poison[bank_gen]),
+          .bk_res_owner      (res_owner[bank_gen]),
+          .bk_res_own_match  (res_own_match[bank_gen]),
+          .bk_res_ce         (res_ce[bank_gen]),
+          .bk_res_ue         (res_ue[bank_gen]),
+          .bk_res_err_granule(res_err_granule[bank_gen]),
+          .bk_res_syndrome   (res_syndrome[bank_gen])
+      );
+    end
+  endgenerate
+
+  assign dp_room = rob_room_q & (&bank_room);
+
+  // ---------------------------------------------------------------------------
+  // Result buffer
+  // ---------------------------------------------------------------------------
+  // One entry per command in command order. Each bank fills its chunk when the
+  // operation leaves S2, and the head retires once every chunk it named has
+  // arrived, taking chunks that arrive in that same cycle straight from the
+  // banks.
+  reg     [          CHUNKS-1:0] rob_pending_q[       0:ROB_DEPTH-1];
+  reg     [        DP_TAG_W-1:0] rob_tag_q    [       0:ROB_DEPTH-1];
+  reg     [               255:0] rob_data_q   [0:ROB_DEPTH*CHUNKS-1];
+  reg     [                 3:0] rob_poison_q [0:ROB_DEPTH*CHUNKS-1];
+  reg     [   CHUNK_OWNER_W-1:0] rob_owner_q  [0:ROB_DEPTH*CHUNKS-1];
+  reg     [                 7:0] rob_match_q  [0:ROB_DEPTH*CHUNKS-1];
+  reg                            rob_ce_q     [0:ROB_DEPTH*CHUNKS-1];
+  reg                            rob_ue_q     [0:ROB_DEPTH*CHUNKS-1];
+  reg     [                 1:0] rob_errg_q   [0:ROB_DEPTH*CHUNKS-1];
+  reg     [                 7:0] rob_syn_q    [0:ROB_DEPTH*CHUNKS-1];
+
+  reg     [ROB_DEPTH*CHUNKS-1:0] arrive;
+  reg     [         INDEX_W-1:0] res_index    [       0:NUM_BANKS-1];
+  integer                        entry;
+
+  always @(*) begin
+    arrive = {ROB_DEPTH * CHUNKS{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      res_index[bank] = {res_slot[bank], res_chunk[bank][CHUNK_IDX_W-1:0]};
+      if (res_valid[bank]) begin
+        arrive[res_index[bank]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dp_cmd_valid) begin
+      rob_tag_q[rob_tail_q] <= dp_cmd_tag;
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+        rob_poison_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}] <= 4'd0;
+        rob_match_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}]  <= 8'd0;
+        rob_ce_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}]     <= 1'b0;
+        rob_ue_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}]     <= 1'b0;
+      end
+    end
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (res_valid[bank]) begin
+        rob_data_q[res_index[bank]]   <= res_data[bank];
+        rob_poison_q[res_index[bank]] <= res_poison[bank];
+        rob_owner_q[res_index[bank]]  <= res_owner[bank];
+        rob_match_q[res_index[bank]]  <= res_own_match[bank];
+        rob_ce_q[res_index[bank]]     <= res_ce[bank];
+        rob_ue_q[res_index[bank]]     <= res_ue[bank];
+        rob_errg_q[res_index[bank]]   <= res_err_granule[bank];
+        rob_syn_q[res_index[bank]]    <= res_syndrome[bank];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head entry
+  // ---------------------------------------------------------------------------
+  reg  [        LINE_W-1:0] head_data;
+  reg  [      GRANULES-1:0] head_poison;
+  reg  [WORDS*CLIENT_W-1:0] head_owner;
+  reg  [         WORDS-1:0] head_match;
+  reg  [        CHUNKS-1:0] head_ce;
+  reg  [        CHUNKS-1:0] head_ue;
+  reg  [      2*CHUNKS-1:0] head_errg;
+  reg  [      8*CHUNKS-1:0] head_syn;
+  reg  [        CHUNKS-1:0] head_arrive;
+  reg  [    GRAN_IDX_W-1:0] head_err_granule;
+  reg  [               7:0] head_err_syndrome;
+  reg                       head_from_bank;
+  wire                      rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
+  wire                      retire;
+
+  always @(*) begin
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      head_arrive[chunk] = arrive[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_data[256*chunk+:256] = rob_data_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_poison[4*chunk+:4] = rob_poison_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_owner[CHUNK_OWNER_W*chunk+:CHUNK_OWNER_W] = rob_owner_q[{
+        rob_head_q, chunk[CHUNK_IDX_W-1:0]
+      }];
+      head_match[8*chunk+:8] = rob_match_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_ce[chunk] = rob_ce_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_ue[chunk] = rob_ue_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_errg[2*chunk+:2] = rob_errg_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      head_syn[8*chunk+:8] = rob_syn_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        head_from_bank = res_valid[bank] & (res_slot[bank] == rob_head_q) &
+            (res_chunk[bank][CHUNK_IDX_W-1:0] == chunk[CHUNK_IDX_W-1:0]);
+        if (head_from_bank) begin
+          head_data[256*chunk+:256] = res_data[bank];
+          head_poison[4*chunk+:4] = res_poison[bank];
+          head_owner[CHUNK_OWNER_W*chunk+:CHUNK_OWNER_W] = res_owner[bank];
+          head_match[8*chunk+:8] = res_own_match[bank];
+          head_ce[chunk] = res_ce[bank];
+          head_ue[chunk] = res_ue[bank];
+          head_errg[2*chunk+:2] = res_err_granule[bank];
+          head_syn[8*chunk+:8] = res_syndrome[bank];
+        end
+      end
+    end
+
+    // first uncorrectable chunk, else first corrected chunk
+    head_err_granule  = {GRAN_IDX_W{1'b0}};
+    head_err_syndrome = 8'd0;
+    for (chunk = CHUNKS - 1; chunk >= 0; chunk = chunk - 1) begin
+      if (head_ce[chunk]) begin
+        head_err_granule  = {chunk[CHUNK_IDX_W-1:0], head_errg[2*chunk+:2]};
+        head_err_syndrome = head_syn[8*chunk+:8];
+      end
+    end
+    for (chunk = CHUNKS - 1; chunk >= 0; chunk = chunk - 1) begin
+      if (head_ue[chunk]) begin
+        head_err_granule  = {chunk[CHUNK_IDX_W-1:0], head_errg[2*chunk+:2]};
+        head_err_syndrome = head_syn[8*chunk+:8];
+      end
+    end
+  end
+
+  assign retire = rob_nonempty & ((rob_pending_q[rob_head_q] & ~head_arrive) == {CHUNKS{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Result buffer control
+  // ---------------------------------------------------------------------------
+  wire [ROB_COUNT_W-1:0] rob_count_next = rob_count_q +
+      {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} - {{(ROB_COUNT_W - 1) {1'b0}}, retire};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_head_q  <= {SLOT_W{1'b0}};
+      rob_tail_q  <= {SLOT_W{1'b0}};
+      rob_count_q <= {ROB_COUNT_W{1'b0}};
+      rob_room_q  <= 1'b0;
+      for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
+        rob_pending_q[entry] <= {CHUNKS{1'b0}};
+      end
+    end else begin
+      if (dp_cmd_valid) rob_tail_q <= rob_tail_q + 1'b1;
+      if (retire) rob_head_q <= rob_head_q + 1'b1;
+      rob_count_q <= rob_count_next;
+      rob_room_q  <= (rob_count_next <= ROB_DEPTH - DP_ROOM_OPS);
+      for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
+        if (dp_cmd_valid && rob_tail_q == entry[SLOT_W-1:0]) begin
+          rob_pending_q[entry] <= chunk_touched;
+        end else begin
+          rob_pending_q[entry] <= rob_pending_q[entry] & ~arrive[entry*CHUNKS+:CHUNKS];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result register
+  // ---------------------------------------------------------------------------
+  reg                      res_valid_q;
+  reg [      DP_TAG_W-1:0] res_tag_q;
+  reg [        LINE_W-1:0] res_data_q;
+  reg [      GRANULES-1:0] res_poison_q;
+  reg [WORDS*CLIENT_W-1:0] res_owner_q;
+  reg [         WORDS-1:0] res_match_q;
+  reg                      res_ce_q;
+  reg                      res_ue_q;
+  reg [    GRAN_IDX_W-1:0] res_err_granule_q;
+  reg [               7:0] res_syndrome_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+    end else begin
+      res_valid_q <= retire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire) begin
+      res_tag_q         <= rob_tag_q[rob_head_q];
+      res_data_q        <= head_data;
+      res_poison_q      <= head_poison;
+      res_owner_q       <= head_owner;
+      res_match_q       <= head_match;
+      res_ce_q          <= |head_ce;
+      res_ue_q          <= |head_ue;
+      res_err_granule_q <= head_err_granule;
+      res_syndrome_q    <= head_err_syndrome;
+    end
+  end
+
+  assign dp_res_valid       = res_valid_q;
+  assign dp_res_tag         = res_tag_q;
+  assign dp_res_data        = res_data_q;
+  assign dp_res_poison      = res_poison_q;
+  assign dp_res_owner       = res_owner_q;
+  assign dp_res_own_match   = res_match_q;
+  assign dp_res_ce          = res_ce_q;
+  assign dp_res_ue          = res_ue_q;
+  assign dp_res_err_granule = res_err_granule_q;
+  assign dp_res_syndrome    = res_syndrome_q;
+
+endmodule
