@@ -1,0 +1,48 @@
+# ============================================================================
+# Makefile : one-slice smoke testbench
+# ============================================================================
+
+ROOT      ?= ../../..
+BUILD     ?= $(ROOT)/build/unit_slice
+VERILATOR ?= verilator
+
+RTL_FILES := $(wildcard $(ROOT)/rtl/common/*.v) $(wildcard $(ROOT)/rtl/llc/*.v)
+SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv
+TB_FILES  := tb_slice.sv
+
+VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+          -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice
+
+.PHONY: run test build clean
+
+run: test accel
+
+test: build
+	$(BUILD)/tb_slice | tee $(BUILD)/tb_slice.log
+	grep -q "^PASS" $(BUILD)/tb_slice.log
+
+build: $(BUILD)/tb_slice
+
+$(BUILD)/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+	$(VERILATOR) $(VFLAGS) $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+
+clean:
+	rm -rf $(BUILD)
+
+# uniform hit mix throughput, 48 trackers
+.PHONY: perf
+perf: $(BUILD)/perf/tb_slice
+	$(BUILD)/perf/tb_slice | tee $(BUILD)/perf/tb_slice.log
+	grep -q "^PASS" $(BUILD)/perf/tb_slice.log
+
+$(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/perf -DSLICE_PERF $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+
+# accelerator-only build, no sharer directory
+.PHONY: accel
+accel: $(BUILD)/accel/tb_slice
+	$(BUILD)/accel/tb_slice | tee $(BUILD)/accel/tb_slice.log
+	grep -q "^PASS" $(BUILD)/accel/tb_slice.log
+
+$(BUILD)/accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/accel -DSLICE_ACCEL $(RTL_FILES) $(SVA_FILES) $(TB_FILES)

@@ -1,0 +1,1118 @@
+// ============================================================================
+// tb_slice.sv : one-slice smoke testbench with client and memory models
+// ============================================================================
+
+module tb_slice;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  localparam NUM_SLICES = 1;
+`ifdef SLICE_ACCEL
+  localparam SHARERS = 0;
+`else
+  localparam SHARERS = 1;
+`endif
+  localparam LINE_BYTES = 64;
+  localparam PADDR_WIDTH = 40;
+`ifdef SLICE_PERF
+  localparam NUM_VBUFS = 8;
+  localparam NUM_SETS = 64;
+  localparam NUM_WAYS = 16;
+  localparam NUM_CLIENTS = 8;
+  localparam NUM_TRACKERS = 48;
+`else
+  localparam NUM_VBUFS = 2;
+  localparam NUM_SETS = 16;
+  localparam NUM_WAYS = 4;
+  localparam NUM_CLIENTS = 4;
+  localparam NUM_TRACKERS = 8;
+`endif
+  int mem_latency = 20;
+  localparam TIMEOUT = 5000;
+
+  `include "shn_msg.vh"
+  `include "shn_cfg.vh"
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [WORDS-1:0] wmask_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  wire lnk_rdy_o;
+  logic lnk_rdy_i = 1'b0;
+  logic lnk_req_valid = 1'b0;
+  logic [REQ_W-1:0] lnk_req_flit = '0;
+  wire lnk_req_crd_gen;
+  wire lnk_req_crd_wb;
+  logic lnk_rspi_valid = 1'b0;
+  logic [RSP_W-1:0] lnk_rspi_flit = '0;
+  wire lnk_rspi_crd;
+  logic lnk_dati_valid = 1'b0;
+  logic [DAT_W-1:0] lnk_dati_flit = '0;
+  wire lnk_dati_crd;
+  wire lnk_fwd_valid;
+  wire [FWD_W-1:0] lnk_fwd_flit;
+  logic lnk_fwd_crd = 1'b0;
+  wire lnk_rspo_valid;
+  wire [RSP_W-1:0] lnk_rspo_flit;
+  logic lnk_rspo_crd = 1'b0;
+  wire lnk_dato_valid;
+  wire [DAT_W-1:0] lnk_dato_flit;
+  logic lnk_dato_crd = 1'b0;
+
+  wire axi_awvalid;
+  wire [5:0] axi_awid;
+  wire [PADDR_WIDTH-1:0] axi_awaddr;
+  wire [7:0] axi_awlen;
+  wire [2:0] axi_awsize;
+  wire [1:0] axi_awburst;
+  wire axi_wvalid;
+  wire [255:0] axi_wdata;
+  wire [31:0] axi_wstrb;
+  wire axi_wlast;
+  wire [3:0] axi_wuser;
+  logic axi_bvalid = 1'b0;
+  wire axi_bready;
+  logic [5:0] axi_bid = '0;
+  logic [1:0] axi_bresp = '0;
+  wire axi_arvalid;
+  wire [5:0] axi_arid;
+  wire [PADDR_WIDTH-1:0] axi_araddr;
+  wire [7:0] axi_arlen;
+  wire [2:0] axi_arsize;
+  wire [1:0] axi_arburst;
+  logic axi_rvalid = 1'b0;
+  wire axi_rready;
+  logic [5:0] axi_rid = '0;
+  logic [255:0] axi_rdata = '0;
+  logic [1:0] axi_rresp = '0;
+  logic axi_rlast = 1'b0;
+  logic [3:0] axi_ruser = '0;
+
+  wire init_done;
+  wire ev_hit, ev_miss, ev_rvk, ev_inv, ev_fwd, ev_rej;
+  wire log_ce_valid, log_ue_valid, log_tpar_valid, log_axi_valid, log_proto_valid;
+  wire [LADDR_W-1:0] log_ecc_laddr, log_axi_laddr;
+  wire [$clog2(GRANULES)-1:0] log_ecc_granule;
+  wire [7:0] log_ecc_syndrome;
+  wire [SET_W-1:0] log_tpar_set;
+  wire [WAY_W-1:0] log_tpar_way;
+  wire log_axi_write;
+  wire [1:0] log_axi_resp;
+  wire [CLIENT_W-1:0] log_proto_client;
+  wire [TRK_W-1:0] log_proto_trk;
+
+  shn_llc_slice #(
+      .SLICE_ID    (0),
+      .NUM_SLICES  (NUM_SLICES),
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH),
+      .SHARERS_EN  (SHARERS),
+      .NUM_VBUFS   (NUM_VBUFS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lnk_rdy_o       (lnk_rdy_o),
+      .lnk_rdy_i       (lnk_rdy_i),
+      .lnk_req_valid   (lnk_req_valid),
+      .lnk_req_flit    (lnk_req_flit),
+      .lnk_req_crd_gen (lnk_req_crd_gen),
+      .lnk_req_crd_wb  (lnk_req_crd_wb),
+      .lnk_rspi_valid  (lnk_rspi_valid),
+      .lnk_rspi_flit   (lnk_rspi_flit),
+      .lnk_rspi_crd    (lnk_rspi_crd),
+      .lnk_dati_valid  (lnk_dati_valid),
+      .lnk_dati_flit   (lnk_dati_flit),
+      .lnk_dati_crd    (lnk_dati_crd),
+      .lnk_fwd_valid   (lnk_fwd_valid),
+      .lnk_fwd_flit    (lnk_fwd_flit),
+      .lnk_fwd_crd     (lnk_fwd_crd),
+      .lnk_rspo_valid  (lnk_rspo_valid),
+      .lnk_rspo_flit   (lnk_rspo_flit),
+      .lnk_rspo_crd    (lnk_rspo_crd),
+      .lnk_dato_valid  (lnk_dato_valid),
+      .lnk_dato_flit   (lnk_dato_flit),
+      .lnk_dato_crd    (lnk_dato_crd),
+      .axi_awvalid     (axi_awvalid),
+      .axi_awready     (1'b1),
+      .axi_awid        (axi_awid),
+      .axi_awaddr      (axi_awaddr),
+      .axi_awlen       (axi_awlen),
+      .axi_awsize      (axi_awsize),
+      .axi_awburst     (axi_awburst),
+      .axi_wvalid      (axi_wvalid),
+      .axi_wready      (1'b1),
+      .axi_wdata       (axi_wdata),
+      .axi_wstrb       (axi_wstrb),
+      .axi_wlast       (axi_wlast),
+      .axi_wuser       (axi_wuser),
+      .axi_bvalid      (axi_bvalid),
+      .axi_bready      (axi_bready),
+      .axi_bid         (axi_bid),
+      .axi_bresp       (axi_bresp),
+      .axi_arvalid     (axi_arvalid),
+      .axi_arready     (1'b1),
+      .axi_arid        (axi_arid),
+      .axi_araddr      (axi_araddr),
+      .axi_arlen       (axi_arlen),
+      .axi_arsize      (axi_arsize),
+      .axi_arburst     (axi_arburst),
+      .axi_rvalid      (axi_rvalid),
+      .axi_rready      (axi_rready),
+      .axi_rid         (axi_rid),
+      .axi_rdata       (axi_rdata),
+      .axi_rresp       (axi_rresp),
+      .axi_rlast       (axi_rlast),
+      .axi_ruser       (axi_ruser),
+      .rg_s_capable    ({NUM_CLIENTS{1'b1}}),
+      .init_done       (init_done),
+      .ev_hit          (ev_hit),
+      .ev_miss         (ev_miss),
+      .ev_rvk          (ev_rvk),
+      .ev_inv          (ev_inv),
+      .ev_fwd          (ev_fwd),
+      .ev_rej          (ev_rej),
+      .log_ce_valid    (log_ce_valid),
+      .log_ue_valid    (log_ue_valid),
+      .log_ecc_laddr   (log_ecc_laddr),
+      .log_ecc_granule (log_ecc_granule),
+      .log_ecc_syndrome(log_ecc_syndrome),
+      .log_tpar_valid  (log_tpar_valid),
+      .log_tpar_set    (log_tpar_set),
+      .log_tpar_way    (log_tpar_way),
+      .log_axi_valid   (log_axi_valid),
+      .log_axi_write   (log_axi_write),
+      .log_axi_resp    (log_axi_resp),
+      .log_axi_laddr   (log_axi_laddr),
+      .log_proto_valid (log_proto_valid),
+      .log_proto_client(log_proto_client),
+      .log_proto_trk   (log_proto_trk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+  int cycle = 0;
+  int fwd_count[8];
+  int axi_reads = 0;
+  int axi_writes = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Link: flits into the slice, sent against credits
+  // ---------------------------------------------------------------------------
+  logic [REQ_W-1:0] req_q[$];
+  logic [RSP_W-1:0] rspi_q[$];
+  logic [DAT_W-1:0] dati_q[$];
+  int crd_gen = 0;
+  int crd_wb = 0;
+  int crd_rspi = 0;
+  int crd_dati = 0;
+
+  always @(posedge clk) begin
+    if (!lnk_rdy_o) begin
+      crd_gen  = 0;
+      crd_wb   = 0;
+      crd_rspi = 0;
+      crd_dati = 0;
+    end else begin
+      crd_gen += lnk_req_crd_gen;
+      crd_wb += lnk_req_crd_wb;
+      crd_rspi += lnk_rspi_crd;
+      crd_dati += lnk_dati_crd;
+    end
+
+    lnk_req_valid  <= 1'b0;
+    lnk_rspi_valid <= 1'b0;
+    lnk_dati_valid <= 1'b0;
+    if (req_q.size() > 0) begin
+      if (req_q[0][REQ_OP_LSB+:3] == REQ_WB ? crd_wb > 0 : crd_gen > 0) begin
+        if (req_q[0][REQ_OP_LSB+:3] == REQ_WB) crd_wb--;
+        else crd_gen--;
+        lnk_req_valid <= 1'b1;
+        lnk_req_flit  <= req_q.pop_front();
+      end
+    end
+    if (rspi_q.size() > 0 && crd_rspi > 0) begin
+      crd_rspi--;
+      lnk_rspi_valid <= 1'b1;
+      lnk_rspi_flit  <= rspi_q.pop_front();
+    end
+    if (dati_q.size() > 0 && crd_dati > 0) begin
+      crd_dati--;
+      lnk_dati_valid <= 1'b1;
+      lnk_dati_flit  <= dati_q.pop_front();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Link: flits out of the slice, credits returned at once
+  // ---------------------------------------------------------------------------
+  int   ret_fwd = 0;
+  int   ret_rsp = 0;
+  int   ret_dat = 0;
+  logic link_was_up = 1'b0;
+
+  always @(posedge clk) begin
+    link_was_up <= lnk_rdy_o && lnk_rdy_i;
+    if (lnk_rdy_o && lnk_rdy_i && !link_was_up) begin
+      ret_fwd = 8;
+      ret_rsp = 8;
+      ret_dat = 8;
+    end
+    if (lnk_fwd_valid) ret_fwd++;
+    if (lnk_rspo_valid) ret_rsp++;
+    if (lnk_dato_valid) ret_dat++;
+    lnk_fwd_crd  <= 1'b0;
+    lnk_rspo_crd <= 1'b0;
+    lnk_dato_crd <= 1'b0;
+    if (link_was_up && ret_fwd > 0) begin
+      ret_fwd--;
+      lnk_fwd_crd <= 1'b1;
+    end
+    if (link_was_up && ret_rsp > 0) begin
+      ret_rsp--;
+      lnk_rspo_crd <= 1'b1;
+    end
+    if (link_was_up && ret_dat > 0) begin
+      ret_dat--;
+      lnk_dato_crd <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Client requests and responses
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit done;
+    logic [3:0] rsp_op;
+    logic [3:0] err;
+    logic [2:0] dat_op;
+    bit is_dat;
+    line_t data;
+    wmask_t got;
+    logic [GRANULES-1:0] poison;
+  } result_t;
+
+  typedef struct {
+    line_t data;
+    logic [LINE_BYTES-1:0] be;
+    wmask_t wmask;
+    logic [2:0] op;
+  } payload_t;
+
+  result_t results[int];
+  payload_t payloads[int];
+  int accept_cycle[int];
+  int first_dat_cycle[int];
+  int last_rsp_cycle = 0;
+  logic [7:0] next_txn[NUM_CLIENTS];
+
+  function automatic int key(input int client, input int txn);
+    return client * 256 + txn;
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] word_bytes(input wmask_t words);
+    logic [LINE_BYTES-1:0] b;
+    for (int w = 0; w < WORDS; w++) b[w*4+:4] = {4{words[w]}};
+    return b;
+  endfunction
+
+  task automatic send_req(input int client, input logic [2:0] op, input logic [LADDR_W-1:0] laddr,
+                          input wmask_t wmask, input line_t data, input logic [LINE_BYTES-1:0] be,
+                          input logic [2:0] amo_op, input bit amo_size, output int txn);
+    logic [REQ_W-1:0] f;
+    txn = next_txn[client];
+    next_txn[client]++;
+    f = '0;
+    f[REQ_OP_LSB+:3] = op;
+    f[REQ_GRAN_LSB] = (op == REQ_S) ? GRAN_LINE : GRAN_WORD;
+    f[REQ_WMASK_LSB+:32] = 32'(wmask);
+    f[REQ_LADDR_LSB+:46] = 46'(laddr);
+    f[REQ_SRC_LSB+:5] = 5'(client);
+    f[REQ_TXN_LSB+:8] = 8'(txn);
+    f[REQ_AMO_LSB+:3] = amo_op;
+    f[REQ_AMOSZ_LSB] = amo_size;
+    results.delete(key(client, txn));
+    first_dat_cycle.delete(key(client, txn));
+    payloads[key(client, txn)] = '{data: data, be: be, wmask: wmask, op: op};
+    req_q.push_back(f);
+  endtask
+
+  task automatic wait_result(input int client, input int txn, output result_t r);
+    int k = key(client, txn);
+    int t = 0;
+    while (!(results.exists(
+        k
+    ) && results[k].done) && t < TIMEOUT) begin
+      @(posedge clk);
+      t++;
+    end
+    if (t >= TIMEOUT) begin
+      fail($sformatf("client %0d txn %0d: no response", client, txn));
+      r = '{default: '0};
+    end else begin
+      r = results[k];
+    end
+  endtask
+
+  // responses and data pulls
+  always @(posedge clk) begin
+    if (lnk_req_valid) begin
+      accept_cycle[key(int'(lnk_req_flit[REQ_SRC_LSB+:5]), int'(lnk_req_flit[REQ_TXN_LSB+:8]))] =
+          cycle;
+    end
+    if (lnk_dato_valid) begin
+      automatic
+      int
+      k = key(
+          int'(lnk_dato_flit[DAT_CLIENT_LSB+:5]), int'(lnk_dato_flit[DAT_TXN_LSB+:8])
+      );
+      if (!first_dat_cycle.exists(k)) first_dat_cycle[k] = cycle;
+      if (lnk_dato_flit[DAT_LAST_LSB]) last_rsp_cycle = cycle;
+    end
+    if (lnk_rspo_valid) begin
+      automatic int c = int'(lnk_rspo_flit[RSP_CLIENT_LSB+:5]);
+      automatic int t = int'(lnk_rspo_flit[RSP_TXN_LSB+:8]);
+      automatic int k = key(c, t);
+      automatic logic [3:0] op = lnk_rspo_flit[RSP_OP_LSB+:4];
+      if (op == RSP_PULL) begin
+        automatic payload_t p = payloads[k];
+        automatic logic [5:0] trk = lnk_rspo_flit[RSP_TRK_LSB+:6];
+        automatic int last_c = 0;
+        for (int ch = 0; ch < CHUNKS; ch++) if (p.wmask[ch*8+:8] != 0) last_c = ch;
+        for (int ch = 0; ch < CHUNKS; ch++) begin
+          if (p.wmask[ch*8+:8] != 0) begin
+            automatic logic [DAT_W-1:0] d = '0;
+            d[DAT_OP_LSB+:3] = DAT_PAYLOAD;
+            d[DAT_CLIENT_LSB+:5] = 5'(c);
+            d[DAT_TXN_LSB+:8] = 8'(t);
+            d[DAT_TRK_LSB+:6] = trk;
+            d[DAT_CHUNK_LSB+:2] = 2'(ch);
+            d[DAT_WVAL_LSB+:8] = p.wmask[ch*8+:8];
+            d[DAT_BE_LSB+:32] = p.be[ch*32+:32];
+            d[DAT_LAST_LSB] = (ch == last_c);
+            d[DAT_DATA_LSB+:256] = p.data[ch*256+:256];
+            dati_q.push_back(d);
+          end
+        end
+      end else begin
+        automatic result_t r;
+        r.done = 1'b1;
+        r.rsp_op = op;
+        r.err = lnk_rspo_flit[RSP_ERR_LSB+:4];
+        r.is_dat = 1'b0;
+        r.dat_op = '0;
+        r.data = '0;
+        r.got = '0;
+        r.poison = '0;
+        results[k] = r;
+      end
+    end
+    if (lnk_dato_valid) begin
+      automatic int c = int'(lnk_dato_flit[DAT_CLIENT_LSB+:5]);
+      automatic int t = int'(lnk_dato_flit[DAT_TXN_LSB+:8]);
+      automatic int k = key(c, t);
+      automatic int ch = int'(lnk_dato_flit[DAT_CHUNK_LSB+:2]);
+      automatic result_t r;
+      if (results.exists(k)) r = results[k];
+      else r = '{default: '0};
+      r.is_dat = 1'b1;
+      r.dat_op = lnk_dato_flit[DAT_OP_LSB+:3];
+      r.data[ch*256+:256] = lnk_dato_flit[DAT_DATA_LSB+:256];
+      r.got[ch*8+:8] = lnk_dato_flit[DAT_WVAL_LSB+:8];
+      r.poison[ch*4+:4] = lnk_dato_flit[DAT_POISON_LSB+:4];
+      if (lnk_dato_flit[DAT_LAST_LSB]) r.done = 1'b1;
+      results[k] = r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Client caches: owned words answer forwards
+  // ---------------------------------------------------------------------------
+  logic [31:0] owned_data[NUM_CLIENTS][logic [LADDR_W-1:0]][int];
+
+  function automatic bit owns(input int c, input logic [LADDR_W-1:0] la, input int w);
+    return owned_data[c].exists(la) && owned_data[c][la].exists(w);
+  endfunction
+
+  task automatic send_fwd_data(input int c, input logic [5:0] trk, input logic [LADDR_W-1:0] la,
+                               input wmask_t words, input bit keeps);
+    automatic int last_c = 0;
+    for (int ch = 0; ch < CHUNKS; ch++) if (words[ch*8+:8] != 0) last_c = ch;
+    for (int ch = 0; ch < CHUNKS; ch++) begin
+      if (words[ch*8+:8] != 0) begin
+        automatic logic [DAT_W-1:0] d = '0;
+        d[DAT_OP_LSB+:3] = DAT_FWDDATA;
+        d[DAT_CLIENT_LSB+:5] = 5'(c);
+        d[DAT_TRK_LSB+:6] = trk;
+        d[DAT_CHUNK_LSB+:2] = 2'(ch);
+        d[DAT_WVAL_LSB+:8] = words[ch*8+:8];
+        d[DAT_BE_LSB+:32] = word_bytes(words) [ch*32+:32];
+        d[DAT_LAST_LSB] = (ch == last_c);
+        d[DAT_KEEPS_LSB] = keeps;
+        for (int w = 0; w < 8; w++) begin
+          if (words[ch*8+w] && owns(c, la, ch * 8 + w)) begin
+            d[DAT_DATA_LSB+w*32+:32] = owned_data[c][la][ch*8+w];
+          end
+        end
+        dati_q.push_back(d);
+      end
+    end
+  endtask
+
+  task automatic send_rsp(input int c, input logic [3:0] op, input logic [5:0] trk,
+                          input wmask_t words);
+    logic [RSP_W-1:0] f = '0;
+    f[RSP_OP_LSB+:4] = op;
+    f[RSP_CLIENT_LSB+:5] = 5'(c);
+    f[RSP_TRK_LSB+:6] = trk;
+    f[RSP_WMASK_LSB+:32] = 32'(words);
+    rspi_q.push_back(f);
+  endtask
+
+  always @(posedge clk) begin
+    if (lnk_fwd_valid) begin
+      automatic logic [2:0] op = lnk_fwd_flit[FWD_OP_LSB+:3];
+      automatic int c = int'(lnk_fwd_flit[FWD_DST_LSB+:5]);
+      automatic logic [LADDR_W-1:0] la = LADDR_W'(lnk_fwd_flit[FWD_LADDR_LSB+:46]);
+      automatic wmask_t words = WORDS'(lnk_fwd_flit[FWD_WMASK_LSB+:32]);
+      automatic logic [5:0] trk = lnk_fwd_flit[FWD_TRK_LSB+:6];
+      automatic bit any_owned = 1'b0;
+      fwd_count[op]++;
+      for (int w = 0; w < WORDS; w++) if (words[w] && owns(c, la, w)) any_owned = 1'b1;
+      case (op)
+        FWD_INV: send_rsp(c, RSP_INVACK, trk, words);
+        FWD_REQV: begin
+          if (any_owned) send_fwd_data(c, trk, la, words, 1'b0);
+          else send_rsp(c, RSP_NOTOWNER, trk, words);
+        end
+        FWD_REQO: begin
+          if (any_owned) send_rsp(c, RSP_FWDACK, trk, words);
+          else send_rsp(c, RSP_NOTOWNER, trk, words);
+        end
+        default: begin
+          if (any_owned) send_fwd_data(c, trk, la, words, op == FWD_REQS);
+          else send_rsp(c, RSP_NOTOWNER, trk, words);
+        end
+      endcase
+      if (op != FWD_REQV && op != FWD_INV) begin
+        for (int w = 0; w < WORDS; w++) begin
+          if (words[w] && owns(c, la, w)) owned_data[c][la].delete(w);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI memory
+  // ---------------------------------------------------------------------------
+  line_t mem[logic [LADDR_W-1:0]];
+  typedef struct {
+    int ready_at;
+    logic [5:0] id;
+    logic [LADDR_W-1:0] la;
+  } rd_t;
+  rd_t rd_q[$];
+  logic [LADDR_W-1:0] aw_q[$];
+  logic [5:0] awid_q[$];
+  logic [5:0] b_q[$];
+  int r_beat = 0;
+  int r_beats = 0;
+  logic [LADDR_W-1:0] err_line = '1;
+  line_t w_line;
+  int w_beat = 0;
+
+  function automatic line_t mem_line(input logic [LADDR_W-1:0] la);
+    line_t l;
+    if (mem.exists(la)) return mem[la];
+    for (int w = 0; w < WORDS; w++) l[w*32+:32] = {16'(la), 8'hA0, 8'(w)};
+    return l;
+  endfunction
+
+  always @(posedge clk) begin
+    if (axi_arvalid) begin
+      axi_reads++;
+      rd_q.push_back('{ready_at: cycle + mem_latency - 1, id: axi_arid,
+                     la: LADDR_W'(axi_araddr >> LINE_SHIFT)});
+    end
+    if (axi_rvalid && axi_rready) begin
+      r_beats++;
+      if (axi_rlast) begin
+        void'(rd_q.pop_front());
+        r_beat = 0;
+      end else begin
+        r_beat++;
+      end
+    end
+    axi_rvalid <= 1'b0;
+    if (axi_rvalid && !axi_rready) begin
+      axi_rvalid <= 1'b1;
+    end else if (rd_q.size() > 0 && rd_q[0].ready_at <= cycle) begin
+      automatic line_t l = mem_line(rd_q[0].la);
+      axi_rvalid <= 1'b1;
+      axi_rid <= rd_q[0].id;
+      axi_rdata <= l[r_beat*256+:256];
+      axi_rlast <= (r_beat == CHUNKS - 1);
+      axi_rresp  <= (rd_q[0].la == err_line && r_beat == CHUNKS - 1) ? AXI_RESP_SLVERR :
+          AXI_RESP_OKAY;
+    end
+
+    if (axi_awvalid) begin
+      aw_q.push_back(LADDR_W'(axi_awaddr >> LINE_SHIFT));
+      awid_q.push_back(axi_awid);
+    end
+    if (axi_wvalid) begin
+      for (int b = 0; b < 32; b++) begin
+        if (axi_wstrb[b]) w_line[w_beat*256+b*8+:8] = axi_wdata[b*8+:8];
+      end
+      w_beat++;
+      if (axi_wlast) begin
+        automatic logic [LADDR_W-1:0] la = aw_q.pop_front();
+        automatic line_t old = mem_line(la);
+        for (int b = 0; b < LINE_BYTES; b++) old[b*8+:8] = w_line[b*8+:8];
+        mem[la] = old;
+        b_q.push_back(awid_q.pop_front());
+        w_beat = 0;
+        axi_writes++;
+      end
+    end
+    if (axi_bvalid && axi_bready) axi_bvalid <= 1'b0;
+    if ((!axi_bvalid || axi_bready) && b_q.size() > 0) begin
+      axi_bvalid <= 1'b1;
+      axi_bid    <= b_q.pop_front();
+      axi_bresp  <= AXI_RESP_OKAY;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+  // ---------------------------------------------------------------------------
+  function automatic wmask_t wbit(input int w);
+    return wmask_t'(1) << w;
+  endfunction
+
+  function automatic logic [31:0] word_of(input line_t l, input int w);
+    return l[w*32+:32];
+  endfunction
+
+  task automatic do_req(input int c, input logic [2:0] op, input logic [LADDR_W-1:0] la,
+                        input wmask_t wm, input line_t data, input logic [LINE_BYTES-1:0] be,
+                        output result_t r);
+    int txn;
+    send_req(c, op, la, wm, data, be, 3'd0, 1'b0, txn);
+    wait_result(c, txn, r);
+  endtask
+
+  task automatic read_word(input int c, input logic [LADDR_W-1:0] la, input int w,
+                           output logic [31:0] v);
+    result_t r;
+    do_req(c, REQ_V, la, wbit(w), '0, '0, r);
+    if (!r.is_dat || r.dat_op != DAT_RSPV) fail($sformatf("ReqV %0h.%0d: not RspV", la, w));
+    if (!r.got[w]) fail($sformatf("ReqV %0h.%0d: word missing", la, w));
+    v = word_of(r.data, w);
+  endtask
+
+  task automatic expect_word(input int c, input logic [LADDR_W-1:0] la, input int w,
+                             input logic [31:0] exp, input string what);
+    logic [31:0] v;
+    read_word(c, la, w, v);
+    if (v !== exp) fail($sformatf("%s: word %0h.%0d is %08h, expected %08h", what, la, w, v, exp));
+    else $display("[%0d] ok   %s: %08h", cycle, what, v);
+  endtask
+
+  task automatic take_owner(input int c, input logic [LADDR_W-1:0] la, input int w,
+                            input logic [31:0] v);
+    result_t r;
+    do_req(c, REQ_O, la, wbit(w), '0, '0, r);
+    if (r.rsp_op !== RSP_RSPO)
+      fail($sformatf("ReqO %0h.%0d by %0d: op %0d err %0d", la, w, c, r.rsp_op, r.err));
+    owned_data[c][la][w] = v;
+  endtask
+
+  task automatic write_word(input int c, input logic [LADDR_W-1:0] la, input int w,
+                            input logic [31:0] v, input logic [3:0] be4);
+    result_t r;
+    line_t d = '0;
+    logic [LINE_BYTES-1:0] be = '0;
+    d[w*32+:32] = v;
+    be[w*4+:4]  = be4;
+    do_req(c, REQ_WT, la, wbit(w), d, be, r);
+    if (r.rsp_op !== RSP_RSPWT)
+      fail($sformatf("ReqWT %0h.%0d: op %0d err %0d", la, w, r.rsp_op, r.err));
+  endtask
+
+`ifndef SLICE_PERF
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+  localparam logic [LADDR_W-1:0] LA = 'h101;
+  localparam logic [LADDR_W-1:0] LB = 'h102;
+
+  initial begin
+    result_t r;
+    logic [31:0] v;
+    int txn;
+    int f0;
+    int reads0;
+
+    for (int c = 0; c < NUM_CLIENTS; c++) next_txn[c] = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    lnk_rdy_i = 1'b1;
+    wait (init_done);
+    repeat (10) @(posedge clk);
+
+    // 1: ReqV miss, then hit
+    reads0 = axi_reads;
+    expect_word(0, LA, 3, mem_line(LA) [3*32+:32], "ReqV miss");
+    expect_word(0, LA, 3, mem_line(LA) [3*32+:32], "ReqV hit");
+    if (axi_reads != reads0 + 1) fail($sformatf("expected one fill, saw %0d", axi_reads - reads0));
+
+    // 2: ReqO, then a ReqV forwarded to the owner
+    take_owner(1, LA, 5, 32'h1111_5555);
+    f0 = fwd_count[FWD_REQV];
+    expect_word(0, LA, 5, 32'h1111_5555, "forwarded ReqV");
+    if (fwd_count[FWD_REQV] != f0 + 1) fail("no forwarded ReqV");
+    if (!owns(1, LA, 5)) fail("owner lost O after forwarded ReqV");
+
+    // 3: two clients take disjoint words of one line, no revocation
+    f0 = fwd_count[FWD_RVKO] + fwd_count[FWD_REQO] + fwd_count[FWD_REQODATA];
+    take_owner(2, LA, 6, 32'h2222_6666);
+    take_owner(3, LA, 7, 32'h3333_7777);
+    if (fwd_count[FWD_RVKO] + fwd_count[FWD_REQO] + fwd_count[FWD_REQODATA] != f0)
+      fail("disjoint ReqO caused a revocation or forward");
+    else $display("[%0d] ok   disjoint ReqO without revocation", cycle);
+
+    // 4: byte write through on an owned word revokes it
+    f0 = fwd_count[FWD_RVKO];
+    write_word(0, LA, 5, 32'h0000_00AB, 4'b0001);
+    if (fwd_count[FWD_RVKO] != f0 + 1) fail("ReqWT on an owned word sent no RvkO");
+    expect_word(0, LA, 5, 32'h1111_55AB, "ReqWT after RvkO");
+
+    // 5: writeback of an owned word
+    begin
+      line_t d = '0;
+      d[6*32+:32] = 32'hCAFE_0006;
+      do_req(2, REQ_WB, LA, wbit(6), d, word_bytes(wbit(6)), r);
+      if (r.rsp_op !== RSP_RSPWB) fail($sformatf("ReqWB: op %0d", r.rsp_op));
+      owned_data[2][LA].delete(6);
+      expect_word(0, LA, 6, 32'hCAFE_0006, "ReqWB data");
+    end
+
+    // 6: ReqS makes a sharer, ReqWT invalidates it
+    if (SHARERS == 0) begin
+      do_req(3, REQ_S, LB, '1, '0, '0, r);
+      if (r.rsp_op !== RSP_ERR || r.err !== ERR_REQS_OFF) fail("ReqS not refused without sharers");
+      else $display("[%0d] ok   ReqS refused without sharers", cycle);
+      write_word(0, LB, 1, 32'hBEEF_0001, 4'hF);
+      expect_word(1, LB, 1, 32'hBEEF_0001, "ReqWT miss");
+    end else begin
+      do_req(3, REQ_S, LB, '1, '0, '0, r);
+      if (!r.is_dat || r.dat_op != DAT_RSPS || r.got != '1) fail("ReqS: no full RspS");
+      else if (r.data !== mem_line(LB)) fail("ReqS: wrong data");
+      else $display("[%0d] ok   ReqS", cycle);
+      f0 = fwd_count[FWD_INV];
+      write_word(0, LB, 1, 32'hBEEF_0001, 4'hF);
+      if (fwd_count[FWD_INV] != f0 + 1) fail("ReqWT on a shared line sent no Inv");
+      expect_word(1, LB, 1, 32'hBEEF_0001, "ReqWT after Inv");
+    end
+
+    // 7: atomic add
+    begin
+      line_t d = '0;
+      d[2*32+:32] = 32'd5;
+      send_req(0, REQ_WTDATA, LB, wbit(2), d, '0, AMO_ADD, AMO_SIZE_32, txn);
+      wait_result(0, txn, r);
+      if (!r.is_dat || r.dat_op != DAT_RSPWTDATA) fail("atomic: no RspWT+data");
+      else if (word_of(r.data, 2) !== mem_line(LB) [2*32+:32])
+        fail($sformatf("atomic: old value %08h", word_of(r.data, 2)));
+      expect_word(0, LB, 2, mem_line(LB) [2*32+:32] + 32'd5, "atomic add");
+    end
+
+    // 8: eviction of lines whose words are all owned
+    begin
+      logic [LADDR_W-1:0] set_lines[5];
+      int writes0;
+      for (int k = 0; k < 5; k++) set_lines[k] = LADDR_W'('h200 + k * NUM_SETS);
+      for (int k = 0; k < NUM_WAYS; k++) take_owner(1, set_lines[k], 0, 32'hE000_0000 + k);
+      writes0 = axi_writes;
+      f0 = fwd_count[FWD_RVKO];
+      expect_word(0, set_lines[4], 0, mem_line(set_lines[4]) [31:0], "miss into a full set");
+      if (fwd_count[FWD_RVKO] != f0 + 1) fail("eviction sent no RvkO");
+      repeat (50) @(posedge clk);
+      if (axi_writes != writes0 + 1) fail("evicted owned line not written back");
+      for (int k = 0; k < NUM_WAYS; k++) begin
+        if (!owns(1, set_lines[k], 0)) begin
+          expect_word(2, set_lines[k], 0, 32'hE000_0000 + k, "evicted owned word");
+        end
+      end
+    end
+
+    // 9: unloaded read hit latency
+    repeat (30) @(posedge clk);
+    send_req(0, REQ_V, LA, wbit(3), '0, '0, 3'd0, 1'b0, txn);
+    wait_result(0, txn, r);
+    begin
+      automatic int lat = first_dat_cycle[key(0, txn)] - accept_cycle[key(0, txn)];
+      if (lat > 16) fail($sformatf("read hit latency %0d cycles", lat));
+      else $display("[%0d] ok   read hit latency %0d cycles", cycle, lat);
+    end
+
+    // 10: ReqS to a line owned entirely by one S-capable client
+    if (SHARERS != 0) begin
+      logic [LADDR_W-1:0] lc = 'h103;
+      do_req(1, REQ_O, lc, '1, '0, '0, r);
+      if (r.rsp_op !== RSP_RSPO) fail("ReqO of a whole line refused");
+      for (int w = 0; w < WORDS; w++) owned_data[1][lc][w] = 32'hC100_0000 + w;
+      f0 = fwd_count[FWD_REQS];
+      do_req(2, REQ_S, lc, '1, '0, '0, r);
+      if (fwd_count[FWD_REQS] != f0 + 1) fail("no forwarded ReqS to the single owner");
+      if (!r.is_dat || r.dat_op != DAT_RSPS) fail("ReqS to an O line: no RspS");
+      else if (word_of(r.data, 9) !== 32'hC100_0009) fail("ReqS to an O line: wrong data");
+      else $display("[%0d] ok   forwarded ReqS", cycle);
+      f0 = fwd_count[FWD_INV];
+      write_word(0, lc, 4, 32'h0404_0404, 4'hF);
+      if (fwd_count[FWD_INV] != f0 + 2)
+        fail($sformatf("expected Inv to two sharers, saw %0d", fwd_count[FWD_INV] - f0));
+      expect_word(3, lc, 4, 32'h0404_0404, "write after two sharers");
+      expect_word(3, lc, 9, 32'hC100_0009, "forwarded ReqS data in the array");
+    end
+
+    // 11: ReqS to a line owned by two accelerators revokes both
+    if (SHARERS != 0) begin
+      logic [LADDR_W-1:0] ld = 'h104;
+      take_owner(1, ld, 0, 32'hD100_0000);
+      take_owner(2, ld, 8, 32'hD200_0008);
+      f0 = fwd_count[FWD_RVKO];
+      do_req(3, REQ_S, ld, '1, '0, '0, r);
+      if (fwd_count[FWD_RVKO] != f0 + 2) fail("ReqS to a two-owner line: expected two RvkO");
+      if (word_of(r.data, 0) !== 32'hD100_0000 || word_of(r.data, 8) !== 32'hD200_0008)
+        fail("ReqS to a two-owner line: wrong data");
+      else $display("[%0d] ok   ReqS revokes two owners", cycle);
+    end
+
+    // 12: ReqO+data on a word owned by another client
+    begin
+      logic [LADDR_W-1:0] le = 'h105;
+      take_owner(1, le, 2, 32'hE100_0002);
+      f0 = fwd_count[FWD_REQODATA];
+      do_req(2, REQ_ODATA, le, wbit(2) | wbit(3), '0, '0, r);
+      if (fwd_count[FWD_REQODATA] != f0 + 1) fail("ReqO+data: no forward to the owner");
+      if (!r.is_dat || r.dat_op != DAT_RSPODATA) fail("ReqO+data: no RspO+data");
+      else if (word_of(
+              r.data, 2
+          ) !== 32'hE100_0002 || word_of(
+              r.data, 3
+          ) !== mem_line(
+              le
+          ) [3*32+:32])
+        fail("ReqO+data: wrong data");
+      else $display("[%0d] ok   ReqO+data from an owner", cycle);
+      owned_data[2][le][2] = 32'hE200_0002;
+      owned_data[2][le][3] = 32'hE200_0003;
+      expect_word(0, le, 3, 32'hE200_0003, "ReqV after ReqO+data");
+    end
+
+    // 13: a request naming a word its sender owns
+    begin
+      logic [LADDR_W-1:0] le = 'h105;
+      f0 = fwd_count[FWD_REQV];
+      do_req(2, REQ_V, le, wbit(2), '0, '0, r);
+      if (r.rsp_op !== RSP_ERR || r.err !== ERR_OWNED) fail("own word: no ERR_OWNED");
+      else if (fwd_count[FWD_REQV] != f0) fail("own word: forward sent");
+      else $display("[%0d] ok   ERR_OWNED", cycle);
+    end
+
+    // 14: ReqWB racing a ReqWT on the same word
+    begin
+      logic [LADDR_W-1:0] lf = 'h106;
+      int t_wb;
+      int t_wt;
+      line_t dwb = '0;
+      line_t dwt = '0;
+      logic [LINE_BYTES-1:0] bwt = '0;
+      result_t r2;
+      take_owner(1, lf, 5, 32'h5555_5555);
+      dwb[5*32+:32] = 32'h1234_5678;
+      owned_data[1][lf][5] = 32'h1234_5678;
+      dwt[5*32+:32] = 32'h0000_AA00;
+      bwt[5*4+1] = 1'b1;
+      send_req(1, REQ_WB, lf, wbit(5), dwb, word_bytes(wbit(5)), 3'd0, 1'b0, t_wb);
+      send_req(0, REQ_WT, lf, wbit(5), dwt, bwt, 3'd0, 1'b0, t_wt);
+      wait_result(1, t_wb, r);
+      wait_result(0, t_wt, r2);
+      if (r.rsp_op !== RSP_RSPWB || r2.rsp_op !== RSP_RSPWT) fail("WB/WT race: wrong responses");
+      if (owned_data[1][lf].exists(5)) owned_data[1][lf].delete(5);
+      expect_word(3, lf, 5, 32'h1234_AA78, "ReqWB racing ReqWT");
+    end
+
+    // 15: back-to-back atomics to one word
+    begin
+      logic [LADDR_W-1:0] lg = 'h107;
+      int tx[20];
+      int first_done;
+      expect_word(0, lg, 0, mem_line(lg) [31:0], "atomic line fill");
+      for (int k = 0; k < 20; k++) begin
+        line_t d = '0;
+        d[31:0] = 32'd1;
+        send_req(k % 3, REQ_WTDATA, lg, wbit(0), d, '0, AMO_ADD, AMO_SIZE_32, tx[k]);
+      end
+      for (int k = 0; k < 20; k++) begin
+        wait_result(k % 3, tx[k], r);
+        if (k == 0) first_done = cycle;
+      end
+      $display("[%0d] info 20 atomics, %0d cycles from first to last response", cycle,
+               cycle - first_done);
+      expect_word(0, lg, 0, mem_line(lg) [31:0] + 32'd20, "20 atomic adds");
+    end
+
+    // 18: upgrade of a shared line with ReqO+data for the whole line
+    if (SHARERS != 0) begin
+      logic [LADDR_W-1:0] lj = 'h10A;
+      do_req(3, REQ_S, lj, '1, '0, '0, r);
+      do_req(2, REQ_S, lj, '1, '0, '0, r);
+      f0 = fwd_count[FWD_INV];
+      do_req(3, REQ_ODATA, lj, '1, '0, '0, r);
+      if (fwd_count[FWD_INV] != f0 + 1) fail("upgrade: expected one Inv");
+      if (!r.is_dat || r.dat_op != DAT_RSPODATA || r.data !== mem_line(lj))
+        fail("upgrade: no RspO+data with the line");
+      else $display("[%0d] ok   upgrade of a shared line", cycle);
+      for (int w = 0; w < WORDS; w++) owned_data[3][lj][w] = 32'hF300_0000 + w;
+      f0 = fwd_count[FWD_INV];
+      expect_word(0, lj, 7, 32'hF300_0007, "ReqV after upgrade");
+      if (fwd_count[FWD_INV] != f0) fail("upgrade: sharer left behind");
+    end
+
+    // 16: an owner that answers NotOwner
+    begin
+      logic [LADDR_W-1:0] lh = 'h108;
+      take_owner(3, lh, 9, 32'h3333_0009);
+      owned_data[3][lh].delete(9);
+      do_req(0, REQ_V, lh, wbit(9), '0, '0, r);
+      if (!r.is_dat || r.poison[4] !== 1'b1) fail("NotOwner: RspV without poison");
+      else $display("[%0d] ok   NotOwner gives poisoned RspV", cycle);
+      f0 = fwd_count[FWD_REQV];
+      do_req(0, REQ_V, lh, wbit(9), '0, '0, r);
+      if (fwd_count[FWD_REQV] != f0) fail("NotOwner: word still recorded as owned");
+      if (r.poison[4] !== 1'b1) fail("NotOwner: word not poisoned in the array");
+    end
+
+    // 17: fill read errors
+    begin
+      logic [LADDR_W-1:0] li = 'h109;
+      err_line = li;
+      do_req(1, REQ_O, li, wbit(1), '0, '0, r);
+      if (r.rsp_op !== RSP_ERR || r.err !== ERR_FILL) fail("fill error: ReqO not refused");
+      else $display("[%0d] ok   fill error refuses ReqO", cycle);
+      do_req(0, REQ_V, li, wbit(1) | wbit(12), '0, '0, r);
+      if (!r.is_dat || r.poison[0] !== 1'b0 || r.poison[6] !== 1'b1)
+        fail($sformatf("fill error: RspV poison %b", r.poison));
+      else $display("[%0d] ok   fill error poisons the failed chunk only", cycle);
+      err_line = '1;
+      expect_word(0, li, 1, mem_line(li) [1*32+:32], "refill after a fill error");
+    end
+
+    repeat (20) @(posedge clk);
+    if (errors == 0) begin
+      $display("PASS: tb_slice");
+    end else begin
+      $display("FAIL: tb_slice, %0d errors", errors);
+    end
+    $finish;
+  end
+
+`else
+  // ---------------------------------------------------------------------------
+  // Uniform hit mix throughput
+  // ---------------------------------------------------------------------------
+  // Each client works on its own lines: LINES_PER words lines for writes and
+  // ownership, and one line for ReqS that is never owned. No two outstanding
+  // requests name the same word.
+
+  localparam LINES_PER = 4;
+  localparam MEASURE = 10000;
+
+  typedef struct {
+    int client;
+    logic [2:0] op;
+    logic [LADDR_W-1:0] la;
+    int word;
+  } pend_t;
+
+  pend_t pend[int];
+  bit busy_word[logic [LADDR_W-1:0]][int];
+  bit own_word[logic [LADDR_W-1:0]][int];
+  int accepted = 0;
+  bit measuring = 1'b0;
+
+  int stall_credit = 0;
+  int stall_empty = 0;
+  int full_trk = 0;
+  always @(posedge clk) begin
+    if (measuring && lnk_req_valid) accepted++;
+    if (measuring && !lnk_req_valid && req_q.size() == 0) stall_empty++;
+    if (measuring && !lnk_req_valid && req_q.size() != 0) stall_credit++;
+    if (measuring && !dut.u_trk.two_free) full_trk++;
+  end
+
+  function automatic logic [LADDR_W-1:0] own_line(input int c, input int k);
+    return LADDR_W'('h1000 + (c * (LINES_PER + 1) + k) * 7);
+  endfunction
+
+  task automatic retire();
+    int keys[$];
+    foreach (pend[k]) if (results.exists(k) && results[k].done) keys.push_back(k);
+    foreach (keys[i]) begin
+      automatic pend_t   p = pend[keys[i]];
+      automatic result_t r = results[keys[i]];
+      if (r.rsp_op == RSP_ERR && !r.is_dat) fail($sformatf("op %0d refused, err %0d", p.op, r.err));
+      case (p.op)
+        REQ_O, REQ_ODATA: own_word[p.la][p.word] = 1'b1;
+        REQ_WB: own_word[p.la].delete(p.word);
+        default: ;
+      endcase
+      if (p.op != REQ_S) busy_word[p.la].delete(p.word);
+      else busy_word[p.la].delete(-1);
+      pend.delete(keys[i]);
+      results.delete(keys[i]);
+    end
+  endtask
+
+  task automatic issue_one();
+    int c = $urandom_range(NUM_CLIENTS - 1);
+    logic [2:0] op = 3'($urandom_range(6));
+    logic [LADDR_W-1:0] la;
+    int w;
+    int txn;
+    line_t d = '0;
+    if (op == REQ_S) begin
+      la = own_line(c, LINES_PER);
+      if (busy_word.exists(la) && busy_word[la].num() != 0) return;
+      busy_word[la][-1] = 1'b1;
+      send_req(c, REQ_S, la, '1, '0, '0, 3'd0, 1'b0, txn);
+      pend[key(c, txn)] = '{client: c, op: op, la: la, word: -1};
+      return;
+    end
+    la = own_line(c, $urandom_range(LINES_PER - 1));
+    w  = $urandom_range(WORDS - 1);
+    if (busy_word.exists(la) && busy_word[la].exists(w)) return;
+    if (op == REQ_WB) begin
+      if (!(own_word.exists(la) && own_word[la].exists(w))) return;
+    end else if (own_word.exists(la) && own_word[la].exists(w)) begin
+      return;
+    end
+    busy_word[la][w] = 1'b1;
+    d[w*32+:32] = $urandom;
+    send_req(c, op, la, wbit(w), d, word_bytes(wbit(w)), AMO_ADD, AMO_SIZE_32, txn);
+    pend[key(c, txn)] = '{client: c, op: op, la: la, word: w};
+  endtask
+
+  initial begin
+    result_t r;
+    int start;
+    for (int c = 0; c < NUM_CLIENTS; c++) next_txn[c] = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    lnk_rdy_i = 1'b1;
+    wait (init_done);
+    repeat (10) @(posedge clk);
+
+    // make every line resident
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      for (int k = 0; k <= LINES_PER; k++) begin
+        logic [31:0] v;
+        read_word(c, own_line(c, k), 0, v);
+      end
+    end
+
+    // warm up, then measure
+    for (int t = 0; t < 1000 + MEASURE; t++) begin
+      if (t == 1000) begin
+        measuring = 1'b1;
+        start = cycle;
+      end
+      retire();
+      for (int a = 0; a < 8 && req_q.size() < 4; a++) issue_one();
+      @(posedge clk);
+    end
+    measuring = 1'b0;
+    $display("[%0d] info %0d requests accepted in %0d cycles: %0.3f per cycle", cycle, accepted,
+             cycle - start, real'(accepted) / real'(cycle - start));
+    $display(
+        "[%0d] info cycles without REQ: %0d queue empty, %0d no credit; %0d cycles with trackers full",
+        cycle, stall_empty, stall_credit, full_trk);
+    if (real'(accepted) / real'(cycle - start) < 0.85) fail("throughput below 0.85");
+    repeat (2000) begin
+      retire();
+      @(posedge clk);
+    end
+    if (pend.num() != 0) fail($sformatf("%0d requests never completed", pend.num()));
+
+    // ReqV misses to fresh lines at 120-cycle memory latency
+    mem_latency = 120;
+    begin
+      int next_line = 'h40000;
+      int beats0;
+      int max_out = 0;
+      int window = 5000;
+      for (int t = 0; t < 1000 + window; t++) begin
+        if (t == 1000) begin
+          beats0 = r_beats;
+          start  = cycle;
+        end
+        retire();
+        for (int a = 0; a < 4 && req_q.size() < 4; a++) begin
+          automatic int c = $urandom_range(NUM_CLIENTS - 1);
+          automatic int txn;
+          automatic logic [LADDR_W-1:0] la = LADDR_W'(next_line);
+          next_line++;
+          busy_word[la][0] = 1'b1;
+          send_req(c, REQ_V, la, wbit(0), '0, '0, 3'd0, 1'b0, txn);
+          pend[key(c, txn)] = '{client: c, op: REQ_V, la: la, word: 0};
+        end
+        if (t >= 1000 && rd_q.size() > max_out) max_out = rd_q.size();
+        @(posedge clk);
+      end
+      $display("[%0d] info miss stream: %0.2f fill bytes per cycle, %0d reads outstanding at most",
+               cycle, real'(r_beats - beats0) * 32.0 / real'(cycle - start), max_out);
+      if (real'(r_beats - beats0) * 32.0 / real'(cycle - start) < 23.5)
+        fail("miss bandwidth below 23.5 bytes per cycle");
+      if (max_out < 47) fail("fewer than 47 misses in flight");
+      repeat (3000) begin
+        retire();
+        @(posedge clk);
+      end
+      if (pend.num() != 0) fail($sformatf("%0d misses never completed", pend.num()));
+    end
+
+    if (errors == 0) $display("PASS: tb_slice perf");
+    else $display("FAIL: tb_slice perf, %0d errors", errors);
+    $finish;
+  end
+`endif
+
+  initial begin
+    #400000;
+    $display("FAIL: tb_slice, global timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,529 @@
+// ============================================================================
+// shn_llc_owner.v : owner engine, forwards, revocations and answers
+// ============================================================================
+
+module shn_llc_owner #(
+    parameter SLICE_ID     = 0,
+    parameter NUM_SETS     = 512,
+    parameter NUM_WAYS     = 16,
+    parameter LINE_BYTES   = 64,
+    parameter NUM_CLIENTS  = 32,
+    parameter NUM_TRACKERS = 48,
+    parameter PADDR_WIDTH  = 48,
+    parameter NUM_VBUFS    = 8
+) (
+    clk,
+    rst_n,
+    rg_s_capable,
+    dp_res_valid,
+    dp_res_trk,
+    dp_res_kind,
+    dp_res_data,
+    dp_res_poison,
+    dp_res_owner,
+    tk_op_all,
+    tk_src_all,
+    tk_laddr_all,
+    tk_be_all,
+    tk_fwd_all,
+    tk_vic_laddr_all,
+    tk_vic_owned_all,
+    tk_vb_id_all,
+    tk_vmode_all,
+    tk_ans_ok_all,
+    tk_pl_ok_all,
+    tk_fmode_all,
+    oe_resv,
+    oe_room,
+    sd_fwd_valid,
+    sd_fwd_ready,
+    sd_fwd_flit,
+    np_fwdo_valid,
+    np_fwdo_ready,
+    np_fwdo_flit,
+    oe_sent_valid,
+    oe_sent_trk,
+    oe_done_valid,
+    oe_done_trk,
+    oe_done_err,
+    oe_done_sown_valid,
+    oe_done_sown,
+    np_rspi_valid,
+    np_rspi_flit,
+    np_rspi_pop,
+    np_dati_valid,
+    np_dati_flit,
+    np_dati_pop,
+    an_rsp_valid,
+    an_rsp_trk,
+    an_rsp_op,
+    an_rsp_wmask,
+    an_dat_valid,
+    an_dat_trk,
+    an_dat_keeps,
+    pl_valid,
+    pl_trk,
+    pl_chunk,
+    pl_be,
+    pl_last,
+    pz_valid,
+    pz_trk,
+    pz_gran,
+    ax_valid,
+    ax_trk,
+    ax_words,
+    lb_nw_valid,
+    lb_nw_gnt,
+    lb_nw_trk,
+    lb_nw_chunk,
+    lb_nw_be,
+    lb_nw_amo,
+    lb_nw_data,
+    tk_vpz_valid,
+    tk_vpz_gnt,
+    tk_vpz_id,
+    tk_vpz_words,
+    ms_vbw_valid,
+    ms_vbw_id,
+    ms_vbw_wmask,
+    ms_vbw_data,
+    ms_vbw_poison,
+    ev_fwd,
+    ev_rvk,
+    log_proto_valid,
+    log_proto_client,
+    log_proto_trk
+);
+
+  `include "shn_msg.vh"
+  `include "shn_cfg.vh"
+  `include "shn_core.vh"
+
+  localparam NT = NUM_TRACKERS;
+  localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
+  localparam OWN_W = WORDS * CLIENT_W;
+  localparam JOB_W = TRK_W + 1 + WORDS + OWN_W + 3 + CLIENT_W + LADDR_W;
+  localparam RESV_W = $clog2(OE_DEPTH + 1) + 1;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_CLIENTS-1:0] rg_s_capable;
+
+  input wire dp_res_valid;
+  input wire [TRK_W-1:0] dp_res_trk;
+  input wire [DK_W-1:0] dp_res_kind;
+  input wire [LINE_W-1:0] dp_res_data;
+  input wire [GRANULES-1:0] dp_res_poison;
+  input wire [OWN_W-1:0] dp_res_owner;
+
+  input wire [NT*3-1:0] tk_op_all;
+  input wire [NT*CLIENT_W-1:0] tk_src_all;
+  input wire [NT*LADDR_W-1:0] tk_laddr_all;
+  input wire [NT*LINE_BYTES-1:0] tk_be_all;
+  input wire [NT*WORDS-1:0] tk_fwd_all;
+  input wire [NT*LADDR_W-1:0] tk_vic_laddr_all;
+  input wire [NT*WORDS-1:0] tk_vic_owned_all;
+  input wire [NT*VB_W-1:0] tk_vb_id_all;
+  input wire [NT-1:0] tk_vmode_all;
+  input wire [NT-1:0] tk_ans_ok_all;
+  input wire [NT-1:0] tk_pl_ok_all;
+  input wire [NT-1:0] tk_fmode_all;
+
+  input wire oe_resv;
+  output wire oe_room;
+
+  input wire sd_fwd_valid;
+  output wire sd_fwd_ready;
+  input wire [FWD_W-1:0] sd_fwd_flit;
+  output wire np_fwdo_valid;
+  input wire np_fwdo_ready;
+  output wire [FWD_W-1:0] np_fwdo_flit;
+
+  output wire oe_sent_valid;
+  output wire [TRK_W-1:0] oe_sent_trk;
+  output wire oe_done_valid;
+  output wire [TRK_W-1:0] oe_done_trk;
+  output wire oe_done_err;
+  output wire oe_done_sown_valid;
+  output wire [CLIENT_W-1:0] oe_done_sown;
+
+  input wire np_rspi_valid;
+  // answers carry only opcode, client, tracker and word mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RSP_W-1:0] np_rspi_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire np_rspi_pop;
+  input wire np_dati_valid;
+  input wire [DAT_W-1:0] np_dati_flit;
+  output wire np_dati_pop;
+
+  output wire an_rsp_valid;
+  output wire [TRK_W-1:0] an_rsp_trk;
+  output wire [3:0] an_rsp_op;
+  output wire [WORDS-1:0] an_rsp_wmask;
+  output wire an_dat_valid;
+  output wire [TRK_W-1:0] an_dat_trk;
+  output wire an_dat_keeps;
+  output wire pl_valid;
+  output wire [TRK_W-1:0] pl_trk;
+  output wire [CHUNK_IDX_W-1:0] pl_chunk;
+  output wire [31:0] pl_be;
+  output wire pl_last;
+  output wire pz_valid;
+  output wire [TRK_W-1:0] pz_trk;
+  output wire [GRANULES-1:0] pz_gran;
+  output wire ax_valid;
+  output wire [TRK_W-1:0] ax_trk;
+  output wire [WORDS-1:0] ax_words;
+
+  output wire lb_nw_valid;
+  input wire lb_nw_gnt;
+  output wire [TRK_W-1:0] lb_nw_trk;
+  output wire [CHUNK_IDX_W-1:0] lb_nw_chunk;
+  output wire [31:0] lb_nw_be;
+  output wire lb_nw_amo;
+  output wire [255:0] lb_nw_data;
+
+  input wire tk_vpz_valid;
+  output wire tk_vpz_gnt;
+  input wire [VB_W-1:0] tk_vpz_id;
+  input wire [WORDS-1:0] tk_vpz_words;
+  output reg ms_vbw_valid;
+  output reg [VB_W-1:0] ms_vbw_id;
+  output reg [WORDS-1:0] ms_vbw_wmask;
+  output reg [LINE_W-1:0] ms_vbw_data;
+  output reg [GRANULES-1:0] ms_vbw_poison;
+
+  output wire ev_fwd;
+  output wire ev_rvk;
+  output wire log_proto_valid;
+  output wire [CLIENT_W-1:0] log_proto_client;
+  output wire [TRK_W-1:0] log_proto_trk;
+
+  function automatic [GRANULES-1:0] word_gran;
+    input [WORDS-1:0] words;
+    integer g;
+    begin
+      for (g = 0; g < GRANULES; g = g + 1) begin
+        word_gran[g] = words[2*g] | words[2*g+1];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job capture from data results
+  // ---------------------------------------------------------------------------
+  wire res_vic = (dp_res_kind == DK_VIC);
+  wire res_own = (dp_res_kind == DK_LBUF) || (dp_res_kind == DK_OWN);
+  wire [WORDS-1:0] res_words = res_vic ? tk_vic_owned_all[dp_res_trk*WORDS+:WORDS] :
+                                         tk_fwd_all[dp_res_trk*WORDS+:WORDS];
+  wire [2:0] res_op = tk_op_all[dp_res_trk*3+:3];
+  wire [CLIENT_W-1:0] res_src = tk_src_all[dp_res_trk*CLIENT_W+:CLIENT_W];
+  wire [LADDR_W-1:0] res_laddr = res_vic ? tk_vic_laddr_all[dp_res_trk*LADDR_W+:LADDR_W] :
+                                           tk_laddr_all[dp_res_trk*LADDR_W+:LADDR_W];
+  wire push = dp_res_valid && (res_vic || res_own) && (res_words != {WORDS{1'b0}});
+
+  wire [JOB_W-1:0] head;
+  wire empty;
+  wire full;
+  wire [$clog2(OE_DEPTH+1)-1:0] count;
+  wire pop;
+
+  shn_fifo #(
+      .DEPTH(OE_DEPTH),
+      .WIDTH(JOB_W)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data({res_laddr, res_src, res_op, dp_res_owner, res_words, res_vic, dp_res_trk}),
+      .pop      (pop),
+      .pop_data (head),
+      .full     (full),
+      .empty    (empty),
+      .count    (count)
+  );
+
+  // reservations taken at T3 become jobs when the data result returns
+  reg [RESV_W-1:0] resv_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resv_q <= {RESV_W{1'b0}};
+    end else begin
+      resv_q <= resv_q + {{(RESV_W - 1) {1'b0}}, oe_resv} - {{(RESV_W - 1) {1'b0}}, push};
+    end
+  end
+
+  assign oe_room = ({{(RESV_W - $clog2(OE_DEPTH + 1)) {1'b0}}, count} + resv_q) < OE_DEPTH;
+
+  // ---------------------------------------------------------------------------
+  // Forwarding, one owner per cycle
+  // ---------------------------------------------------------------------------
+  wire [TRK_W-1:0] h_trk = head[0+:TRK_W];
+  wire h_vic = head[TRK_W];
+  wire [WORDS-1:0] h_words = head[TRK_W+1+:WORDS];
+  wire [OWN_W-1:0] h_owner = head[TRK_W+1+WORDS+:OWN_W];
+  wire [2:0] h_op = head[TRK_W+1+WORDS+OWN_W+:3];
+  wire [CLIENT_W-1:0] h_src = head[TRK_W+1+WORDS+OWN_W+3+:CLIENT_W];
+  wire [LADDR_W-1:0] h_laddr = head[TRK_W+1+WORDS+OWN_W+3+CLIENT_W+:LADDR_W];
+
+  reg [WORDS-1:0] sent_q;
+  wire [WORDS-1:0] remain = h_words & ~sent_q;
+  wire [WORDS-1:0] first = remain & (~remain + 1'b1);
+
+  reg [CLIENT_W-1:0] cur_owner;
+  reg [CLIENT_W-1:0] lead_owner;
+  reg [WORDS-1:0] grp;
+  reg [WORDS-1:0] is_src;
+  reg single;
+  integer w;
+
+  always @(*) begin
+    cur_owner  = {CLIENT_W{1'b0}};
+    lead_owner = {CLIENT_W{1'b0}};
+    for (w = WORDS - 1; w >= 0; w = w - 1) begin
+      if (first[w]) begin
+        cur_owner = h_owner[w*CLIENT_W+:CLIENT_W];
+      end
+      if (h_words[w]) begin
+        lead_owner = h_owner[w*CLIENT_W+:CLIENT_W];
+      end
+    end
+    single = 1'b1;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      grp[w] = remain[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == cur_owner);
+      is_src[w] = h_words[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == h_src);
+      if (h_words[w] && (h_owner[w*CLIENT_W+:CLIENT_W] != lead_owner)) begin
+        single = 1'b0;
+      end
+    end
+  end
+
+  // A request naming a word that its own sender owns is refused before any
+  // forward leaves.
+  wire h_err = !empty && !h_vic && (sent_q == {WORDS{1'b0}}) && (is_src != {WORDS{1'b0}});
+  wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single &&
+                 rg_s_capable[lead_owner];
+
+  reg [2:0] fop;
+  always @(*) begin
+    if (h_vic) begin
+      fop = FWD_RVKO;
+    end else begin
+      case (h_op)
+        REQ_V:     fop = FWD_REQV;
+        REQ_S:     fop = h_s_fwd ? FWD_REQS : FWD_RVKO;
+        REQ_O:     fop = FWD_REQO;
+        REQ_ODATA: fop = FWD_REQODATA;
+        default:   fop = FWD_RVKO;
+      endcase
+    end
+  end
+
+  wire [WORDS-1:0] fwd_mask = h_s_fwd ? remain : grp;
+  wire oe_fwd_valid = !empty && !h_err && (remain != {WORDS{1'b0}});
+  wire oe_fwd_ready;
+  wire send = oe_fwd_valid && oe_fwd_ready;
+  wire last_send = send && ((remain & ~fwd_mask) == {WORDS{1'b0}});
+
+  assign pop = !empty && (h_err || (remain == {WORDS{1'b0}}) || last_send);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= {WORDS{1'b0}};
+    end else if (pop) begin
+      sent_q <= {WORDS{1'b0}};
+    end else if (send) begin
+      sent_q <= sent_q | fwd_mask;
+    end
+  end
+
+  wire [FWD_W-1:0] oe_flit = {
+    {{(MSG_TRK_W - TRK_W) {1'b0}}, h_trk},
+    {{(MSG_WMASK_W - WORDS) {1'b0}}, fwd_mask},
+    {{(MSG_LADDR_W - LADDR_W) {1'b0}}, h_laddr},
+    SLICE_ID[MSG_SLICE_W-1:0],
+    {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, cur_owner},
+    fop
+  };
+
+  assign oe_sent_valid      = send;
+  assign oe_sent_trk        = h_trk;
+  assign oe_done_valid      = pop;
+  assign oe_done_trk        = h_trk;
+  assign oe_done_err        = h_err;
+  assign oe_done_sown_valid = pop && h_s_fwd && !h_err;
+  assign oe_done_sown       = lead_owner;
+  assign ev_fwd             = send && (fop != FWD_RVKO);
+  assign ev_rvk             = send && (fop == FWD_RVKO);
+
+  // ---------------------------------------------------------------------------
+  // FWD output, forwards and Inv alternate
+  // ---------------------------------------------------------------------------
+  reg  inv_first_q;
+  wire pick_inv = sd_fwd_valid && (inv_first_q || !oe_fwd_valid);
+
+  assign np_fwdo_valid = oe_fwd_valid || sd_fwd_valid;
+  assign np_fwdo_flit  = pick_inv ? sd_fwd_flit : oe_flit;
+  assign sd_fwd_ready  = np_fwdo_ready && pick_inv;
+  assign oe_fwd_ready  = np_fwdo_ready && !pick_inv;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_first_q <= 1'b0;
+    end else if (np_fwdo_valid && np_fwdo_ready) begin
+      inv_first_q <= !pick_inv;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RSP answers
+  // ---------------------------------------------------------------------------
+  // An answer of the wrong kind is mapped onto an expected one. While a
+  // tracker waits for Inv answers any answer counts as InvAck, and an InvAck
+  // or a FwdAck to a forward other than ReqO counts as NotOwner. Answers for
+  // a tracker that waits for none are dropped.
+
+  wire [3:0] ri_op = np_rspi_flit[RSP_OP_LSB+:RSP_OP_W];
+  wire [TRK_W-1:0] ri_trk = np_rspi_flit[RSP_TRK_LSB+:TRK_W];
+  wire [WORDS-1:0] ri_wmask = np_rspi_flit[RSP_WMASK_LSB+:WORDS];
+  wire [CLIENT_W-1:0] ri_client = np_rspi_flit[RSP_CLIENT_LSB+:CLIENT_W];
+  wire ri_vic = tk_vmode_all[ri_trk];
+  wire ri_ok = tk_ans_ok_all[ri_trk];
+  wire ri_fmode = tk_fmode_all[ri_trk];
+  wire ri_reqo = !ri_vic && (tk_op_all[ri_trk*3+:3] == REQ_O);
+  wire ri_answer = (ri_op == RSP_FWDACK) || (ri_op == RSP_INVACK) || (ri_op == RSP_NOTOWNER);
+
+  reg [3:0] ri_kind;
+  always @(*) begin
+    if (!ri_fmode) begin
+      ri_kind = RSP_INVACK;
+    end else if ((ri_op == RSP_FWDACK) && ri_reqo) begin
+      ri_kind = RSP_FWDACK;
+    end else begin
+      ri_kind = RSP_NOTOWNER;
+    end
+  end
+
+  wire ri_take = ri_ok && ri_answer;
+  wire ri_notowner = ri_take && (ri_kind == RSP_NOTOWNER);
+
+  // victim buffer writes: data result first, then poison for NotOwner, then
+  // owner data
+  wire vbw_res = dp_res_valid && res_vic;
+  wire vbw_rsp = np_rspi_valid && ri_notowner && ri_vic && !vbw_res;
+
+  assign np_rspi_pop  = np_rspi_valid && (!(ri_notowner && ri_vic) || !vbw_res);
+  assign an_rsp_valid = np_rspi_pop && ri_take;
+  assign an_rsp_trk   = ri_trk;
+  assign an_rsp_op    = ri_kind;
+  assign an_rsp_wmask = ri_wmask;
+
+  // ---------------------------------------------------------------------------
+  // DAT answers and payloads
+  // ---------------------------------------------------------------------------
+  wire [2:0] di_op = np_dati_flit[DAT_OP_LSB+:DAT_OP_W];
+  wire [CLIENT_W-1:0] di_client = np_dati_flit[DAT_CLIENT_LSB+:CLIENT_W];
+  wire [TRK_W-1:0] di_trk = np_dati_flit[DAT_TRK_LSB+:TRK_W];
+  wire [CHUNK_IDX_W-1:0] di_chunk = np_dati_flit[DAT_CHUNK_LSB+:CHUNK_IDX_W];
+  wire [7:0] di_wval = np_dati_flit[DAT_WVAL_LSB+:8];
+  wire [31:0] di_be = np_dati_flit[DAT_BE_LSB+:32];
+  wire di_last = np_dati_flit[DAT_LAST_LSB];
+  wire [3:0] di_poison = np_dati_flit[DAT_POISON_LSB+:4];
+  wire di_keeps = np_dati_flit[DAT_KEEPS_LSB];
+  wire [255:0] di_data = np_dati_flit[DAT_DATA_LSB+:256];
+
+  wire di_payload = (di_op == DAT_PAYLOAD);
+  wire di_fwddata = (di_op == DAT_FWDDATA);
+  wire di_ok = di_payload ? tk_pl_ok_all[di_trk] : (di_fwddata && tk_ans_ok_all[di_trk]);
+  wire di_data_used = di_ok && (di_payload || (tk_fmode_all[di_trk] &&
+                      !(!tk_vmode_all[di_trk] && (tk_op_all[di_trk*3+:3] == REQ_O))));
+  wire di_vic = tk_vmode_all[di_trk] && !di_payload;
+  wire di_amo = di_payload && (tk_op_all[di_trk*3+:3] == REQ_WTDATA);
+  wire [31:0] di_protect = tk_be_all[di_trk*LINE_BYTES+di_chunk*32+:32];
+
+  reg [31:0] di_word_be;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < 32; b = b + 1) begin
+      di_word_be[b] = di_wval[b/4];
+    end
+  end
+
+  wire vbw_dat = np_dati_valid && di_data_used && di_vic && !vbw_res && !vbw_rsp;
+  assign tk_vpz_gnt   = tk_vpz_valid && !vbw_res && !vbw_rsp && !vbw_dat;
+
+  assign lb_nw_valid  = np_dati_valid && di_data_used && !di_vic;
+  assign lb_nw_trk    = di_trk;
+  assign lb_nw_chunk  = di_chunk;
+  assign lb_nw_be     = di_payload ? di_be : (di_word_be & ~di_protect);
+  assign lb_nw_amo    = di_amo;
+  assign lb_nw_data   = di_data;
+
+  assign np_dati_pop  = np_dati_valid && (!di_data_used || (di_vic ? vbw_dat : lb_nw_gnt));
+
+  assign pl_valid     = np_dati_pop && di_payload && di_ok;
+  assign pl_trk       = di_trk;
+  assign pl_chunk     = di_chunk;
+  assign pl_be        = di_be;
+  assign pl_last      = di_last;
+  assign an_dat_valid = np_dati_pop && di_fwddata && di_ok && di_last;
+  assign an_dat_trk   = di_trk;
+  assign an_dat_keeps = di_keeps;
+
+  // protocol log: NotOwner, mapped answers and dropped flits
+  wire ri_odd = np_rspi_pop && (!ri_take || (ri_kind != ri_op));
+  wire di_odd = np_dati_pop && !di_ok;
+  assign log_proto_valid  = ri_odd || di_odd;
+  assign log_proto_client = ri_odd ? ri_client : di_client;
+  assign log_proto_trk    = ri_odd ? ri_trk : di_trk;
+
+  // victim buffer write port
+  wire [WORDS-1:0] di_line_words = {{(WORDS - 8) {1'b0}}, di_wval} << (di_chunk * 8);
+  wire [GRANULES-1:0] di_line_pois = {{(GRANULES - 4) {1'b0}}, di_poison} << (di_chunk * 4);
+
+  // words carried by owner data, so words missing from it count as NotOwner
+  assign ax_valid = np_dati_pop && di_fwddata && di_ok;
+  assign ax_trk   = di_trk;
+  assign ax_words = di_line_words;
+
+  // poison of flits that land in the line buffer
+  assign pz_valid = np_dati_pop && di_data_used && !di_vic && (di_poison != 4'd0);
+  assign pz_trk   = di_trk;
+  assign pz_gran  = di_line_pois;
+
+  always @(*) begin
+    ms_vbw_valid  = 1'b0;
+    ms_vbw_id     = tk_vb_id_all[dp_res_trk*VB_W+:VB_W];
+    ms_vbw_wmask  = ~tk_vic_owned_all[dp_res_trk*WORDS+:WORDS];
+    ms_vbw_data   = dp_res_data;
+    ms_vbw_poison = dp_res_poison;
+    if (vbw_res) begin
+      ms_vbw_valid = 1'b1;
+    end else if (vbw_rsp) begin
+      ms_vbw_valid  = 1'b1;
+      ms_vbw_id     = tk_vb_id_all[ri_trk*VB_W+:VB_W];
+      ms_vbw_wmask  = ri_wmask;
+      ms_vbw_data   = {LINE_W{1'b0}};
+      ms_vbw_poison = word_gran(ri_wmask);
+    end else if (vbw_dat) begin
+      ms_vbw_valid  = 1'b1;
+      ms_vbw_id     = tk_vb_id_all[di_trk*VB_W+:VB_W];
+      ms_vbw_wmask  = di_line_words;
+      ms_vbw_data   = {CHUNKS{di_data}};
+      ms_vbw_poison = di_line_pois;
+    end else if (tk_vpz_valid) begin
+      ms_vbw_valid  = 1'b1;
+      ms_vbw_id     = tk_vpz_id;
+      ms_vbw_wmask  = tk_vpz_words;
+      ms_vbw_data   = {LINE_W{1'b0}};
+      ms_vbw_poison = word_gran(tk_vpz_words);
+    end
+  end
+
+  wire unused_full = full;
+
+endmodule

@@ -1,0 +1,448 @@
+// ============================================================================
+// shn_llc_resp.v : response builder for RSP and DAT flits
+// ============================================================================
+
+module shn_llc_resp #(
+    parameter SLICE_ID     = 0,
+    parameter NUM_SETS     = 512,
+    parameter NUM_WAYS     = 16,
+    parameter LINE_BYTES   = 64,
+    parameter NUM_CLIENTS  = 32,
+    parameter NUM_TRACKERS = 48,
+    parameter PADDR_WIDTH  = 48
+) (
+    clk,
+    rst_n,
+    dp_res_valid,
+    dp_res_trk,
+    dp_res_kind,
+    dp_res_data,
+    dp_res_poison,
+    tk_op_all,
+    tk_src_all,
+    tk_txn_all,
+    tk_wmask_all,
+    tk_be_all,
+    tk_fwd_all,
+    tk_ferr_all,
+    tp_resv_iss,
+    tp_resv_drop,
+    rs_dat_room,
+    lb_dpw_valid,
+    lb_dpw_trk,
+    lb_dpw_be,
+    lb_dpw_data,
+    tk_drsp_valid,
+    tk_drsp_ready,
+    tk_drsp_trk,
+    tk_drsp_op,
+    tk_drsp_src,
+    tk_drsp_txn,
+    tk_drsp_wmask,
+    tk_drsp_poison,
+    lb_rb_valid,
+    lb_rb_gnt,
+    lb_rb_trk,
+    lb_rdata,
+    ms_beat_valid,
+    ms_beat_ready,
+    ms_beat_trk,
+    ms_beat_chunk,
+    ms_beat_data,
+    ms_beat_poison,
+    ms_beat_err,
+    ms_beat_last,
+    lb_bw_valid,
+    lb_bw_gnt,
+    lb_bw_trk,
+    lb_bw_chunk,
+    lb_bw_be,
+    lb_bw_data,
+    bt_valid,
+    bt_trk,
+    bt_chunk,
+    bt_poison,
+    bt_err,
+    bt_last,
+    tk_rsp_valid,
+    tk_rsp_ready,
+    tk_rsp_op,
+    tk_rsp_err,
+    tk_rsp_trk,
+    tk_rsp_src,
+    tk_rsp_txn,
+    tk_rsp_wmask,
+    np_rspo_valid,
+    np_rspo_ready,
+    np_rspo_flit,
+    np_dato_valid,
+    np_dato_ready,
+    np_dato_flit
+);
+
+  `include "shn_msg.vh"
+  `include "shn_cfg.vh"
+  `include "shn_core.vh"
+
+  localparam NT = NUM_TRACKERS;
+  localparam ENT_W = LINE_W + WORDS + 3 + CLIENT_W + 8 + TRK_W + GRANULES;
+  localparam CNT_W = $clog2(RS_DAT_DEPTH + 1);
+  localparam SUM_W = CNT_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  input wire dp_res_valid;
+  input wire [TRK_W-1:0] dp_res_trk;
+  input wire [DK_W-1:0] dp_res_kind;
+  input wire [LINE_W-1:0] dp_res_data;
+  input wire [GRANULES-1:0] dp_res_poison;
+
+  input wire [NT*3-1:0] tk_op_all;
+  input wire [NT*CLIENT_W-1:0] tk_src_all;
+  input wire [NT*8-1:0] tk_txn_all;
+  input wire [NT*WORDS-1:0] tk_wmask_all;
+  input wire [NT*LINE_BYTES-1:0] tk_be_all;
+  input wire [NT*WORDS-1:0] tk_fwd_all;
+  input wire [NT-1:0] tk_ferr_all;
+
+  input wire tp_resv_iss;
+  input wire tp_resv_drop;
+  output wire rs_dat_room;
+
+  output wire lb_dpw_valid;
+  output wire [TRK_W-1:0] lb_dpw_trk;
+  output wire [LINE_BYTES-1:0] lb_dpw_be;
+  output wire [LINE_W-1:0] lb_dpw_data;
+
+  input wire tk_drsp_valid;
+  output wire tk_drsp_ready;
+  input wire [TRK_W-1:0] tk_drsp_trk;
+  input wire [2:0] tk_drsp_op;
+  input wire [CLIENT_W-1:0] tk_drsp_src;
+  input wire [7:0] tk_drsp_txn;
+  input wire [WORDS-1:0] tk_drsp_wmask;
+  input wire [GRANULES-1:0] tk_drsp_poison;
+  output wire lb_rb_valid;
+  input wire lb_rb_gnt;
+  output wire [TRK_W-1:0] lb_rb_trk;
+  input wire [LINE_W-1:0] lb_rdata;
+
+  input wire ms_beat_valid;
+  output wire ms_beat_ready;
+  input wire [TRK_W-1:0] ms_beat_trk;
+  input wire [CHUNK_IDX_W-1:0] ms_beat_chunk;
+  input wire [255:0] ms_beat_data;
+  input wire [3:0] ms_beat_poison;
+  input wire ms_beat_err;
+  input wire ms_beat_last;
+  output wire lb_bw_valid;
+  input wire lb_bw_gnt;
+  output wire [TRK_W-1:0] lb_bw_trk;
+  output wire [CHUNK_IDX_W-1:0] lb_bw_chunk;
+  output wire [31:0] lb_bw_be;
+  output wire [255:0] lb_bw_data;
+  output wire bt_valid;
+  output wire [TRK_W-1:0] bt_trk;
+  output wire [CHUNK_IDX_W-1:0] bt_chunk;
+  output wire [3:0] bt_poison;
+  output wire bt_err;
+  output wire bt_last;
+
+  input wire tk_rsp_valid;
+  output wire tk_rsp_ready;
+  input wire [3:0] tk_rsp_op;
+  input wire [3:0] tk_rsp_err;
+  input wire [TRK_W-1:0] tk_rsp_trk;
+  input wire [CLIENT_W-1:0] tk_rsp_src;
+  input wire [7:0] tk_rsp_txn;
+  input wire [WORDS-1:0] tk_rsp_wmask;
+  output wire np_rspo_valid;
+  input wire np_rspo_ready;
+  output wire [RSP_W-1:0] np_rspo_flit;
+
+  output wire np_dato_valid;
+  input wire np_dato_ready;
+  output wire [DAT_W-1:0] np_dato_flit;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic [LINE_BYTES-1:0] word_bytes;
+    input [WORDS-1:0] words;
+    integer w;
+    begin
+      for (w = 0; w < WORDS; w = w + 1) begin
+        word_bytes[w*4+:4] = {4{words[w]}};
+      end
+    end
+  endfunction
+
+  function automatic [2:0] dat_op_of;
+    input [2:0] op;
+    begin
+      case (op)
+        REQ_S:      dat_op_of = DAT_RSPS;
+        REQ_ODATA:  dat_op_of = DAT_RSPODATA;
+        REQ_WTDATA: dat_op_of = DAT_RSPWTDATA;
+        default:    dat_op_of = DAT_RSPV;
+      endcase
+    end
+  endfunction
+
+  function automatic [31:0] chunk_be;
+    input [7:0] wval;
+    integer b;
+    begin
+      for (b = 0; b < 32; b = b + 1) begin
+        chunk_be[b] = wval[b/4];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RSP flits
+  // ---------------------------------------------------------------------------
+  assign np_rspo_valid = tk_rsp_valid;
+  assign tk_rsp_ready = np_rspo_ready;
+  assign np_rspo_flit = {
+    tk_rsp_err,
+    {{(MSG_WMASK_W - WORDS) {1'b0}}, tk_rsp_wmask},
+    {{(MSG_TRK_W - TRK_W) {1'b0}}, tk_rsp_trk},
+    tk_rsp_txn,
+    SLICE_ID[MSG_SLICE_W-1:0],
+    {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, tk_rsp_src},
+    tk_rsp_op
+  };
+
+  // ---------------------------------------------------------------------------
+  // Data results
+  // ---------------------------------------------------------------------------
+  wire [2:0] res_op = tk_op_all[dp_res_trk*3+:3];
+  wire [WORDS-1:0] res_wmask = tk_wmask_all[dp_res_trk*WORDS+:WORDS];
+  wire [WORDS-1:0] res_fwd = tk_fwd_all[dp_res_trk*WORDS+:WORDS];
+  wire res_resp = dp_res_valid && (dp_res_kind == DK_RESP);
+
+  assign lb_dpw_valid = dp_res_valid && (dp_res_kind == DK_LBUF);
+  assign lb_dpw_trk   = dp_res_trk;
+  assign lb_dpw_be    = word_bytes(res_wmask & ~res_fwd);
+  assign lb_dpw_data  = dp_res_data;
+
+  // ---------------------------------------------------------------------------
+  // Line buffer responses
+  // ---------------------------------------------------------------------------
+  // One line buffer read is in flight at a time. Its data goes into the queue
+  // the cycle after the read, or waits in a skid register when a data result
+  // takes the queue input in that cycle.
+
+  reg lbr_pend_q;
+  reg [ENT_W-LINE_W-1:0] lbr_info_q;
+  reg skid_valid_q;
+  reg [ENT_W-1:0] skid_q;
+
+  wire [CNT_W-1:0] count;
+  reg [CNT_W-1:0] resv_q;
+  wire [SUM_W-1:0] used = {2'b00, count} + {2'b00, resv_q} +
+                          {{(SUM_W - 1) {1'b0}}, lbr_pend_q} +
+                          {{(SUM_W - 1) {1'b0}}, skid_valid_q};
+
+  assign rs_dat_room = (used < RS_DAT_DEPTH);
+
+  wire lbr_room = (used + {{(SUM_W - 1) {1'b0}}, tp_resv_iss}) < RS_DAT_DEPTH;
+  assign lb_rb_valid   = tk_drsp_valid && lbr_room && !lbr_pend_q && !skid_valid_q;
+  assign lb_rb_trk     = tk_drsp_trk;
+  assign tk_drsp_ready = lb_rb_gnt;
+
+  // ---------------------------------------------------------------------------
+  // DAT response queue
+  // ---------------------------------------------------------------------------
+  // Entry: data, words to send, DAT opcode, client, txn, tracker, poison.
+
+  wire [WORDS-1:0] res_words = (res_op == REQ_S) ? {WORDS{1'b1}} : res_wmask;
+  wire [ENT_W-1:0] res_ent = {
+    dp_res_poison,
+    dp_res_trk,
+    tk_txn_all[dp_res_trk*8+:8],
+    tk_src_all[dp_res_trk*CLIENT_W+:CLIENT_W],
+    dat_op_of(res_op),
+    res_words,
+    dp_res_data
+  };
+  wire [ENT_W-1:0] lbr_ent = {lbr_info_q, lb_rdata};
+
+  wire q_push = res_resp || skid_valid_q || lbr_pend_q;
+  wire [ENT_W-1:0] q_in = res_resp ? res_ent : (skid_valid_q ? skid_q : lbr_ent);
+  wire [ENT_W-1:0] q_head;
+  wire q_empty;
+  wire q_full;
+  wire q_pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbr_pend_q   <= 1'b0;
+      lbr_info_q   <= {(ENT_W - LINE_W) {1'b0}};
+      skid_valid_q <= 1'b0;
+      skid_q       <= {ENT_W{1'b0}};
+      resv_q       <= {CNT_W{1'b0}};
+    end else begin
+      lbr_pend_q <= lb_rb_gnt;
+      if (lb_rb_gnt) begin
+        lbr_info_q <= {
+          tk_drsp_poison, tk_drsp_trk, tk_drsp_txn, tk_drsp_src, tk_drsp_op, tk_drsp_wmask
+        };
+      end
+      if (lbr_pend_q && res_resp) begin
+        skid_valid_q <= 1'b1;
+        skid_q       <= lbr_ent;
+      end else if (skid_valid_q && !res_resp) begin
+        skid_valid_q <= 1'b0;
+      end
+      resv_q <= resv_q + {{(CNT_W - 1) {1'b0}}, tp_resv_iss}
+                       - {{(CNT_W - 1) {1'b0}}, tp_resv_drop}
+                       - {{(CNT_W - 1) {1'b0}}, res_resp};
+    end
+  end
+
+  shn_fifo #(
+      .DEPTH(RS_DAT_DEPTH),
+      .WIDTH(ENT_W)
+  ) u_datq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (q_push),
+      .push_data(q_in),
+      .pop      (q_pop),
+      .pop_data (q_head),
+      .full     (q_full),
+      .empty    (q_empty),
+      .count    (count)
+  );
+
+  wire [LINE_W-1:0] h_data = q_head[0+:LINE_W];
+  wire [WORDS-1:0] h_words = q_head[LINE_W+:WORDS];
+  wire [2:0] h_op = q_head[LINE_W+WORDS+:3];
+  wire [CLIENT_W-1:0] h_src = q_head[LINE_W+WORDS+3+:CLIENT_W];
+  wire [7:0] h_txn = q_head[LINE_W+WORDS+3+CLIENT_W+:8];
+  wire [TRK_W-1:0] h_trk = q_head[LINE_W+WORDS+3+CLIENT_W+8+:TRK_W];
+  wire [GRANULES-1:0] h_pois = q_head[LINE_W+WORDS+3+CLIENT_W+8+TRK_W+:GRANULES];
+
+  // chunk walk of the head entry
+  reg [CHUNKS-1:0] sent_q;
+  reg [CHUNKS-1:0] has;
+  integer c;
+  always @(*) begin
+    for (c = 0; c < CHUNKS; c = c + 1) begin
+      has[c] = (h_words[c*8+:8] != 8'd0);
+    end
+  end
+
+  wire [CHUNKS-1:0] left = has & ~sent_q;
+  wire [CHUNKS-1:0] cur = left & (~left + 1'b1);
+  reg [CHUNK_IDX_W-1:0] cur_idx;
+  always @(*) begin
+    cur_idx = {CHUNK_IDX_W{1'b0}};
+    for (c = 0; c < CHUNKS; c = c + 1) begin
+      if (cur[c]) begin
+        cur_idx = c[CHUNK_IDX_W-1:0];
+      end
+    end
+  end
+  wire q_last = ((left & ~cur) == {CHUNKS{1'b0}});
+
+  wire [7:0] q_wval = h_words[cur_idx*8+:8];
+  wire [DAT_W-1:0] q_flit = {
+    h_data[cur_idx*256+:256],
+    1'b0,
+    h_pois[cur_idx*4+:4],
+    q_last,
+    chunk_be(q_wval),
+    q_wval,
+    {{(MSG_CHUNK_W - CHUNK_IDX_W) {1'b0}}, cur_idx},
+    {{(MSG_TRK_W - TRK_W) {1'b0}}, h_trk},
+    h_txn,
+    SLICE_ID[MSG_SLICE_W-1:0],
+    {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, h_src},
+    h_op
+  };
+
+  // ---------------------------------------------------------------------------
+  // Fill beats
+  // ---------------------------------------------------------------------------
+  // A ReqV miss is answered from the fill beats as they arrive, ahead of the
+  // response queue.
+
+  wire [2:0] b_op = tk_op_all[ms_beat_trk*3+:3];
+  wire [WORDS-1:0] b_wmask = tk_wmask_all[ms_beat_trk*WORDS+:WORDS];
+  wire [7:0] b_wval = b_wmask[ms_beat_chunk*8+:8];
+  wire b_need_flit = (b_op == REQ_V) && (b_wval != 8'd0);
+  wire [31:0] b_protect = (b_op == REQ_WT) ? tk_be_all[ms_beat_trk*LINE_BYTES+ms_beat_chunk*32+:32] :
+                                             32'd0;
+
+  reg [CHUNKS-1:0] b_has_above;
+  always @(*) begin
+    for (c = 0; c < CHUNKS; c = c + 1) begin
+      b_has_above[c] = (c > ms_beat_chunk) && (b_wmask[c*8+:8] != 8'd0);
+    end
+  end
+  wire b_resp_last = (b_has_above == {CHUNKS{1'b0}});
+
+  // a failed beat fails every later beat of its burst
+  wire b_failed = ms_beat_err || tk_ferr_all[ms_beat_trk];
+
+  assign lb_bw_valid = ms_beat_valid && (!b_need_flit || np_dato_ready);
+  assign lb_bw_trk   = ms_beat_trk;
+  assign lb_bw_chunk = ms_beat_chunk;
+  assign lb_bw_be    = ~b_protect;
+  assign lb_bw_data  = ms_beat_data;
+
+  wire beat_take = lb_bw_gnt;
+  wire beat_flit = beat_take && b_need_flit;
+
+  assign ms_beat_ready = beat_take;
+  assign bt_valid  = beat_take;
+  assign bt_trk    = ms_beat_trk;
+  assign bt_chunk  = ms_beat_chunk;
+  assign bt_poison = ms_beat_poison;
+  assign bt_err    = ms_beat_err;
+  assign bt_last   = ms_beat_last;
+
+  wire [DAT_W-1:0] b_flit = {
+    ms_beat_data,
+    1'b0,
+    ms_beat_poison | {4{b_failed}},
+    b_resp_last,
+    chunk_be(b_wval),
+    b_wval,
+    {{(MSG_CHUNK_W - CHUNK_IDX_W) {1'b0}}, ms_beat_chunk},
+    {{(MSG_TRK_W - TRK_W) {1'b0}}, ms_beat_trk},
+    tk_txn_all[ms_beat_trk*8+:8],
+    SLICE_ID[MSG_SLICE_W-1:0],
+    {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, tk_src_all[ms_beat_trk*CLIENT_W+:CLIENT_W]},
+    DAT_RSPV
+  };
+
+  // ---------------------------------------------------------------------------
+  // DAT output
+  // ---------------------------------------------------------------------------
+  wire q_send = !q_empty && !beat_flit && np_dato_ready;
+  assign q_pop = q_send && q_last;
+
+  assign np_dato_valid = beat_flit || !q_empty;
+  assign np_dato_flit = beat_flit ? b_flit : q_flit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= {CHUNKS{1'b0}};
+    end else if (q_pop) begin
+      sent_q <= {CHUNKS{1'b0}};
+    end else if (q_send) begin
+      sent_q <= sent_q | cur;
+    end
+  end
+
+  wire unused_full = q_full;
+
+endmodule

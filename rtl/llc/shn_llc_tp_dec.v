@@ -1,0 +1,711 @@
+// ============================================================================
+// shn_llc_tp_dec.v : tag pipeline T3 decision
+// ============================================================================
+
+module shn_llc_tp_dec #(
+    parameter NUM_SETS     = 512,
+    parameter NUM_WAYS     = 16,
+    parameter LINE_BYTES   = 64,
+    parameter NUM_CLIENTS  = 32,
+    parameter NUM_TRACKERS = 48,
+    parameter PADDR_WIDTH  = 48
+) (
+    t3_valid,
+    t3_pass,
+    t3_op,
+    t3_wmask,
+    t3_laddr,
+    t3_src,
+    t3_be,
+    t3_fwd,
+    t3_notown,
+    t3_keeps,
+    t3_sowner,
+    t3_wbmiss,
+    t3_fill_err,
+    t3_fpois,
+    t3_apois,
+    t3_hit,
+    t3_perr,
+    dep_any,
+    t3_wpt,
+    t3_vic_found,
+    t3_vic_way,
+    t3_hit_way,
+    hit_ent,
+    hit_shr,
+    vic_ent,
+    vic_shr,
+    oe_room,
+    sd_room,
+    ms_vb_free,
+    lb_rdata,
+    lb_amo_rdata,
+    wr_en,
+    wr_way,
+    wr_ent,
+    wr_shr,
+    plru_touch_en,
+    plru_way,
+    dk,
+    park,
+    fill_go,
+    dp_cmd_valid,
+    dp_cmd_op,
+    dp_cmd_way,
+    dp_cmd_wmask,
+    dp_cmd_be,
+    dp_cmd_wdata,
+    dp_cmd_own_mask,
+    dp_cmd_own_check,
+    dp_cmd_wpoison,
+    tp_up_next,
+    tp_up_after,
+    tp_up_rsp_op,
+    tp_up_rsp_err,
+    tp_up_wpt,
+    tp_up_retry_vb,
+    tp_up_retry_rsc,
+    tp_up_hold_words,
+    tp_up_park_hold,
+    tp_up_w_dp,
+    tp_up_w_own,
+    tp_up_w_inv,
+    tp_up_w_fill,
+    tp_up_w_vdp,
+    tp_up_way_valid,
+    tp_up_way,
+    tp_up_fwd_words,
+    tp_up_vic_act,
+    tp_up_vb_valid,
+    tp_up_vb_write,
+    sd_job_valid,
+    sd_job_laddr,
+    sd_job_vec,
+    oe_resv,
+    ms_vb_alloc,
+    ev_hit,
+    ev_miss
+);
+
+  `include "shn_msg.vh"
+  `include "shn_cfg.vh"
+  `include "shn_state.vh"
+  `include "shn_data.vh"
+  `include "shn_core.vh"
+
+  localparam TE_OWN_LSB = TAG_W;
+  localparam TE_ST_LSB = TAG_W + WORDS;
+  localparam TE_DIRTY = TAG_W + WORDS + LS_W;
+  localparam TE_W = TAG_W + WORDS + LS_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire t3_valid;
+  input wire [PASS_W-1:0] t3_pass;
+  input wire [2:0] t3_op;
+  input wire [WORDS-1:0] t3_wmask;
+  input wire [LADDR_W-1:0] t3_laddr;
+  input wire [CLIENT_W-1:0] t3_src;
+  input wire [LINE_BYTES-1:0] t3_be;
+  input wire [WORDS-1:0] t3_fwd;
+  input wire [WORDS-1:0] t3_notown;
+  input wire t3_keeps;
+  input wire [CLIENT_W-1:0] t3_sowner;
+  input wire [WORDS-1:0] t3_wbmiss;
+  input wire t3_fill_err;
+  input wire [GRANULES-1:0] t3_fpois;
+  input wire [GRANULES-1:0] t3_apois;
+  input wire t3_hit;
+  input wire t3_perr;
+  input wire dep_any;
+  input wire t3_wpt;
+  input wire t3_vic_found;
+  input wire [WAY_W-1:0] t3_vic_way;
+  input wire [WAY_W-1:0] t3_hit_way;
+  input wire [TE_W-1:0] hit_ent;
+  input wire [NUM_CLIENTS-1:0] hit_shr;
+  input wire [TE_W-1:0] vic_ent;
+  input wire [NUM_CLIENTS-1:0] vic_shr;
+  input wire oe_room;
+  input wire sd_room;
+  input wire ms_vb_free;
+  input wire [LINE_W-1:0] lb_rdata;
+  input wire [255:0] lb_amo_rdata;
+
+  output reg wr_en;
+  output reg [WAY_W-1:0] wr_way;
+  output reg [TE_W-1:0] wr_ent;
+  output reg [NUM_CLIENTS-1:0] wr_shr;
+  output reg plru_touch_en;
+  output reg [WAY_W-1:0] plru_way;
+  output reg [DK_W-1:0] dk;
+  output reg park;
+  output reg fill_go;
+  output reg dp_cmd_valid;
+  output reg [1:0] dp_cmd_op;
+  output reg [WAY_W-1:0] dp_cmd_way;
+  output reg [WORDS-1:0] dp_cmd_wmask;
+  output reg [LINE_BYTES-1:0] dp_cmd_be;
+  output reg [LINE_W-1:0] dp_cmd_wdata;
+  output reg [WORDS-1:0] dp_cmd_own_mask;
+  output reg dp_cmd_own_check;
+  output reg [GRANULES-1:0] dp_cmd_wpoison;
+  output reg [NX_W-1:0] tp_up_next;
+  output reg [AF_W-1:0] tp_up_after;
+  output reg [3:0] tp_up_rsp_op;
+  output reg [3:0] tp_up_rsp_err;
+  output reg tp_up_wpt;
+  output reg tp_up_retry_vb;
+  output reg tp_up_retry_rsc;
+  output reg [WORDS-1:0] tp_up_hold_words;
+  output reg tp_up_park_hold;
+  output reg tp_up_w_dp;
+  output reg tp_up_w_own;
+  output reg tp_up_w_inv;
+  output reg tp_up_w_fill;
+  output reg tp_up_w_vdp;
+  output reg tp_up_way_valid;
+  output reg [WAY_W-1:0] tp_up_way;
+  output reg [WORDS-1:0] tp_up_fwd_words;
+  output reg tp_up_vic_act;
+  output reg tp_up_vb_valid;
+  output reg tp_up_vb_write;
+  output reg sd_job_valid;
+  output reg [LADDR_W-1:0] sd_job_laddr;
+  output reg [NUM_CLIENTS-1:0] sd_job_vec;
+  output reg oe_resv;
+  output reg ms_vb_alloc;
+  output reg ev_hit;
+  output reg ev_miss;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic [TE_W-1:0] make_entry;
+    input [TAG_W-1:0] tag;
+    input [LS_W-1:0] state;
+    input [WORDS-1:0] owned;
+    input dirty;
+    reg [TE_W-2:0] body;
+    begin
+      body = {dirty, state, owned, tag};
+      make_entry = {^body, body};
+    end
+  endfunction
+
+  function automatic [LS_W-1:0] line_state;
+    input [WORDS-1:0] owned;
+    input [NUM_CLIENTS-1:0] sharers;
+    begin
+      if (owned != {WORDS{1'b0}}) begin
+        line_state = LS_O;
+      end else if (sharers != {NUM_CLIENTS{1'b0}}) begin
+        line_state = LS_S;
+      end else begin
+        line_state = LS_V;
+      end
+    end
+  endfunction
+
+  function automatic [LINE_BYTES-1:0] word_bytes;
+    input [WORDS-1:0] words;
+    integer w;
+    begin
+      for (w = 0; w < WORDS; w = w + 1) begin
+        word_bytes[w*4+:4] = {4{words[w]}};
+      end
+    end
+  endfunction
+
+  function automatic [GRANULES-1:0] word_gran;
+    input [WORDS-1:0] words;
+    integer g;
+    begin
+      for (g = 0; g < GRANULES; g = g + 1) begin
+        word_gran[g] = words[2*g] | words[2*g+1];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line and victim views
+  // ---------------------------------------------------------------------------
+  wire [SET_W-1:0] t3_set = t3_laddr[SET_W-1:0];
+  wire [TAG_W-1:0] t3_tag = t3_laddr[LADDR_W-1:SET_W];
+  wire [NUM_CLIENTS-1:0] t3_src_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << t3_src;
+  wire [NUM_CLIENTS-1:0] t3_sown_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << t3_sowner;
+
+  wire [LS_W-1:0] hit_state = hit_ent[TE_ST_LSB+:LS_W];
+  wire [WORDS-1:0] hit_owned = hit_ent[TE_OWN_LSB+:WORDS];
+  wire hit_dirty = hit_ent[TE_DIRTY];
+
+  wire [LS_W-1:0] vic_state = vic_ent[TE_ST_LSB+:LS_W];
+  wire [WORDS-1:0] vic_owned = vic_ent[TE_OWN_LSB+:WORDS];
+  wire vic_dirty = vic_ent[TE_DIRTY];
+  wire [TAG_W-1:0] vic_tag = vic_ent[TAG_W-1:0];
+
+  wire [WORDS-1:0] own_named = hit_owned & t3_wmask;
+  wire [NUM_CLIENTS-1:0] shr_other = hit_shr & ~t3_src_bit;
+
+  // Every valid victim takes a victim buffer. Only a dirty or owned one is
+  // read and written back; a clean one is dropped once its sharers are gone.
+  wire vic_valid = (vic_state != LS_I);
+  wire vic_need_vb = vic_valid;
+  wire vic_need_read = vic_valid && (vic_dirty || (vic_owned != {WORDS{1'b0}}));
+  wire vic_need_own = vic_valid && (vic_owned != {WORDS{1'b0}});
+  wire vic_need_inv = vic_valid && (vic_shr != {NUM_CLIENTS{1'b0}});
+
+  reg [LS_W-1:0] n_state;
+  reg [WORDS-1:0] n_owned;
+  reg [NUM_CLIENTS-1:0] n_shr;
+  reg n_dirty;
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+
+  task automatic do_park;
+    input wpt;
+    input retry_vb;
+    input retry_rsc;
+    begin
+      park             = 1'b1;
+      tp_up_next       = NX_PARK;
+      tp_up_wpt        = wpt;
+      tp_up_retry_vb   = retry_vb;
+      tp_up_retry_rsc  = retry_rsc;
+      tp_up_hold_words = (t3_op == REQ_S) ? {WORDS{1'b1}} : t3_wmask;
+      tp_up_park_hold  = 1'b1;
+    end
+  endtask
+
+  task automatic hit_write;
+    begin
+      wr_en  = 1'b1;
+      wr_way = t3_hit_way;
+      wr_ent = make_entry(t3_tag, n_state, n_owned, n_dirty);
+      wr_shr = n_shr;
+    end
+  endtask
+
+  always @(*) begin
+    wr_en            = 1'b0;
+    wr_way           = t3_hit_way;
+    wr_ent           = hit_ent;
+    wr_shr           = hit_shr;
+    plru_touch_en    = 1'b0;
+    plru_way         = t3_hit_way;
+    dk               = DK_NONE;
+    park             = 1'b0;
+    fill_go          = 1'b0;
+    n_state          = hit_state;
+    n_owned          = hit_owned;
+    n_shr            = hit_shr;
+    n_dirty          = hit_dirty;
+
+    dp_cmd_valid     = 1'b0;
+    dp_cmd_op        = DOP_READ;
+    dp_cmd_way       = t3_hit_way;
+    dp_cmd_wmask     = t3_wmask;
+    dp_cmd_be        = t3_be;
+    dp_cmd_wdata     = lb_rdata;
+    dp_cmd_own_mask  = {WORDS{1'b0}};
+    dp_cmd_own_check = 1'b0;
+    dp_cmd_wpoison   = {GRANULES{1'b0}};
+
+    tp_up_next       = NX_RSP;
+    tp_up_after      = AF_RSP;
+    tp_up_rsp_op     = RSP_RSPO;
+    tp_up_rsp_err    = ERR_NONE;
+    tp_up_wpt        = 1'b0;
+    tp_up_retry_vb   = 1'b0;
+    tp_up_retry_rsc  = 1'b0;
+    tp_up_hold_words = {WORDS{1'b0}};
+    tp_up_park_hold  = 1'b0;
+    tp_up_w_dp       = 1'b0;
+    tp_up_w_own      = 1'b0;
+    tp_up_w_inv      = 1'b0;
+    tp_up_w_fill     = 1'b0;
+    tp_up_w_vdp      = 1'b0;
+    tp_up_way_valid  = 1'b0;
+    tp_up_way        = t3_hit_way;
+    tp_up_fwd_words  = {WORDS{1'b0}};
+    tp_up_vic_act    = 1'b0;
+    tp_up_vb_valid   = 1'b0;
+    tp_up_vb_write   = 1'b0;
+
+    sd_job_valid     = 1'b0;
+    sd_job_laddr     = t3_laddr;
+    sd_job_vec       = shr_other;
+    oe_resv          = 1'b0;
+    ms_vb_alloc      = 1'b0;
+    ev_hit           = 1'b0;
+    ev_miss          = 1'b0;
+
+    case (t3_pass)
+      // -----------------------------------------------------------------------
+      PASS_REQ: begin
+        if (t3_perr) begin
+          tp_up_next    = NX_RSP;
+          tp_up_rsp_op  = RSP_ERR;
+          tp_up_rsp_err = ERR_TAG_PAR;
+        end else if (dep_any) begin
+          do_park(1'b0, 1'b0, 1'b0);
+        end else if (t3_hit && (hit_state == LS_FILL)) begin
+          // The fill's install pass is already on its way and its tracker
+          // may be gone, so replay without waiting for an event.
+          do_park(1'b0, 1'b0, 1'b0);
+        end else if (t3_hit) begin
+          case (t3_op)
+            REQ_V: begin
+              if (own_named == {WORDS{1'b0}}) begin
+                dp_cmd_valid = 1'b1;
+                dk = DK_RESP;
+                tp_up_next = NX_DPRSP;
+              end else if (!oe_room) begin
+                do_park(1'b0, 1'b0, 1'b1);
+              end else begin
+                dp_cmd_valid     = 1'b1;
+                dk               = DK_LBUF;
+                oe_resv          = 1'b1;
+                tp_up_next       = NX_WAIT;
+                tp_up_after      = AF_DRSP;
+                tp_up_w_dp       = 1'b1;
+                tp_up_w_own      = 1'b1;
+                tp_up_hold_words = t3_wmask;
+                tp_up_fwd_words  = own_named;
+              end
+            end
+
+            REQ_S: begin
+              dp_cmd_wmask = {WORDS{1'b1}};
+              if (hit_owned == {WORDS{1'b0}}) begin
+                n_shr   = hit_shr | t3_src_bit;
+                n_state = LS_S;
+                hit_write;
+                dp_cmd_valid = 1'b1;
+                dk = DK_RESP;
+                tp_up_next = NX_DPRSP;
+              end else if (!oe_room) begin
+                do_park(1'b0, 1'b0, 1'b1);
+              end else begin
+                dp_cmd_valid     = 1'b1;
+                dk               = DK_LBUF;
+                oe_resv          = 1'b1;
+                tp_up_next       = NX_WAIT;
+                tp_up_after      = AF_COMMIT;
+                tp_up_w_dp       = 1'b1;
+                tp_up_w_own      = 1'b1;
+                tp_up_hold_words = {WORDS{1'b1}};
+                tp_up_fwd_words  = hit_owned;
+              end
+            end
+
+            REQ_WT, REQ_WTDATA: begin
+              if (own_named != {WORDS{1'b0}}) begin
+                if (!oe_room) begin
+                  do_park(1'b0, 1'b0, 1'b1);
+                end else begin
+                  dp_cmd_valid     = 1'b1;
+                  dk               = DK_OWN;
+                  oe_resv          = 1'b1;
+                  tp_up_next       = NX_WAIT;
+                  tp_up_after      = AF_COMMIT;
+                  tp_up_w_dp       = 1'b1;
+                  tp_up_w_own      = 1'b1;
+                  tp_up_hold_words = t3_wmask;
+                  tp_up_fwd_words  = own_named;
+                end
+              end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
+                do_park(1'b0, 1'b0, 1'b1);
+              end else begin
+                n_shr   = {NUM_CLIENTS{1'b0}};
+                n_state = line_state(hit_owned, n_shr);
+                n_dirty = 1'b1;
+                hit_write;
+                dp_cmd_valid = 1'b1;
+                if (t3_op == REQ_WT) begin
+                  dp_cmd_op    = DOP_WRITE;
+                  tp_up_rsp_op = RSP_RSPWT;
+                end else begin
+                  dp_cmd_op = DOP_AMO;
+                end
+                if (shr_other != {NUM_CLIENTS{1'b0}}) begin
+                  sd_job_valid     = 1'b1;
+                  tp_up_next       = NX_WAIT;
+                  tp_up_w_inv      = 1'b1;
+                  tp_up_hold_words = {WORDS{1'b1}};
+                  if (t3_op == REQ_WTDATA) begin
+                    dk          = DK_LBUF;
+                    tp_up_w_dp  = 1'b1;
+                    tp_up_after = AF_DRSP;
+                  end
+                end else if (t3_op == REQ_WTDATA) begin
+                  dk         = DK_RESP;
+                  tp_up_next = NX_DPRSP;
+                end
+              end
+            end
+
+            REQ_O, REQ_ODATA: begin
+              if (own_named != {WORDS{1'b0}}) begin
+                if (!oe_room) begin
+                  do_park(1'b0, 1'b0, 1'b1);
+                end else begin
+                  dp_cmd_valid     = 1'b1;
+                  dk               = (t3_op == REQ_O) ? DK_OWN : DK_LBUF;
+                  oe_resv          = 1'b1;
+                  tp_up_next       = NX_WAIT;
+                  tp_up_after      = AF_COMMIT;
+                  tp_up_w_dp       = 1'b1;
+                  tp_up_w_own      = 1'b1;
+                  tp_up_hold_words = t3_wmask;
+                  tp_up_fwd_words  = own_named;
+                end
+              end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
+                do_park(1'b0, 1'b0, 1'b1);
+              end else begin
+                n_owned = hit_owned | t3_wmask;
+                n_shr   = {NUM_CLIENTS{1'b0}};
+                n_state = LS_O;
+                hit_write;
+                dp_cmd_valid    = 1'b1;
+                dp_cmd_op       = DOP_WRITE;
+                dp_cmd_own_mask = t3_wmask;
+                tp_up_rsp_op    = RSP_RSPO;
+                if (shr_other != {NUM_CLIENTS{1'b0}}) begin
+                  sd_job_valid     = 1'b1;
+                  tp_up_next       = NX_WAIT;
+                  tp_up_w_inv      = 1'b1;
+                  tp_up_hold_words = {WORDS{1'b1}};
+                  if (t3_op == REQ_ODATA) begin
+                    dk          = DK_LBUF;
+                    tp_up_w_dp  = 1'b1;
+                    tp_up_after = AF_DRSP;
+                  end
+                end else if (t3_op == REQ_ODATA) begin
+                  dk         = DK_RESP;
+                  tp_up_next = NX_DPRSP;
+                end
+              end
+            end
+
+            default: begin
+              // ReqWB: named owned words are cleared now and held until the
+              // data unit reports which of them the sender still owned.
+              tp_up_rsp_op = RSP_RSPWB;
+              if (own_named != {WORDS{1'b0}}) begin
+                n_owned = hit_owned & ~own_named;
+                n_state = line_state(n_owned, hit_shr);
+                n_dirty = 1'b1;
+                hit_write;
+                dp_cmd_valid     = 1'b1;
+                dp_cmd_op        = DOP_WRITE;
+                dp_cmd_wmask     = own_named;
+                dp_cmd_own_check = 1'b1;
+                dk               = DK_WB;
+                tp_up_next       = NX_WAIT;
+                tp_up_w_dp       = 1'b1;
+                tp_up_hold_words = own_named;
+              end
+            end
+          endcase
+          if (!park) begin
+            plru_touch_en = 1'b1;
+            ev_hit = 1'b1;
+            if (tp_up_next == NX_WAIT) begin
+              tp_up_way_valid = 1'b1;
+            end
+          end
+        end else if (t3_op == REQ_WB) begin
+          tp_up_rsp_op = RSP_RSPWB;
+        end else if (t3_wpt) begin
+          do_park(1'b1, 1'b0, 1'b0);
+        end else if (!t3_vic_found) begin
+          do_park(1'b0, 1'b0, 1'b1);
+        end else if (vic_need_vb && !ms_vb_free) begin
+          do_park(1'b0, 1'b1, 1'b0);
+        end else if ((vic_need_inv && !sd_room) || (vic_need_own && !oe_room)) begin
+          do_park(1'b0, 1'b0, 1'b1);
+        end else begin
+          // miss: the victim way takes the new tag in the fill state now
+          wr_en            = 1'b1;
+          wr_way           = t3_vic_way;
+          wr_ent           = make_entry(t3_tag, LS_FILL, {WORDS{1'b0}}, 1'b0);
+          wr_shr           = {NUM_CLIENTS{1'b0}};
+          plru_touch_en    = 1'b1;
+          plru_way         = t3_vic_way;
+          fill_go          = 1'b1;
+          ev_miss          = 1'b1;
+          dp_cmd_valid     = vic_need_read;
+          dp_cmd_way       = t3_vic_way;
+          dp_cmd_wmask     = {WORDS{1'b1}};
+          dk               = DK_VIC;
+          ms_vb_alloc      = vic_need_vb;
+          oe_resv          = vic_need_own;
+          sd_job_valid     = vic_need_inv;
+          sd_job_laddr     = {vic_tag, t3_set};
+          sd_job_vec       = vic_shr;
+          tp_up_next       = NX_WAIT;
+          tp_up_after      = AF_INSTALL;
+          tp_up_w_fill     = 1'b1;
+          tp_up_w_vdp      = vic_need_read;
+          tp_up_w_own      = vic_need_own;
+          tp_up_w_inv      = vic_need_inv;
+          tp_up_hold_words = {WORDS{1'b1}};
+          tp_up_way_valid  = 1'b1;
+          tp_up_way        = t3_vic_way;
+          tp_up_vic_act    = vic_valid;
+          tp_up_vb_valid   = vic_need_vb;
+          tp_up_vb_write   = vic_need_read;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      PASS_COMMIT: begin
+        dp_cmd_op       = DOP_WRITE;
+        tp_up_way_valid = 1'b1;
+        case (t3_op)
+          REQ_V: begin
+            n_owned        = hit_owned & ~t3_notown;
+            n_state        = line_state(n_owned, hit_shr);
+            n_dirty        = 1'b1;
+            dp_cmd_valid   = 1'b1;
+            dp_cmd_wmask   = t3_notown;
+            dp_cmd_be      = word_bytes(t3_notown);
+            dp_cmd_wpoison = word_gran(t3_notown);
+            tp_up_next     = NX_DRSP;
+          end
+          REQ_S: begin
+            n_owned        = {WORDS{1'b0}};
+            n_shr          = t3_src_bit | (t3_keeps ? t3_sown_bit : {NUM_CLIENTS{1'b0}});
+            n_state        = LS_S;
+            n_dirty        = 1'b1;
+            dp_cmd_valid   = 1'b1;
+            dp_cmd_wmask   = t3_fwd;
+            dp_cmd_be      = word_bytes(t3_fwd);
+            dp_cmd_wpoison = word_gran(t3_notown);
+            tp_up_next     = NX_DRSP;
+          end
+          REQ_WT: begin
+            n_owned        = hit_owned & ~t3_fwd;
+            n_state        = line_state(n_owned, hit_shr);
+            n_dirty        = 1'b1;
+            dp_cmd_valid   = 1'b1;
+            dp_cmd_be      = t3_be | word_bytes(t3_fwd);
+            dp_cmd_wpoison = word_gran(t3_notown);
+            tp_up_next     = NX_RSP;
+            tp_up_rsp_op   = RSP_RSPWT;
+          end
+          REQ_WTDATA: begin
+            // revoked words go back to the array, then the atomic replays
+            n_owned          = hit_owned & ~t3_fwd;
+            n_state          = line_state(n_owned, hit_shr);
+            n_dirty          = 1'b1;
+            dp_cmd_valid     = 1'b1;
+            dp_cmd_wmask     = t3_fwd;
+            dp_cmd_be        = word_bytes(t3_fwd);
+            dp_cmd_wpoison   = word_gran(t3_notown);
+            tp_up_next       = NX_PARK;
+            tp_up_hold_words = t3_wmask;
+          end
+          REQ_O, REQ_ODATA: begin
+            n_owned         = hit_owned | t3_wmask;
+            n_shr           = {NUM_CLIENTS{1'b0}};
+            n_state         = LS_O;
+            dp_cmd_valid    = 1'b1;
+            dp_cmd_own_mask = t3_wmask;
+            tp_up_next      = (t3_op == REQ_O) ? NX_RSP : NX_DRSP;
+            tp_up_rsp_op    = RSP_RSPO;
+          end
+          default: begin
+            n_owned      = hit_owned | t3_wbmiss;
+            n_state      = line_state(n_owned, hit_shr);
+            tp_up_next   = NX_RSP;
+            tp_up_rsp_op = RSP_RSPWB;
+          end
+        endcase
+        hit_write;
+      end
+
+      // -----------------------------------------------------------------------
+      default: begin
+        // install pass
+        dp_cmd_op       = DOP_WRITE;
+        dp_cmd_wmask    = {WORDS{1'b1}};
+        dp_cmd_be       = {LINE_BYTES{1'b1}};
+        dp_cmd_wpoison  = t3_fpois;
+        n_owned         = {WORDS{1'b0}};
+        n_shr           = {NUM_CLIENTS{1'b0}};
+        n_dirty         = 1'b0;
+        tp_up_way_valid = 1'b1;
+        if (t3_fill_err) begin
+          wr_en         = 1'b1;
+          wr_ent        = {TE_W{1'b0}};
+          wr_shr        = {NUM_CLIENTS{1'b0}};
+          tp_up_next    = (t3_op == REQ_V) ? NX_FREE : NX_RSP;
+          tp_up_rsp_op  = RSP_ERR;
+          tp_up_rsp_err = ERR_FILL;
+        end else begin
+          dp_cmd_valid = 1'b1;
+          case (t3_op)
+            REQ_V: begin
+              n_state    = LS_V;
+              tp_up_next = NX_FREE;
+            end
+            REQ_S: begin
+              n_shr      = t3_src_bit;
+              n_state    = LS_S;
+              tp_up_next = NX_DRSP;
+            end
+            REQ_O, REQ_ODATA: begin
+              n_owned         = t3_wmask;
+              n_state         = LS_O;
+              dp_cmd_own_mask = t3_wmask;
+              tp_up_next      = (t3_op == REQ_O) ? NX_RSP : NX_DRSP;
+              tp_up_rsp_op    = RSP_RSPO;
+            end
+            REQ_WT: begin
+              n_state      = LS_V;
+              n_dirty      = 1'b1;
+              tp_up_next   = NX_RSP;
+              tp_up_rsp_op = RSP_RSPWT;
+            end
+            default: begin
+              n_state          = LS_V;
+              tp_up_next       = NX_PARK;
+              tp_up_hold_words = {WORDS{1'b1}};
+            end
+          endcase
+          hit_write;
+        end
+      end
+    endcase
+
+    // atomics take their operand chunk from the operand bank
+    if (dp_cmd_op == DOP_AMO) begin
+      dp_cmd_wdata = {CHUNKS{lb_amo_rdata}};
+    end
+
+    // poisoned payload or owner data stays poisoned in the array
+    if (dp_cmd_op != DOP_READ) begin
+      dp_cmd_wpoison = dp_cmd_wpoison | (t3_apois & word_gran(dp_cmd_wmask & ~dp_cmd_own_mask));
+    end
+
+    if (!t3_valid) begin
+      wr_en         = 1'b0;
+      plru_touch_en = 1'b0;
+      dp_cmd_valid  = 1'b0;
+      sd_job_valid  = 1'b0;
+      oe_resv       = 1'b0;
+      ms_vb_alloc   = 1'b0;
+      fill_go       = 1'b0;
+      ev_hit        = 1'b0;
+      ev_miss       = 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,288 @@
+// ============================================================================
+// shn_llc_core_chk.sv : slice core invariants and handshake checks
+// ============================================================================
+
+module shn_llc_core_chk #(
+    parameter NUM_SETS       = 512,
+    parameter NUM_WAYS       = 16,
+    parameter LINE_BYTES     = 64,
+    parameter NUM_CLIENTS    = 32,
+    parameter NUM_TRACKERS   = 48,
+    parameter PADDR_WIDTH    = 48,
+    parameter COMPLETE_BOUND = 20000
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // tracker
+    input logic [3:0] st_q[NUM_TRACKERS],
+    input logic [2:0] op_q[NUM_TRACKERS],
+    input logic [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] laddr_q[NUM_TRACKERS],
+    input logic [LINE_BYTES/4-1:0] hold_q[NUM_TRACKERS],
+    input logic hpark_q[NUM_TRACKERS],
+    input logic hvic_q[NUM_TRACKERS],
+    input logic [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] vladdr_q[NUM_TRACKERS],
+    input logic [6:0] cnt_q[NUM_TRACKERS],
+    input logic w_fill_q[NUM_TRACKERS],
+    input logic alloc_gen,
+    input logic alloc_wb,
+    input logic [NUM_TRACKERS-1:0] free_vec,
+    input logic frees_now,
+    input logic an_rsp_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] an_rsp_trk,
+    input logic an_dat_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] an_dat_trk,
+    input logic oe_sent_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] oe_sent_trk,
+    input logic sd_sent_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] sd_sent_trk,
+    input logic pl_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] pl_trk,
+    input logic bt_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] bt_trk,
+    input logic dp_res_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] dp_res_trk,
+    input logic [2:0] dp_res_kind,
+
+    // tag pipeline
+    input logic init_done,
+    input logic tag_we,
+    input logic [NUM_WAYS*(PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-$clog2(
+NUM_SETS
+)
+                           +LINE_BYTES/4+5)-1:0] tag_wrow,
+    input logic [NUM_WAYS*NUM_CLIENTS-1:0] shr_wrow,
+    input logic tk_iss_valid,
+    input logic dp_room,
+    input logic dp_cmd_valid,
+
+    // queues
+    input logic rs_q_push,
+    input logic rs_q_full,
+    input logic rs_q_pop,
+    input logic oe_push,
+    input logic oe_full,
+    input logic oe_pop,
+    input logic sd_push,
+    input logic sd_full,
+    input logic sd_pop,
+
+    // handshakes
+    input logic np_rspi_valid,
+    input logic np_rspi_pop,
+    input logic np_dati_valid,
+    input logic np_dati_pop,
+    input logic np_reqg_valid,
+    input logic np_reqg_pop,
+    input logic ig_gen_valid,
+    input logic ig_gen_ready,
+    input logic ig_wb_valid,
+    input logic ig_wb_ready,
+    input logic ms_beat_valid,
+    input logic ms_beat_ready,
+    input logic np_fwdo_valid,
+    input logic np_fwdo_ready,
+    input logic np_rspo_valid,
+    input logic np_rspo_ready,
+    input logic np_dato_valid,
+    input logic np_dato_ready,
+
+    // commit report
+    input logic cm_valid_t3,
+    input logic [$clog2(NUM_TRACKERS)-1:0] cm_trk_t3,
+    input logic reported_q[NUM_TRACKERS],
+    input logic log_tpar_valid
+);
+
+  `include "shn_cfg.vh"
+  `include "shn_state.vh"
+  `include "shn_core.vh"
+
+  localparam NT = NUM_TRACKERS;
+  localparam TE_W = TAG_W + WORDS + LS_W + 2;
+  localparam TE_OWN_LSB = TAG_W;
+  localparam TE_ST_LSB = TAG_W + WORDS;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Line state written by T3
+  // ---------------------------------------------------------------------------
+  // Owned words and sharers never coexist, and no tag sits in two ways.
+
+  logic row_own_shr_bad;
+  logic row_dup_tag;
+  always_comb begin
+    row_own_shr_bad = 1'b0;
+    row_dup_tag = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if ((tag_wrow[w*TE_W+TE_ST_LSB+:LS_W] != LS_I) &&
+          (tag_wrow[w*TE_W+TE_OWN_LSB+:WORDS] != '0) &&
+          (shr_wrow[w*NUM_CLIENTS+:NUM_CLIENTS] != '0)) begin
+        row_own_shr_bad = 1'b1;
+      end
+      for (int v = w + 1; v < NUM_WAYS; v++) begin
+        if ((tag_wrow[w*TE_W+TE_ST_LSB+:LS_W] != LS_I) &&
+            (tag_wrow[v*TE_W+TE_ST_LSB+:LS_W] != LS_I) &&
+            (tag_wrow[w*TE_W+:TAG_W] == tag_wrow[v*TE_W+:TAG_W])) begin
+          row_dup_tag = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_own_xor_shr :
+  assert property (tag_we && init_done |-> !row_own_shr_bad)
+  else $error("line written with owned words and sharers");
+
+  a_no_dup_tag :
+  assert property (tag_we && init_done |-> !row_dup_tag)
+  else $error("one tag written into two ways of a set");
+
+  // ---------------------------------------------------------------------------
+  // Holds
+  // ---------------------------------------------------------------------------
+  // Park holds only order younger requests, so only acting holds are
+  // compared.
+
+  logic hold_overlap;
+  always_comb begin
+    hold_overlap = 1'b0;
+    for (int i = 0; i < NT; i++) begin
+      for (int j = i + 1; j < NT; j++) begin
+        if (!hpark_q[i] && !hpark_q[j]) begin
+          if ((laddr_q[i] == laddr_q[j]) && ((hold_q[i] & hold_q[j]) != '0)) begin
+            hold_overlap = 1'b1;
+          end
+          if (hvic_q[i] && (hold_q[j] != '0) && (vladdr_q[i] == laddr_q[j])) begin
+            hold_overlap = 1'b1;
+          end
+          if (hvic_q[j] && (hold_q[i] != '0) && (vladdr_q[j] == laddr_q[i])) begin
+            hold_overlap = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_hold_exclusive :
+  assert property (!hold_overlap)
+  else $error("two trackers hold overlapping words of one line");
+
+  // ---------------------------------------------------------------------------
+  // Allocation and completion
+  // ---------------------------------------------------------------------------
+  logic two_free;
+  assign two_free = ((free_vec & (free_vec - 1'b1)) != '0);
+
+  a_reserved_trk :
+  assert property (alloc_gen |-> two_free || ((free_vec != '0) && frees_now))
+  else $error("general request took the reserved tracker");
+
+  a_one_alloc :
+  assert property (!(alloc_gen && alloc_wb))
+  else $error("two allocations in one cycle");
+
+  genvar e;
+  generate
+    for (e = 0; e < NT; e++) begin : g_entry
+      int age;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age <= 0;
+        end else if (st_q[e] == TS_FREE) begin
+          age <= 0;
+        end else begin
+          age <= age + 1;
+        end
+      end
+
+      a_complete :
+      assert property (age < COMPLETE_BOUND)
+      else $error("tracker %0d busy for %0d cycles", e, COMPLETE_BOUND);
+
+      a_cnt_no_underflow :
+      assert property (
+          ((an_rsp_valid && (an_rsp_trk == e)) || (an_dat_valid && (an_dat_trk == e))) |->
+          (cnt_q[e] != 0) ||
+          (oe_sent_valid && (oe_sent_trk == e)) || (sd_sent_valid && (sd_sent_trk == e)))
+      else $error("answer for tracker %0d with none outstanding", e);
+
+      a_ans_live :
+      assert property ((an_rsp_valid && (an_rsp_trk == e)) |-> (st_q[e] != TS_FREE))
+      else $error("answer names free tracker %0d", e);
+
+      a_payload_phase :
+      assert property ((pl_valid && (pl_trk == e)) |-> (st_q[e] == TS_PAYLD))
+      else $error("payload for tracker %0d outside its payload phase", e);
+
+      a_beat_wanted :
+      assert property ((bt_valid && (bt_trk == e)) |-> w_fill_q[e])
+      else $error("fill beat for tracker %0d without a fill", e);
+
+      a_resp_phase :
+      assert property (
+          (dp_res_valid && (dp_res_trk == e) && (dp_res_kind == DK_RESP)) |->
+          (st_q[e] == TS_DPRSP))
+      else $error("data response for tracker %0d outside its response phase", e);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Room checked before issue
+  // ---------------------------------------------------------------------------
+  a_dp_room :
+  assert property (dp_cmd_valid |-> $past(dp_room, 3) && $past(tk_iss_valid, 3))
+  else $error("data command without room at issue");
+
+  a_rs_queue :
+  assert property (!(rs_q_push && rs_q_full && !rs_q_pop))
+  else $error("DAT response queue overflow");
+
+  a_oe_queue :
+  assert property (!(oe_push && oe_full && !oe_pop))
+  else $error("owner engine job queue overflow");
+
+  a_sd_queue :
+  assert property (!(sd_push && sd_full && !sd_pop))
+  else $error("Inv job queue overflow");
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_rspi_pop :
+  assert property (np_rspi_pop |-> np_rspi_valid);
+  a_dati_pop :
+  assert property (np_dati_pop |-> np_dati_valid);
+  a_reqg_pop :
+  assert property (np_reqg_pop |-> np_reqg_valid);
+  a_beat_rdy :
+  assert property (ms_beat_ready |-> ms_beat_valid);
+
+  a_gen_hold :
+  assert property (ig_gen_valid && !ig_gen_ready |=> ig_gen_valid)
+  else $error("ingress dropped a general request before allocation");
+
+  a_wb_hold :
+  assert property (ig_wb_valid && !ig_wb_ready |=> ig_wb_valid)
+  else $error("ingress dropped a writeback before allocation");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic any_park;
+  always_comb begin
+    any_park = 1'b0;
+    for (int i = 0; i < NT; i++) begin
+      if (st_q[i] == TS_PARK) any_park = 1'b1;
+    end
+  end
+
+  c_park :
+  cover property (any_park);
+  c_full :
+  cover property (free_vec == '0);
+
+endmodule
