@@ -1,0 +1,99 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each planted fault to a copy and run its test
+# ============================================================================
+# A row counts only when its unit is marked for CI in units.tsv. A fault is
+# killed when its test fails by a check, an assertion or the cycle watchdog. A
+# build error or a wall-clock time-out is reported and is never a kill.
+set -uo pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+out=${1:-$root/build/mutants}
+jobs=${MUTANT_JOBS:-$(nproc)}
+mkdir -p "$out"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 test=$5 old=$6 new=$7
+  local copy=$out/m$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && tar cf - Makefile rtl dv) | (cd "$copy" && tar xf -)
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[number - 1] != old:
+    sys.exit(1)
+lines[number - 1] = new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo "gone $id $unit line $file:$line no longer holds the drawn text"
+    return
+  fi
+  local target=${test%%:*} name=${test#*:}
+  local cmd
+  if [ "$target" = unit ]; then
+    cmd=(make -C "$copy/dv/unit/$name" run BUILD="$copy/build")
+  else
+    cmd=(make -C "$copy/dv" run TEST="$name" BUILD="$copy/build")
+  fi
+  timeout 1800 "${cmd[@]}" >"$copy/run.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "timeout $id $unit wall-clock time-out, not a kill"
+  elif grep -qE "Exiting due to [0-9]+ error|error: " "$copy/run.log" &&
+       ! grep -qE "^(PASS|FAIL)|Assertion failed|watchdog" "$copy/run.log"; then
+    echo "broken $id $unit does not build, see m$id/run.log"
+  elif [ $rc -ne 0 ] && grep -qE "FAIL|Assertion failed|watchdog|%Fatal" "$copy/run.log"; then
+    echo "killed $id $unit by $test"
+    rm -rf "$copy"
+  else
+    echo "survived $id $unit $test"
+  fi
+}
+export -f run_one
+export out root
+
+declare -A in_ci
+while IFS=$'\t' read -r unit test paths ci; do
+  case "$unit" in \#*|"") continue ;; esac
+  in_ci[$unit]=$ci
+done < "$here/units.tsv"
+
+declare -A waived
+if [ -f "$here/waivers.tsv" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case "$id" in \#*|"") continue ;; esac
+    waived[$id]=$reason
+  done < "$here/waivers.tsv"
+fi
+
+: > "$out/rows"
+while IFS=$'\t' read -r id unit file line op kind test old new; do
+  case "$id" in \#*|"") continue ;; esac
+  if [ "${in_ci[$unit]:-no}" = yes ]; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$test" "$old" "$new" >> "$out/rows"
+  else
+    echo "mutant $id ($unit): not run, the unit is not in CI yet (see units.tsv)"
+  fi
+done < "$here/table.tsv"
+
+xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ < "$out/rows" > "$out/results"
+
+failed=0
+while read -r verdict id unit rest; do
+  case "$verdict" in
+    killed) echo "mutant $id ($unit): killed $rest" ;;
+    survived)
+      if [ -n "${waived[$id]:-}" ]; then
+        echo "mutant $id ($unit): survived, waived: ${waived[$id]}"
+      else
+        echo "mutant $id ($unit): FAIL, survived $rest"
+        failed=1
+      fi ;;
+    *) echo "mutant $id ($unit): FAIL, $verdict: $rest"; failed=1 ;;
+  esac
+done < <(sort -n -k2 "$out/results")
+echo "mutants: $(grep -c '^killed' "$out/results") killed of $(grep -c . "$out/results") run"
+exit $failed
