@@ -1,0 +1,100 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, models and implementation
+# ============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= $(CURDIR)/build
+VERILATOR  ?= verilator
+JOBS       ?= $(shell nproc)
+
+FULL_F     := rtl/shn_llc_full.f
+ACCEL_F    := rtl/shn_llc_accel.f
+VLT        := rtl/lint/waivers.vlt
+
+# Lint and elaboration use a small configuration of each shipped build so a
+# run stays within seconds. Widths do not change with NUM_SETS beyond the set
+# index, and every parameter corner is simulated by the tests.
+LINT_G_FULL  := -GNUM_SLICES=2 -GNUM_SETS=16 -GSHARERS_EN=1
+LINT_G_ACCEL := -GNUM_SLICES=2 -GNUM_SETS=16 -GSHARERS_EN=0
+UNITS      := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
+        formal coverage model mutants synth pnr clean
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall $(VLT) -f $(FULL_F) --top-module shn_llc $(LINT_G_FULL)
+	$(VERILATOR) --lint-only -Wall $(VLT) -f $(ACCEL_F) --top-module shn_llc $(LINT_G_ACCEL)
+	$(VERILATOR) --lint-only -Wall $(VLT) -f $(FULL_F) --top-module shn_mesi_tu
+	$(VERILATOR) --lint-only -Wall $(VLT) -f $(FULL_F) --top-module shn_gpu_tu
+
+lint-slang:
+	slang --quiet -f $(FULL_F) --top shn_llc $(LINT_G_FULL)
+	slang --quiet -f $(ACCEL_F) --top shn_llc $(LINT_G_ACCEL)
+	slang --quiet -f $(FULL_F) --top shn_mesi_tu
+	slang --quiet -f $(FULL_F) --top shn_gpu_tu
+
+lint-format:
+	@set -e; for f in $$(sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F) $(ACCEL_F) | sort -u) rtl/sva/*.sv; do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "lint-format: $$f is not formatted"; exit 1; }; \
+	done; echo "lint-format: clean"
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, combinational loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	syn/elab.sh $(FULL_F) shn_llc "$(LINT_G_FULL)" $(BUILD)/elab/full.log
+	syn/elab.sh $(ACCEL_F) shn_llc "$(LINT_G_ACCEL)" $(BUILD)/elab/accel.log
+	syn/elab.sh $(FULL_F) shn_mesi_tu "" $(BUILD)/elab/mesi_tu.log
+	syn/elab.sh $(FULL_F) shn_gpu_tu "" $(BUILD)/elab/gpu_tu.log
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test: test-unit test-top
+
+test-unit:
+	@set -e; for u in $(UNITS); do $(MAKE) --no-print-directory -C $$u run BUILD=$(BUILD)/unit/$$(basename $$u); done
+
+test-top:
+	$(MAKE) --no-print-directory -C dv test BUILD=$(BUILD)/dv
+
+# ----------------------------------------------------------------------------
+# Proofs and coverage
+# ----------------------------------------------------------------------------
+formal:
+	$(MAKE) --no-print-directory -C formal all BUILD=$(BUILD)/formal
+
+coverage:
+	$(MAKE) --no-print-directory -C dv/coverage all BUILD=$(BUILD)/coverage
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+model:
+	$(MAKE) --no-print-directory -C model all BUILD=$(BUILD)/model
+
+# ----------------------------------------------------------------------------
+# Planted faults
+# ----------------------------------------------------------------------------
+mutants:
+	dv/mutants/run.sh $(BUILD)/mutants
+
+# ----------------------------------------------------------------------------
+# Implementation (outside CI)
+# ----------------------------------------------------------------------------
+synth:
+	$(MAKE) --no-print-directory -C syn synth BUILD=$(BUILD)/synth
+
+pnr:
+	$(MAKE) --no-print-directory -C syn pnr BUILD=$(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,18 @@
+# ============================================================================
+# shn_llc_trk_age.sby : tracker age order and issue pick proof
+# ============================================================================
+
+[options]
+mode prove
+timeout 240
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top shn_llc_trk_age_prop shn_llc_trk_age.v shn_llc_trk_age_prop.sv
+prep -top shn_llc_trk_age_prop
+
+[files]
+../rtl/llc/shn_llc_trk_age.v
+shn_llc_trk_age_prop.sv
