@@ -808,8 +808,11 @@ below.
 
 * A slice holds lnk_rdy_o low in reset and until its tag walk has finished
   (section 11), and then holds it high until the next reset.
-* While either level is low a sender clears its credit counters and presents
-  no flit.
+* While either level is low a sender clears its credit counters and takes no
+  new flit. A flit taken in the cycle the level falls still appears on the
+  link one cycle later.
+* Once a level falls, it stays low for at least 3 cycles. The slice keeps its
+  own level low for the whole tag walk, so this is a rule for the peer.
 * A receiver returns credits only while both levels are high. From the second
   cycle in which both are high it returns one credit per free entry of each
   buffer, one pulse per cycle per credit wire, and after that one credit per
@@ -817,13 +820,15 @@ below.
   therefore returned when the link comes up, and none is returned twice.
 * Out of reset, a receiver takes every flit presented to it, whether or not
   the link is up. A flit sent with a credit just before a level fell has a
-  reserved entry and is kept. A flit that finds its buffer full was sent without a credit. It is
-  dropped, and the bound checkers flag it as an error.
+  reserved entry and is kept. A flit that finds its buffer full was sent
+  without a credit. It is dropped, and the bound checkers flag it as an error.
 
 The peer attaches directly to the link. Levels, flits and credits must cross
-the link with the same delay, of zero or one register stage, so that a credit
-pulse is never seen on the other side of a level change from the one on which
-it was sent.
+the link with the same delay, of zero or one register stage. With one register
+stage, a low pulse of 1 or 2 cycles lets a credit sent before the fall be
+counted after the rise, which overfills a buffer. The 3-cycle minimum above
+prevents this. The proofs of make formal check the link both ways, with the
+3-cycle minimum assumed for the registered case.
 
 3.3 Network
 -----------
