@@ -18,16 +18,7 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar cf - Makefile rtl dv) | (cd "$copy" && tar xf -)
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[number - 1] != old:
-    sys.exit(1)
-lines[number - 1] = new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! "$copy/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "gone $id $unit line $file:$line no longer holds the drawn text"
     return
   fi
