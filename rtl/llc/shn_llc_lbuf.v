@@ -24,13 +24,15 @@ module shn_llc_lbuf #(
     lb_nw_be,
     lb_nw_amo,
     lb_nw_data,
+    lb_nw_poison,
     lb_ra_valid,
     lb_ra_trk,
     lb_rb_valid,
     lb_rb_gnt,
     lb_rb_trk,
     lb_rdata,
-    lb_amo_rdata
+    lb_amo_rdata,
+    lb_amo_rpois
 );
 
   localparam TRK_W = $clog2(NUM_TRACKERS);
@@ -65,6 +67,7 @@ module shn_llc_lbuf #(
   input wire [CHUNK_B-1:0] lb_nw_be;
   input wire lb_nw_amo;
   input wire [CHUNK_W-1:0] lb_nw_data;
+  input wire [3:0] lb_nw_poison;
 
   input wire lb_ra_valid;
   input wire [TRK_W-1:0] lb_ra_trk;
@@ -73,6 +76,7 @@ module shn_llc_lbuf #(
   input wire [TRK_W-1:0] lb_rb_trk;
   output wire [LINE_W-1:0] lb_rdata;
   output wire [CHUNK_W-1:0] lb_amo_rdata;
+  output wire [3:0] lb_amo_rpois;
 
   // ---------------------------------------------------------------------------
   // Write arbitration per bank
@@ -155,20 +159,21 @@ module shn_llc_lbuf #(
   // Atomic operand bank
   // ---------------------------------------------------------------------------
   // Atomic payloads are kept apart from the line so that a fill never has to
-  // merge around the operand and compare words.
+  // merge around the operand and compare words. The operand's poison is kept
+  // with it, so it poisons only the atomic's own write.
 
   shn_ram_1r1w #(
       .DEPTH  (NUM_TRACKERS),
-      .WIDTH  (CHUNK_W),
+      .WIDTH  (CHUNK_W + 4),
       .WMASK_W(1)
   ) u_amo_bank (
       .clk  (clk),
       .re   (read_en),
       .raddr(read_trk),
-      .rdata(lb_amo_rdata),
+      .rdata({lb_amo_rpois, lb_amo_rdata}),
       .we   (nw_take && lb_nw_amo),
       .waddr(lb_nw_trk),
-      .wdata(lb_nw_data),
+      .wdata({lb_nw_poison, lb_nw_data}),
       .wmask(1'b1)
   );
 

@@ -79,6 +79,7 @@ module shn_llc_owner #(
     lb_nw_be,
     lb_nw_amo,
     lb_nw_data,
+    lb_nw_poison,
     tk_vpz_valid,
     tk_vpz_gnt,
     tk_vpz_id,
@@ -186,6 +187,7 @@ module shn_llc_owner #(
   output wire [31:0] lb_nw_be;
   output wire lb_nw_amo;
   output wire [255:0] lb_nw_data;
+  output wire [3:0] lb_nw_poison;
 
   input wire tk_vpz_valid;
   output wire tk_vpz_gnt;
@@ -443,7 +445,10 @@ module shn_llc_owner #(
                       !(!tk_vmode_all[di_trk] && (tk_op_all[di_trk*3+:3] == REQ_O))));
   wire di_vic = tk_vmode_all[di_trk] && !di_payload;
   wire di_amo = di_payload && (tk_op_all[di_trk*3+:3] == REQ_WTDATA);
-  wire [31:0] di_protect = tk_be_all[di_trk*LINE_BYTES+di_chunk*32+:32];
+  // Only a ReqWT payload shares the line buffer with owner data. An atomic
+  // operand sits in its own bank, so owner data fills every byte of its words.
+  wire di_wt = (tk_op_all[di_trk*3+:3] == REQ_WT);
+  wire [31:0] di_protect = di_wt ? tk_be_all[di_trk*LINE_BYTES+di_chunk*32+:32] : 32'd0;
 
   reg [31:0] di_word_be;
   integer b;
@@ -453,17 +458,24 @@ module shn_llc_owner #(
     end
   end
 
-  wire vbw_dat = np_dati_valid && di_data_used && di_vic && !vbw_res && !vbw_rsp;
+  // An RSP answer and the last FwdData flit for one tracker in one cycle could
+  // take its count below zero, so the FwdData flit waits a cycle and is then
+  // dropped if the tracker no longer expects an answer.
+  wire di_clash = di_fwddata && np_rspi_pop && ri_take && (ri_trk == di_trk);
+  wire di_go = np_dati_valid && !di_clash;
+
+  wire vbw_dat = di_go && di_data_used && di_vic && !vbw_res && !vbw_rsp;
   assign tk_vpz_gnt   = tk_vpz_valid && !vbw_res && !vbw_rsp && !vbw_dat;
 
-  assign lb_nw_valid  = np_dati_valid && di_data_used && !di_vic;
+  assign lb_nw_valid  = di_go && di_data_used && !di_vic;
   assign lb_nw_trk    = di_trk;
   assign lb_nw_chunk  = di_chunk;
   assign lb_nw_be     = di_payload ? di_be : (di_word_be & ~di_protect);
   assign lb_nw_amo    = di_amo;
   assign lb_nw_data   = di_data;
+  assign lb_nw_poison = di_poison;
 
-  assign np_dati_pop  = np_dati_valid && (!di_data_used || (di_vic ? vbw_dat : lb_nw_gnt));
+  assign np_dati_pop  = di_go && (!di_data_used || (di_vic ? vbw_dat : lb_nw_gnt));
 
   assign pl_valid     = np_dati_pop && di_payload && di_ok;
   assign pl_trk       = di_trk;
@@ -490,8 +502,8 @@ module shn_llc_owner #(
   assign ax_trk   = di_trk;
   assign ax_words = di_line_words;
 
-  // poison of flits that land in the line buffer
-  assign pz_valid = np_dati_pop && di_data_used && !di_vic && (di_poison != 4'd0);
+  // poison of flits that land in the line buffer, the operand's apart
+  assign pz_valid = np_dati_pop && di_data_used && !di_vic && !di_amo && (di_poison != 4'd0);
   assign pz_trk   = di_trk;
   assign pz_gran  = di_line_pois;
 

@@ -271,12 +271,12 @@ module shn_llc_slice #(
   wire [SET_W-1:0] tp_t1_set;
   wire tp_t2_valid;
   wire [TRK_W-1:0] tp_t2_trk;
-  wire tp_t2_replay;
   wire [LADDR_W-1:0] tp_t2_laddr;
   wire [WORDS-1:0] tp_t2_wmask;
   wire [NT-1:0] tk_t2_dep;
   wire [NT-1:0] tk_t2_dep_line;
   wire [NUM_WAYS-1:0] tk_t2_held_ways;
+  wire [NT-1:0] tk_hold_vec;
 
   wire tp_up_valid;
   wire [TRK_W-1:0] tp_up_trk;
@@ -433,6 +433,7 @@ module shn_llc_slice #(
   wire [31:0] lb_nw_be;
   wire lb_nw_amo;
   wire [255:0] lb_nw_data;
+  wire [3:0] lb_nw_poison;
   wire lb_ra_valid;
   wire [TRK_W-1:0] lb_ra_trk;
   wire lb_rb_valid;
@@ -440,6 +441,7 @@ module shn_llc_slice #(
   wire [TRK_W-1:0] lb_rb_trk;
   wire [LINE_W-1:0] lb_rdata;
   wire [255:0] lb_amo_rdata;
+  wire [3:0] lb_amo_rpois;
 
   // ---------------------------------------------------------------------------
   // Data unit and miss unit links
@@ -504,6 +506,7 @@ module shn_llc_slice #(
   wire ms_wpt_free;
   wire ms_rerr_valid;
   wire [LADDR_W-1:0] ms_rerr_laddr;
+  wire [1:0] ms_rerr_resp;
   wire ms_werr_valid;
   wire [LADDR_W-1:0] ms_werr_laddr;
   wire [1:0] ms_werr_resp;
@@ -624,57 +627,58 @@ module shn_llc_slice #(
       .PADDR_WIDTH (PADDR_WIDTH),
       .NUM_VBUFS   (NUM_VBUFS)
   ) u_trk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .init_done         (init_done),
-      .ig_gen_valid      (ig_gen_valid),
-      .ig_gen_ready      (ig_gen_ready),
-      .ig_gen_op         (ig_gen_op),
-      .ig_gen_wmask      (ig_gen_wmask),
-      .ig_gen_laddr      (ig_gen_laddr),
-      .ig_gen_src        (ig_gen_src),
-      .ig_gen_txn        (ig_gen_txn),
-      .ig_gen_amo_op     (ig_gen_amo_op),
-      .ig_gen_amo_size   (ig_gen_amo_size),
-      .ig_wb_valid       (ig_wb_valid),
-      .ig_wb_ready       (ig_wb_ready),
-      .ig_wb_wmask       (ig_wb_wmask),
-      .ig_wb_laddr       (ig_wb_laddr),
-      .ig_wb_src         (ig_wb_src),
-      .ig_wb_txn         (ig_wb_txn),
-      .dp_room           (dp_room),
-      .rs_dat_room       (rs_dat_room),
-      .tp_t1_valid       (tp_t1_valid),
-      .tp_t1_set         (tp_t1_set),
-      .tk_iss_valid      (tk_iss_valid),
-      .tk_iss_trk        (tk_iss_trk),
-      .tk_iss_pass       (tk_iss_pass),
-      .tk_iss_replay     (tk_iss_replay),
-      .tk_iss_reported   (tk_iss_reported),
-      .tk_iss_op         (tk_iss_op),
-      .tk_iss_wmask      (tk_iss_wmask),
-      .tk_iss_laddr      (tk_iss_laddr),
-      .tk_iss_src        (tk_iss_src),
-      .tk_iss_amo_op     (tk_iss_amo_op),
-      .tk_iss_amo_size   (tk_iss_amo_size),
-      .tk_iss_be         (tk_iss_be),
-      .tk_iss_fwd_words  (tk_iss_fwd_words),
-      .tk_iss_notown     (tk_iss_notown),
-      .tk_iss_keeps      (tk_iss_keeps),
-      .tk_iss_sowner     (tk_iss_sowner),
-      .tk_iss_wbmiss     (tk_iss_wbmiss),
-      .tk_iss_fill_err   (tk_iss_fill_err),
-      .tk_iss_fpois      (tk_iss_fpois),
-      .tk_iss_way        (tk_iss_way),
-      .tk_iss_apois      (tk_iss_apois),
-      .tp_t2_valid       (tp_t2_valid),
-      .tp_t2_trk         (tp_t2_trk),
-      .tp_t2_replay      (tp_t2_replay),
-      .tp_t2_laddr       (tp_t2_laddr),
-      .tp_t2_wmask       (tp_t2_wmask),
-      .tk_t2_dep         (tk_t2_dep),
-      .tk_t2_dep_line    (tk_t2_dep_line),
-      .tk_t2_held_ways   (tk_t2_held_ways),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .ig_gen_valid    (ig_gen_valid),
+      .ig_gen_ready    (ig_gen_ready),
+      .ig_gen_op       (ig_gen_op),
+      .ig_gen_wmask    (ig_gen_wmask),
+      .ig_gen_laddr    (ig_gen_laddr),
+      .ig_gen_src      (ig_gen_src),
+      .ig_gen_txn      (ig_gen_txn),
+      .ig_gen_amo_op   (ig_gen_amo_op),
+      .ig_gen_amo_size (ig_gen_amo_size),
+      .ig_wb_valid     (ig_wb_valid),
+      .ig_wb_ready     (ig_wb_ready),
+      .ig_wb_wmask     (ig_wb_wmask),
+      .ig_wb_laddr     (ig_wb_laddr),
+      .ig_wb_src       (ig_wb_src),
+      .ig_wb_txn       (ig_wb_txn),
+      .dp_room         (dp_room),
+      .rs_dat_room     (rs_dat_room),
+      .tp_t1_valid     (tp_t1_valid),
+      .tp_t1_set       (tp_t1_set),
+      .tk_iss_valid    (tk_iss_valid),
+      .tk_iss_trk      (tk_iss_trk),
+      .tk_iss_pass     (tk_iss_pass),
+      .tk_iss_replay   (tk_iss_replay),
+      .tk_iss_reported (tk_iss_reported),
+      .tk_iss_op       (tk_iss_op),
+      .tk_iss_wmask    (tk_iss_wmask),
+      .tk_iss_laddr    (tk_iss_laddr),
+      .tk_iss_src      (tk_iss_src),
+      .tk_iss_amo_op   (tk_iss_amo_op),
+      .tk_iss_amo_size (tk_iss_amo_size),
+      .tk_iss_be       (tk_iss_be),
+      .tk_iss_fwd_words(tk_iss_fwd_words),
+      .tk_iss_notown   (tk_iss_notown),
+      .tk_iss_keeps    (tk_iss_keeps),
+      .tk_iss_sowner   (tk_iss_sowner),
+      .tk_iss_wbmiss   (tk_iss_wbmiss),
+      .tk_iss_fill_err (tk_iss_fill_err),
+      .tk_iss_fpois    (tk_iss_fpois),
+      .tk_iss_way      (tk_iss_way),
+      .tk_iss_apois    (tk_iss_apois),
+      .tp_t2_valid     (tp_t2_valid),
+      .tp_t2_trk       (tp_t2_trk),
+      .tp_t2_laddr     (tp_t2_laddr),
+      .tp_t2_wmask     (tp_t2_wmask),
+      .tk_t2_dep       (tk_t2_dep),
+      .tk_t2_dep_line  (tk_t2_dep_line),
+      .tk_t2_held_ways (tk_t2_held_ways),
+
+      .tk_hold_vec       (tk_hold_vec),
       .tp_up_valid       (tp_up_valid),
       .tp_up_trk         (tp_up_trk),
       .tp_up_next        (tp_up_next),
@@ -806,46 +810,48 @@ module shn_llc_slice #(
       .NUM_VBUFS   (NUM_VBUFS),
       .SHARERS_EN  (SHARERS_EN)
   ) u_tp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_done        (init_done),
-      .tk_iss_valid     (tk_iss_valid),
-      .tk_iss_trk       (tk_iss_trk),
-      .tk_iss_pass      (tk_iss_pass),
-      .tk_iss_replay    (tk_iss_replay),
-      .tk_iss_reported  (tk_iss_reported),
-      .tk_iss_op        (tk_iss_op),
-      .tk_iss_wmask     (tk_iss_wmask),
-      .tk_iss_laddr     (tk_iss_laddr),
-      .tk_iss_src       (tk_iss_src),
-      .tk_iss_amo_op    (tk_iss_amo_op),
-      .tk_iss_amo_size  (tk_iss_amo_size),
-      .tk_iss_be        (tk_iss_be),
-      .tk_iss_fwd_words (tk_iss_fwd_words),
-      .tk_iss_notown    (tk_iss_notown),
-      .tk_iss_keeps     (tk_iss_keeps),
-      .tk_iss_sowner    (tk_iss_sowner),
-      .tk_iss_wbmiss    (tk_iss_wbmiss),
-      .tk_iss_fill_err  (tk_iss_fill_err),
-      .tk_iss_fpois     (tk_iss_fpois),
-      .tk_iss_way       (tk_iss_way),
-      .tk_iss_apois     (tk_iss_apois),
-      .tp_t1_valid      (tp_t1_valid),
-      .tp_t1_set        (tp_t1_set),
-      .tp_t2_valid      (tp_t2_valid),
-      .tp_t2_trk        (tp_t2_trk),
-      .tp_t2_replay     (tp_t2_replay),
-      .tp_t2_laddr      (tp_t2_laddr),
-      .tp_t2_wmask      (tp_t2_wmask),
-      .tk_t2_dep        (tk_t2_dep),
-      .tk_t2_dep_line   (tk_t2_dep_line),
-      .tk_t2_held_ways  (tk_t2_held_ways),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .tk_iss_valid    (tk_iss_valid),
+      .tk_iss_trk      (tk_iss_trk),
+      .tk_iss_pass     (tk_iss_pass),
+      .tk_iss_replay   (tk_iss_replay),
+      .tk_iss_reported (tk_iss_reported),
+      .tk_iss_op       (tk_iss_op),
+      .tk_iss_wmask    (tk_iss_wmask),
+      .tk_iss_laddr    (tk_iss_laddr),
+      .tk_iss_src      (tk_iss_src),
+      .tk_iss_amo_op   (tk_iss_amo_op),
+      .tk_iss_amo_size (tk_iss_amo_size),
+      .tk_iss_be       (tk_iss_be),
+      .tk_iss_fwd_words(tk_iss_fwd_words),
+      .tk_iss_notown   (tk_iss_notown),
+      .tk_iss_keeps    (tk_iss_keeps),
+      .tk_iss_sowner   (tk_iss_sowner),
+      .tk_iss_wbmiss   (tk_iss_wbmiss),
+      .tk_iss_fill_err (tk_iss_fill_err),
+      .tk_iss_fpois    (tk_iss_fpois),
+      .tk_iss_way      (tk_iss_way),
+      .tk_iss_apois    (tk_iss_apois),
+      .tp_t1_valid     (tp_t1_valid),
+      .tp_t1_set       (tp_t1_set),
+      .tp_t2_valid     (tp_t2_valid),
+      .tp_t2_trk       (tp_t2_trk),
+      .tp_t2_laddr     (tp_t2_laddr),
+      .tp_t2_wmask     (tp_t2_wmask),
+      .tk_t2_dep       (tk_t2_dep),
+      .tk_t2_dep_line  (tk_t2_dep_line),
+      .tk_t2_held_ways (tk_t2_held_ways),
+
+      .tk_hold_vec      (tk_hold_vec),
       .ms_wpt_laddr     (ms_wpt_laddr),
       .ms_wpt_hit       (ms_wpt_hit),
       .lb_ra_valid      (lb_ra_valid),
       .lb_ra_trk        (lb_ra_trk),
       .lb_rdata         (lb_rdata),
       .lb_amo_rdata     (lb_amo_rdata),
+      .lb_amo_rpois     (lb_amo_rpois),
       .sd_rd_en         (sd_rd_en),
       .sd_rd_set        (sd_rd_set),
       .sd_rd_row        (sd_rd_row),
@@ -1040,6 +1046,7 @@ module shn_llc_slice #(
       .lb_nw_be          (lb_nw_be),
       .lb_nw_amo         (lb_nw_amo),
       .lb_nw_data        (lb_nw_data),
+      .lb_nw_poison      (lb_nw_poison),
       .tk_vpz_valid      (tk_vpz_valid),
       .tk_vpz_gnt        (tk_vpz_gnt),
       .tk_vpz_id         (tk_vpz_id),
@@ -1081,13 +1088,15 @@ module shn_llc_slice #(
       .lb_nw_be    (lb_nw_be),
       .lb_nw_amo   (lb_nw_amo),
       .lb_nw_data  (lb_nw_data),
+      .lb_nw_poison(lb_nw_poison),
       .lb_ra_valid (lb_ra_valid),
       .lb_ra_trk   (lb_ra_trk),
       .lb_rb_valid (lb_rb_valid),
       .lb_rb_gnt   (lb_rb_gnt),
       .lb_rb_trk   (lb_rb_trk),
       .lb_rdata    (lb_rdata),
-      .lb_amo_rdata(lb_amo_rdata)
+      .lb_amo_rdata(lb_amo_rdata),
+      .lb_amo_rpois(lb_amo_rpois)
   );
 
   // ---------------------------------------------------------------------------
@@ -1250,6 +1259,7 @@ module shn_llc_slice #(
       .ms_wpt_free      (ms_wpt_free),
       .ms_rerr_valid    (ms_rerr_valid),
       .ms_rerr_laddr    (ms_rerr_laddr),
+      .ms_rerr_resp     (ms_rerr_resp),
       .ms_werr_valid    (ms_werr_valid),
       .ms_werr_laddr    (ms_werr_laddr),
       .ms_werr_resp     (ms_werr_resp),
@@ -1292,7 +1302,7 @@ module shn_llc_slice #(
   // A read and a write error in the same cycle log only the read.
   assign log_axi_valid = ms_rerr_valid || ms_werr_valid;
   assign log_axi_write = !ms_rerr_valid;
-  assign log_axi_resp  = ms_rerr_valid ? AXI_RESP_SLVERR : ms_werr_resp;
+  assign log_axi_resp  = ms_rerr_valid ? ms_rerr_resp : ms_werr_resp;
   assign log_axi_laddr = ms_rerr_valid ? ms_rerr_laddr : ms_werr_laddr;
 
 endmodule

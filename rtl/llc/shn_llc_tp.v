@@ -40,18 +40,19 @@ module shn_llc_tp #(
     tp_t1_set,
     tp_t2_valid,
     tp_t2_trk,
-    tp_t2_replay,
     tp_t2_laddr,
     tp_t2_wmask,
     tk_t2_dep,
     tk_t2_dep_line,
     tk_t2_held_ways,
+    tk_hold_vec,
     ms_wpt_laddr,
     ms_wpt_hit,
     lb_ra_valid,
     lb_ra_trk,
     lb_rdata,
     lb_amo_rdata,
+    lb_amo_rpois,
     sd_rd_en,
     sd_rd_set,
     sd_rd_row,
@@ -206,11 +207,11 @@ module shn_llc_tp #(
   output wire [SET_W-1:0] tp_t1_set;
   output wire tp_t2_valid;
   output wire [TRK_W-1:0] tp_t2_trk;
-  output wire tp_t2_replay;
   output wire [LADDR_W-1:0] tp_t2_laddr;
   output wire [WORDS-1:0] tp_t2_wmask;
   input wire [NT-1:0] tk_t2_dep;
   input wire [NT-1:0] tk_t2_dep_line;
+  input wire [NT-1:0] tk_hold_vec;
   input wire [NUM_WAYS-1:0] tk_t2_held_ways;
   output wire [LADDR_W-1:0] ms_wpt_laddr;
   input wire ms_wpt_hit;
@@ -219,6 +220,7 @@ module shn_llc_tp #(
   output wire [TRK_W-1:0] lb_ra_trk;
   input wire [LINE_W-1:0] lb_rdata;
   input wire [255:0] lb_amo_rdata;
+  input wire [3:0] lb_amo_rpois;
 
   output wire sd_rd_en;
   output wire [SET_W-1:0] sd_rd_set;
@@ -574,7 +576,6 @@ module shn_llc_tp #(
   wire t2_req = t2_valid_q && (t2_pass == PASS_REQ);
   assign tp_t2_valid  = t2_req;
   assign tp_t2_trk    = t2_trk;
-  assign tp_t2_replay = t2_rb_q[RB_REPLAY];
   assign tp_t2_laddr  = t2_laddr;
   assign tp_t2_wmask  = (t2_op == REQ_S) ? {WORDS{1'b1}} : t2_wmask;
   assign ms_wpt_laddr = t2_laddr;
@@ -666,7 +667,9 @@ module shn_llc_tp #(
   wire line_act = !t3_hit ||
                   ((shr_other != {NUM_CLIENTS{1'b0}}) && (own_named == {WORDS{1'b0}}) &&
                    (t3_op != REQ_V) && (t3_op != REQ_S) && (t3_op != REQ_WB));
-  wire [NT-1:0] t3_dep = line_act ? t3_dep_line_q : t3_dep_q;
+  // A hold released since T2 no longer counts, so a request whose vector is
+  // now empty acts in this pass instead of parking on a free tracker.
+  wire [NT-1:0] t3_dep = (line_act ? t3_dep_line_q : t3_dep_q) & tk_hold_vec;
   wire dep_any = (t3_dep != {NT{1'b0}});
 
 
@@ -722,6 +725,7 @@ module shn_llc_tp #(
       .ms_vb_free(ms_vb_free),
       .lb_rdata(lb_rdata),
       .lb_amo_rdata(lb_amo_rdata),
+      .lb_amo_rpois(lb_amo_rpois),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_ent(wr_ent),

@@ -41,6 +41,7 @@ module shn_llc_tp_dec #(
     ms_vb_free,
     lb_rdata,
     lb_amo_rdata,
+    lb_amo_rpois,
     wr_en,
     wr_way,
     wr_ent,
@@ -133,6 +134,7 @@ module shn_llc_tp_dec #(
   input wire ms_vb_free;
   input wire [LINE_W-1:0] lb_rdata;
   input wire [255:0] lb_amo_rdata;
+  input wire [3:0] lb_amo_rpois;
 
   output reg wr_en;
   output reg [WAY_W-1:0] wr_way;
@@ -685,13 +687,14 @@ module shn_llc_tp_dec #(
       end
     endcase
 
-    // atomics take their operand chunk from the operand bank
+    // atomics take their operand chunk and its poison from the operand bank
     if (dp_cmd_op == DOP_AMO) begin
-      dp_cmd_wdata = {CHUNKS{lb_amo_rdata}};
+      dp_cmd_wdata   = {CHUNKS{lb_amo_rdata}};
+      dp_cmd_wpoison = {CHUNKS{lb_amo_rpois}} & word_gran(dp_cmd_wmask);
     end
 
     // poisoned payload or owner data stays poisoned in the array
-    if (dp_cmd_op != DOP_READ) begin
+    if (dp_cmd_op == DOP_WRITE) begin
       dp_cmd_wpoison = dp_cmd_wpoison | (t3_apois & word_gran(dp_cmd_wmask & ~dp_cmd_own_mask));
     end
 

@@ -56,12 +56,12 @@ module shn_llc_trk #(
     tk_iss_apois,
     tp_t2_valid,
     tp_t2_trk,
-    tp_t2_replay,
     tp_t2_laddr,
     tp_t2_wmask,
     tk_t2_dep,
     tk_t2_dep_line,
     tk_t2_held_ways,
+    tk_hold_vec,
     tp_up_valid,
     tp_up_trk,
     tp_up_next,
@@ -241,11 +241,11 @@ module shn_llc_trk #(
 
   input wire tp_t2_valid;
   input wire [TRK_W-1:0] tp_t2_trk;
-  input wire tp_t2_replay;
   input wire [LADDR_W-1:0] tp_t2_laddr;
   input wire [WORDS-1:0] tp_t2_wmask;
   output reg [NT-1:0] tk_t2_dep;
   output reg [NT-1:0] tk_t2_dep_line;
+  output wire [NT-1:0] tk_hold_vec;
   output reg [NUM_WAYS-1:0] tk_t2_held_ways;
 
   input wire tp_up_valid;
@@ -480,6 +480,7 @@ module shn_llc_trk #(
   reg [NT-1:0] vic_done;
   reg [NT-1:0] main_done;
   wire [NT-1:0] iss_sel;
+  wire [NT-1:0] t2_older;
   reg [NT-1:0] inst_now;
   reg [NT-1:0] opv_vec;
   reg [WORDS-1:0] fwd_miss[0:NT-1];
@@ -587,7 +588,9 @@ module shn_llc_trk #(
       .cand_pass  (cand_pass),
       .cand_replay(cand_replay),
       .cand_new   (cand_new),
-      .iss_sel    (iss_sel)
+      .iss_sel    (iss_sel),
+      .look_idx   (tp_t2_trk),
+      .look_older (t2_older)
   );
 
   assign tk_iss_valid = (iss_sel != {NT{1'b0}});
@@ -637,8 +640,9 @@ module shn_llc_trk #(
   // ---------------------------------------------------------------------------
   // T2 hold lookup
   // ---------------------------------------------------------------------------
-  // A replay ignores park holds: every parked request it must follow is
-  // already named in the vector it parked with.
+  // Park holds count only for older parked requests. Counting a younger one
+  // lets two parked requests wait for each other when a replay finds a
+  // smaller footprint than the one it parked with.
 
   always @(*) begin
     tk_t2_dep = {NT{1'b0}};
@@ -647,7 +651,7 @@ module shn_llc_trk #(
     for (i = 0; i < NT; i = i + 1) begin
       if (tp_t2_valid && (i[TRK_W-1:0] != tp_t2_trk)) begin
         if ((laddr_q[i] == tp_t2_laddr) && (hold_q[i] != {WORDS{1'b0}}) &&
-            (!hpark_q[i] || !tp_t2_replay)) begin
+            (!hpark_q[i] || t2_older[i])) begin
           tk_t2_dep_line[i] = 1'b1;
           if ((hold_q[i] & tp_t2_wmask) != {WORDS{1'b0}}) begin
             tk_t2_dep[i] = 1'b1;
@@ -774,6 +778,8 @@ module shn_llc_trk #(
   end
 
   wire any_release = ((hold_vec_q & ~hold_vec) != {NT{1'b0}});
+
+  assign tk_hold_vec = hold_vec;
   wire rsc_event = any_release || oe_done_valid || sd_done_valid;
 
   // ---------------------------------------------------------------------------

@@ -14,7 +14,9 @@ module shn_llc_trk_age #(
     cand_pass,
     cand_replay,
     cand_new,
-    iss_sel
+    iss_sel,
+    look_idx,
+    look_older
 );
 
   localparam NT = NUM_TRACKERS;
@@ -33,6 +35,8 @@ module shn_llc_trk_age #(
   input wire [NT-1:0] cand_replay;
   input wire [NT-1:0] cand_new;
   output reg [NT-1:0] iss_sel;
+  input wire [TRK_W-1:0] look_idx;
+  output wire [NT-1:0] look_older;
 
   // ---------------------------------------------------------------------------
   // Age matrix
@@ -55,6 +59,9 @@ module shn_llc_trk_age #(
       older_q[alloc_idx] <= valid_vec;
     end
   end
+
+  // entries older than the request in the hold lookup
+  assign look_older = older_q[look_idx];
 
   // ---------------------------------------------------------------------------
   // Oldest candidate per class

@@ -210,6 +210,12 @@ NUM_SETS
           (oe_sent_valid && (oe_sent_trk == e)) || (sd_sent_valid && (sd_sent_trk == e)))
       else $error("answer for tracker %0d with none outstanding", e);
 
+      a_cnt_two_answers :
+      assert property (
+          (an_rsp_valid && (an_rsp_trk == e) && an_dat_valid && (an_dat_trk == e)) |->
+          (cnt_q[e] > 1))
+      else $error("two answers for tracker %0d with fewer outstanding", e);
+
       a_ans_live :
       assert property ((an_rsp_valid && (an_rsp_trk == e)) |-> (st_q[e] != TS_FREE))
       else $error("answer names free tracker %0d", e);

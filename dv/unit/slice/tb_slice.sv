@@ -205,6 +205,21 @@ module tb_slice;
   int errors = 0;
   int cycle = 0;
   int fwd_count[8];
+  int proto_logs = 0;
+  int ce_logs = 0;
+  int ue_logs = 0;
+  int tpar_logs = 0;
+  logic [SET_W-1:0] tpar_set;
+  int commits = 0;
+  int vb_parks = 0;
+  int wpt_parks = 0;
+  int fwd_drop_word = -1;
+  logic [3:0] payload_poison = 4'd0;
+  logic [LADDR_W-1:0] watch_line = '1;
+  int watch_word = 0;
+  int watch_order[$];
+  int rd_err_logs = 0;
+  logic [1:0] rd_err_resp;
   int axi_reads = 0;
   int axi_writes = 0;
 
@@ -225,6 +240,7 @@ module tb_slice;
   int crd_wb = 0;
   int crd_rspi = 0;
   int crd_dati = 0;
+  bit hold_answers = 1'b0;
 
   always @(posedge clk) begin
     if (!lnk_rdy_o) begin
@@ -250,12 +266,12 @@ module tb_slice;
         lnk_req_flit  <= req_q.pop_front();
       end
     end
-    if (rspi_q.size() > 0 && crd_rspi > 0) begin
+    if (!hold_answers && rspi_q.size() > 0 && crd_rspi > 0) begin
       crd_rspi--;
       lnk_rspi_valid <= 1'b1;
       lnk_rspi_flit  <= rspi_q.pop_front();
     end
-    if (dati_q.size() > 0 && crd_dati > 0) begin
+    if (!hold_answers && dati_q.size() > 0 && crd_dati > 0) begin
       crd_dati--;
       lnk_dati_valid <= 1'b1;
       lnk_dati_flit  <= dati_q.pop_front();
@@ -409,6 +425,7 @@ module tb_slice;
             d[DAT_WVAL_LSB+:8] = p.wmask[ch*8+:8];
             d[DAT_BE_LSB+:32] = p.be[ch*32+:32];
             d[DAT_LAST_LSB] = (ch == last_c);
+            d[DAT_POISON_LSB+:4] = payload_poison;
             d[DAT_DATA_LSB+:256] = p.data[ch*256+:256];
             dati_q.push_back(d);
           end
@@ -468,6 +485,9 @@ module tb_slice;
         d[DAT_BE_LSB+:32] = word_bytes(words) [ch*32+:32];
         d[DAT_LAST_LSB] = (ch == last_c);
         d[DAT_KEEPS_LSB] = keeps;
+        if (fwd_drop_word >= ch * 8 && fwd_drop_word < ch * 8 + 8) begin
+          d[DAT_WVAL_LSB+fwd_drop_word-ch*8] = 1'b0;
+        end
         for (int w = 0; w < 8; w++) begin
           if (words[ch*8+w] && owns(c, la, ch * 8 + w)) begin
             d[DAT_DATA_LSB+w*32+:32] = owned_data[c][la][ch*8+w];
@@ -522,6 +542,33 @@ module tb_slice;
   end
 
   // ---------------------------------------------------------------------------
+  // Error log pulses
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (log_proto_valid) proto_logs++;
+    if (log_ce_valid) ce_logs++;
+    if (log_ue_valid) ue_logs++;
+    if (log_tpar_valid) begin
+      tpar_logs++;
+      tpar_set = log_tpar_set;
+    end
+    if (dut.cm_valid_t3) begin
+      commits++;
+      if (dut.cm_laddr_t3 == watch_line && dut.cm_wmask_t3[watch_word]) begin
+        watch_order.push_back(int'(dut.cm_src_t3) * 8 + int'(dut.cm_op_t3));
+      end
+    end
+    if (dut.tp_up_valid && dut.tp_up_retry_vb) vb_parks++;
+    if (dut.tp_up_valid && dut.tp_up_wpt) wpt_parks++;
+    if (log_axi_valid && !log_axi_write) begin
+      rd_err_logs++;
+      rd_err_resp = log_axi_resp;
+      $display("[%0d] info read error logged for line %0h, response %0d", cycle, log_axi_laddr,
+               log_axi_resp);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // AXI memory
   // ---------------------------------------------------------------------------
   line_t mem[logic [LADDR_W-1:0]];
@@ -534,9 +581,11 @@ module tb_slice;
   logic [LADDR_W-1:0] aw_q[$];
   logic [5:0] awid_q[$];
   logic [5:0] b_q[$];
+  bit hold_b = 1'b0;
   int r_beat = 0;
   int r_beats = 0;
   logic [LADDR_W-1:0] err_line = '1;
+  logic [1:0] err_resp = AXI_RESP_SLVERR;
   line_t w_line;
   int w_beat = 0;
 
@@ -571,8 +620,7 @@ module tb_slice;
       axi_rid <= rd_q[0].id;
       axi_rdata <= l[r_beat*256+:256];
       axi_rlast <= (r_beat == CHUNKS - 1);
-      axi_rresp  <= (rd_q[0].la == err_line && r_beat == CHUNKS - 1) ? AXI_RESP_SLVERR :
-          AXI_RESP_OKAY;
+      axi_rresp <= (rd_q[0].la == err_line && r_beat == CHUNKS - 1) ? err_resp : AXI_RESP_OKAY;
     end
 
     if (axi_awvalid) begin
@@ -595,7 +643,7 @@ module tb_slice;
       end
     end
     if (axi_bvalid && axi_bready) axi_bvalid <= 1'b0;
-    if ((!axi_bvalid || axi_bready) && b_q.size() > 0) begin
+    if ((!axi_bvalid || axi_bready) && b_q.size() > 0 && !hold_b) begin
       axi_bvalid <= 1'b1;
       axi_bid    <= b_q.pop_front();
       axi_bresp  <= AXI_RESP_OKAY;
@@ -657,6 +705,30 @@ module tb_slice;
     do_req(c, REQ_WT, la, wbit(w), d, be, r);
     if (r.rsp_op !== RSP_RSPWT)
       fail($sformatf("ReqWT %0h.%0d: op %0d err %0d", la, w, r.rsp_op, r.err));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Data array backdoor
+  // ---------------------------------------------------------------------------
+  // Flips one bit of the row word that holds a marker value. The marker must
+  // be unique in the array.
+  localparam DATA_ROWS = NUM_SETS * NUM_WAYS * CHUNKS / 4;
+
+  `define FLIP_IN_BANK(b) \
+    for (int r = 0; r < DATA_ROWS; r++) begin \
+      if (dut.u_data.g_bank[b].u_bank.u_ram.mem[r][32*slot+:32] == marker) begin \
+        dut.u_data.g_bank[b].u_bank.u_ram.mem[r][32*slot+bit_pos] ^= 1'b1; \
+        found++; \
+      end \
+    end
+
+  task automatic flip_data_bit(input logic [31:0] marker, input int slot, input int bit_pos);
+    int found = 0;
+    `FLIP_IN_BANK(0)
+    `FLIP_IN_BANK(1)
+    `FLIP_IN_BANK(2)
+    `FLIP_IN_BANK(3)
+    if (found != 1) fail($sformatf("backdoor: marker %08h found %0d times", marker, found));
   endtask
 
 `ifndef SLICE_PERF
@@ -928,6 +1000,319 @@ module tb_slice;
       else $display("[%0d] ok   fill error poisons the failed chunk only", cycle);
       err_line = '1;
       expect_word(0, li, 1, mem_line(li) [1*32+:32], "refill after a fill error");
+    end
+
+    // 19: fill error logs the response of the failing beat
+    begin
+      logic [LADDR_W-1:0] lk = 'h10C;
+      int logs0;
+      logs0 = rd_err_logs;
+      err_line = lk;
+      err_resp = AXI_RESP_DECERR;
+      do_req(1, REQ_O, lk, wbit(1), '0, '0, r);
+      repeat (5) @(posedge clk);
+      err_line = '1;
+      err_resp = AXI_RESP_SLVERR;
+      if (r.rsp_op !== RSP_ERR || r.err !== ERR_FILL) fail("DECERR fill: ReqO not refused");
+      if (rd_err_logs != logs0 + 1)
+        fail($sformatf("DECERR fill: %0d read logs", rd_err_logs - logs0));
+      else if (rd_err_resp !== AXI_RESP_DECERR)
+        fail($sformatf("DECERR fill: logged response %0d", rd_err_resp));
+      else $display("[%0d] ok   fill error logs DECERR", cycle);
+    end
+
+    // 20: atomic on a word owned by another client operates on the revoked value
+    begin
+      logic [LADDR_W-1:0] lm = 'h10D;
+      line_t d = '0;
+      take_owner(1, lm, 6, 32'hCF89_F0FC);
+      f0 = fwd_count[FWD_RVKO];
+      d[6*32+:32] = 32'h8000_0000;
+      // the byte enables of the operand must not mask the owner's data
+      send_req(0, REQ_WTDATA, lm, wbit(6), d, word_bytes(wbit(6)), AMO_UMAX, AMO_SIZE_32, txn);
+      wait_result(0, txn, r);
+      if (fwd_count[FWD_RVKO] != f0 + 1) fail("atomic on an owned word: no RvkO");
+      if (!r.is_dat || r.dat_op != DAT_RSPWTDATA) fail("atomic on an owned word: no RspWT+data");
+      else if (word_of(r.data, 6) !== 32'hCF89_F0FC)
+        fail($sformatf("atomic on an owned word: old value %08h", word_of(r.data, 6)));
+      else $display("[%0d] ok   atomic on an owned word returns the revoked value", cycle);
+      expect_word(2, lm, 6, 32'hCF89_F0FC, "UMAX on the revoked value");
+      take_owner(1, lm, 7, 32'h0000_0010);
+      d = '0;
+      d[7*32+:32] = 32'd3;
+      send_req(0, REQ_WTDATA, lm, wbit(7), d, word_bytes(wbit(7)), AMO_ADD, AMO_SIZE_32, txn);
+      wait_result(0, txn, r);
+      if (word_of(r.data, 7) !== 32'h0000_0010)
+        fail($sformatf("add on an owned word: old value %08h", word_of(r.data, 7)));
+      expect_word(2, lm, 7, 32'h0000_0013, "ADD on the revoked value");
+    end
+
+    // 21: answers to a tracker that waits for none are dropped and logged
+    begin
+      int logs0;
+      logs0 = proto_logs;
+      send_rsp(2, RSP_INVACK, 6'd3, wbit(0));
+      repeat (10) @(posedge clk);
+      send_fwd_data(2, 6'd4, LA, wbit(1), 1'b0);
+      repeat (30) @(posedge clk);
+      if (proto_logs != logs0 + 2)
+        fail($sformatf("stray answers: %0d protocol logs, expected 2", proto_logs - logs0));
+      else $display("[%0d] ok   stray answers dropped and logged", cycle);
+      expect_word(0, LA, 3, mem_line(LA) [3*32+:32], "ReqV after stray answers");
+    end
+
+    // 22: a late ReqWB finds its word owned by another client, which keeps it
+    begin
+      logic [LADDR_W-1:0] ln = 'h306;
+      line_t d = '0;
+      take_owner(1, ln, 5, 32'h1515_0005);
+      take_owner(2, ln, 5, 32'h2525_0005);
+      d[5*32+:32] = 32'h1515_0005;
+      do_req(1, REQ_WB, ln, wbit(5), d, word_bytes(wbit(5)), r);
+      if (r.rsp_op !== RSP_RSPWB) fail($sformatf("late ReqWB: op %0d", r.rsp_op));
+      f0 = fwd_count[FWD_REQV];
+      expect_word(0, ln, 5, 32'h2525_0005, "late ReqWB leaves the new owner");
+      if (fwd_count[FWD_REQV] != f0 + 1) fail("late ReqWB: word no longer owned");
+      if (!owns(2, ln, 5)) fail("late ReqWB: new owner lost its word");
+    end
+
+    // 23: a miss to a line whose writeback waits for its write response
+    begin
+      logic [LADDR_W-1:0] lx = 'h317;
+      int writes0;
+      int parks0;
+      parks0 = wpt_parks;
+      write_word(0, lx, 2, 32'h7777_0002, 4'hF);
+      hold_b  = 1'b1;
+      writes0 = axi_writes;
+      // the set also holds a dirty line from the atomic case, so both go
+      for (int k = 2; k < 10 && axi_writes < writes0 + 2; k++) begin
+        read_word(0, LADDR_W'('h307 + k * 'h10), 0, v);
+      end
+      if (axi_writes != writes0 + 2) fail("write-pending: dirty lines not written back");
+      send_req(0, REQ_V, lx, wbit(2), '0, '0, 3'd0, 1'b0, txn);
+      repeat (100) @(posedge clk);
+      if (results.exists(key(0, txn)) && results[key(0, txn)].done)
+        fail("write-pending: miss completed before the write response");
+      if (wpt_parks == parks0) fail("write-pending: miss did not park");
+      hold_b = 1'b0;
+      wait_result(0, txn, r);
+      if (word_of(r.data, 2) !== 32'h7777_0002)
+        fail($sformatf("write-pending: read %08h", word_of(r.data, 2)));
+      else $display("[%0d] ok   miss parked on the write-pending table", cycle);
+    end
+
+    // 24: a miss waits for a free victim buffer
+    begin
+      int tv[3];
+      int parks0;
+      parks0 = vb_parks;
+      for (int k = 0; k < NUM_WAYS; k++) begin
+        take_owner(1, LADDR_W'('h30B + k * 'h10), 0, 32'hB000_0000 + k);
+      end
+      hold_answers = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        send_req(0, REQ_V, LADDR_W'('h34B + k * 'h10), wbit(2), '0, '0, 3'd0, 1'b0, tv[k]);
+      end
+      repeat (100) @(posedge clk);
+      if (vb_parks == parks0) fail("victim buffers: no miss parked for a buffer");
+      hold_answers = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        wait_result(0, tv[k], r);
+        if (word_of(r.data, 2) !== mem_line(LADDR_W'('h34B + k * 'h10)) [2*32+:32])
+          fail($sformatf("victim buffers: miss %0d read %08h", k, word_of(r.data, 2)));
+      end
+      for (int k = 0; k < NUM_WAYS; k++) begin
+        if (!owns(1, LADDR_W'('h30B + k * 'h10), 0)) begin
+          expect_word(2, LADDR_W'('h30B + k * 'h10), 0, 32'hB000_0000 + k, "revoked victim word");
+        end
+      end
+    end
+
+    // 25: an owner's victim FwdData leaves out one of its words
+    begin
+      logic [LADDR_W-1:0] lv = 'h30A;
+      // only a set with every way owned evicts an owned line
+      take_owner(1, lv, 0, 32'hA000_0000);
+      take_owner(1, lv, 1, 32'hA000_0001);
+      for (int k = 1; k < NUM_WAYS; k++) begin
+        take_owner(1, LADDR_W'('h30A + k * 'h10), 0, 32'hA100_0000 + k);
+      end
+      fwd_drop_word = 1;
+      for (int k = NUM_WAYS; k <= 3 * NUM_WAYS && owns(1, lv, 0); k++) begin
+        take_owner(1, LADDR_W'('h30A + k * 'h10), 0, 32'hA100_0000 + k);
+        repeat (20) @(posedge clk);
+      end
+      fwd_drop_word = -1;
+      if (owns(1, lv, 0)) fail("short victim FwdData: line not evicted");
+      expect_word(2, lv, 0, 32'hA000_0000, "word carried by a short victim FwdData");
+      do_req(2, REQ_V, lv, wbit(1), '0, '0, r);
+      if (!r.is_dat || !r.got[1]) fail("short victim FwdData: no data for the missing word");
+      else $display("[%0d] info missing victim word read back with poison %0b", cycle, r.poison[0]);
+    end
+
+    // 26: corrected and uncorrectable data errors
+    begin
+      logic [LADDR_W-1:0] le = 'h10E;
+      int ce0;
+      int ue0;
+      write_word(0, le, 3, 32'h5EC0_DED3, 4'hF);
+      read_word(0, le, 3, v);
+      repeat (10) @(posedge clk);
+      ce0 = ce_logs;
+      ue0 = ue_logs;
+      flip_data_bit(32'h5EC0_DED3, 3, 9);
+      expect_word(0, le, 3, 32'h5EC0_DED3, "corrected data error");
+      repeat (10) @(posedge clk);
+      if (ce_logs != ce0 + 1 || ue_logs != ue0)
+        fail($sformatf("corrected error: %0d CE, %0d UE logs", ce_logs - ce0, ue_logs - ue0));
+      flip_data_bit(32'h5EC0_DED3 ^ 32'h200, 3, 17);
+      ce0 = ce_logs;
+      do_req(0, REQ_V, le, wbit(3), '0, '0, r);
+      repeat (10) @(posedge clk);
+      if (!r.is_dat || r.poison[1] !== 1'b1) fail("uncorrectable error: RspV without poison");
+      if (ue_logs != ue0 + 1 || ce_logs != ce0)
+        fail($sformatf("uncorrectable error: %0d CE, %0d UE logs", ce_logs - ce0, ue_logs - ue0));
+      else $display("[%0d] ok   ECC log pulses", cycle);
+    end
+
+    // 27: tag parity error refuses the request without a commit report
+    begin
+      logic [LADDR_W-1:0] lp = 'h10F;
+      int c0;
+      int t0;
+      t0 = tpar_logs;
+      dut.u_tp.u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
+      c0 = commits;
+      do_req(0, REQ_V, lp, wbit(0), '0, '0, r);
+      repeat (5) @(posedge clk);
+      if (r.rsp_op !== RSP_ERR || r.err !== ERR_TAG_PAR)
+        fail($sformatf("tag parity: op %0d err %0d", r.rsp_op, r.err));
+      else if (tpar_logs != t0 + 1 || tpar_set !== lp[SET_W-1:0])
+        fail($sformatf("tag parity: %0d logs, set %0d", tpar_logs - t0, tpar_set));
+      else if (commits != c0) fail("tag parity: refused request reported at T3");
+      else $display("[%0d] ok   tag parity error refused and logged", cycle);
+      dut.u_tp.u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
+      expect_word(0, lp, 0, mem_line(lp) [31:0], "ReqV after the parity repair");
+    end
+
+    // 28: parked requests do not wait on younger parked ones
+    begin
+      logic [LADDR_W-1:0] lq = 'h41C;
+      int t0;
+      int t1;
+      int t2;
+      line_t d = '0;
+      result_t r1;
+      result_t r2;
+      watch_line = lq;
+      watch_word = 1;
+      watch_order.delete();
+      for (int w = 0; w < WORDS; w++) owned_data[0][lq][w] = 32'hC0C0_0000 + w;
+      send_req(0, REQ_ODATA, lq, '1, '0, '0, 3'd0, 1'b0, t0);
+      send_req(1, REQ_V, lq, wbit(1), '0, '0, 3'd0, 1'b0, t1);
+      send_req(2, REQ_V, lq, wbit(1), '0, '0, 3'd0, 1'b0, t2);
+      wait_result(0, t0, r);
+      if (!r.is_dat || r.dat_op != DAT_RSPODATA) fail("park cycle: no RspO+data");
+      for (int w = 0; w < WORDS; w++) d[w*32+:32] = 32'hC0C0_0000 + w;
+      send_req(0, REQ_WB, lq, wbit(0) | wbit(1), d, '1, 3'd0, 1'b0, txn);
+      wait_result(1, t1, r1);
+      wait_result(2, t2, r2);
+      wait_result(0, txn, r);
+      for (int w = 0; w < WORDS; w++) owned_data[0][lq].delete(w);
+      if (word_of(r1.data, 1) !== 32'hC0C0_0001 || word_of(r2.data, 1) !== 32'hC0C0_0001)
+        fail($sformatf("park cycle: RspV %08h %08h", word_of(r1.data, 1), word_of(r2.data, 1)));
+      if (r.rsp_op !== RSP_RSPWB) fail("park cycle: no RspWB");
+      if (watch_order.size() != 4 || watch_order[0] != 0 * 8 + REQ_ODATA ||
+          watch_order[1] != 1 * 8 + REQ_V || watch_order[2] != 2 * 8 + REQ_V ||
+          watch_order[3] != 0 * 8 + REQ_WB)
+        fail($sformatf("park cycle: commit order on w1 %p", watch_order));
+      else $display("[%0d] ok   parked requests replay in order", cycle);
+      watch_line = '1;
+    end
+
+    // 29: a ReqWB release while a request on its word moves from T2 to T3
+    for (int gap = 0; gap < 8; gap++) begin
+      logic [LADDR_W-1:0] lr = 'h42D;
+      line_t d = '0;
+      int t_wb;
+      int t_a;
+      int t_b;
+      result_t ra;
+      result_t rb;
+      take_owner(0, lr, 0, 32'hD0D0_0000 + gap);
+      d[31:0] = 32'hD0D0_0000 + gap;
+      send_req(0, REQ_WB, lr, wbit(0), d, word_bytes(wbit(0)), 3'd0, 1'b0, t_wb);
+      repeat (gap) @(posedge clk);
+      send_req(1, REQ_V, lr, wbit(0), '0, '0, 3'd0, 1'b0, t_a);
+      send_req(1, REQ_V, lr, wbit(0), '0, '0, 3'd0, 1'b0, t_b);
+      wait_result(0, t_wb, r);
+      owned_data[0][lr].delete(0);
+      wait_result(1, t_a, ra);
+      wait_result(1, t_b, rb);
+      if (word_of(
+              ra.data, 0
+          ) !== 32'hD0D0_0000 + gap || word_of(
+              rb.data, 0
+          ) !== 32'hD0D0_0000 + gap)
+        fail($sformatf(
+             "release in flight, gap %0d: RspV %08h %08h",
+             gap,
+             word_of(
+                 ra.data, 0
+             ),
+             word_of(
+                 rb.data, 0
+             )
+             ));
+    end
+    $display("[%0d] ok   ReqWB release against a request entering T3", cycle);
+
+    // 30: back-to-back misses to one set take different ways
+    begin
+      logic [LADDR_W-1:0] l0 = 'h414;
+      logic [LADDR_W-1:0] l1 = 'h424;
+      int t_0;
+      int t_1;
+      int reads1;
+      reads0 = axi_reads;
+      send_req(2, REQ_V, l0, wbit(3), '0, '0, 3'd0, 1'b0, t_0);
+      send_req(3, REQ_O, l1, wbit(4), '0, '0, 3'd0, 1'b0, t_1);
+      wait_result(2, t_0, r);
+      if (word_of(r.data, 3) !== mem_line(l0) [3*32+:32]) fail("same-set misses: wrong ReqV data");
+      wait_result(3, t_1, r);
+      if (r.rsp_op !== RSP_RSPO) fail("same-set misses: no RspO");
+      owned_data[3][l1][4] = 32'h3434_0004;
+      reads1 = axi_reads;
+      expect_word(0, l0, 5, mem_line(l0) [5*32+:32], "first same-set miss resident");
+      expect_word(0, l1, 4, 32'h3434_0004, "second same-set miss resident");
+      if (reads1 != reads0 + 2 || axi_reads != reads1)
+        fail($sformatf("same-set misses: %0d fills, then %0d", reads1 - reads0, axi_reads - reads1
+             ));
+    end
+
+    // 31: a poisoned operand poisons its granule, and an atomic never clears poison
+    begin
+      logic [LADDR_W-1:0] lt = 'h42E;
+      line_t d = '0;
+      expect_word(0, lt, 2, mem_line(lt) [2*32+:32], "atomic poison line fill");
+      d[2*32+:32] = 32'd7;
+      payload_poison = 4'b0010;
+      send_req(1, REQ_WTDATA, lt, wbit(2), d, word_bytes(wbit(2)), AMO_ADD, AMO_SIZE_32, txn);
+      wait_result(1, txn, r);
+      payload_poison = 4'd0;
+      if (r.poison[1] !== 1'b0) fail("poisoned operand: old value returned with poison");
+      do_req(0, REQ_V, lt, wbit(2), '0, '0, r);
+      if (r.poison[1] !== 1'b1) fail("poisoned operand: granule not poisoned");
+      else if (word_of(r.data, 2) !== mem_line(lt) [2*32+:32] + 32'd7)
+        fail($sformatf("poisoned operand: word %08h", word_of(r.data, 2)));
+      d[2*32+:32] = 32'd1;
+      send_req(1, REQ_WTDATA, lt, wbit(2), d, word_bytes(wbit(2)), AMO_ADD, AMO_SIZE_32, txn);
+      wait_result(1, txn, r);
+      if (r.poison[1] !== 1'b1) fail("atomic on poison: old value returned without poison");
+      do_req(0, REQ_V, lt, wbit(2), '0, '0, r);
+      if (r.poison[1] !== 1'b1) fail("atomic on poison: poison cleared");
+      else $display("[%0d] ok   atomic operand poison kept", cycle);
     end
 
     repeat (20) @(posedge clk);
