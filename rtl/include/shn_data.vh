@@ -1,6 +1,9 @@
 // ============================================================================
 // shn_data.vh : data array commands, sizing and ECC constants
 // ============================================================================
+
+// Included whole into every module, which uses only some of the names.
+/* verilator lint_off UNUSEDPARAM */
 // Included inside a module body. Holds constants only, so any unit can include
 // it next to shn_cfg.vh.
 
@@ -54,3 +57,4 @@ localparam [511:0] ECC_COLUMNS = {
   64'h2c2a292625231c1a,
   64'h191615130e0d0b07
 };
+/* verilator lint_on UNUSEDPARAM */

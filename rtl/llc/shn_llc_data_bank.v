@@ -155,6 +155,7 @@ module shn_llc_data_bank #(
   wire [  GRAN-1:0] single;
   wire [  GRAN-1:0] double;
   wire [  GRAN-1:0] poisoned;
+  wire              unused_poisoned = |poisoned;
   wire [8*GRAN-1:0] syndrome;
   wire              forward_s1 = s3_write_q & (s3_row_q == q_row[s1_ptr_q]);
 
@@ -178,6 +179,18 @@ module shn_llc_data_bank #(
       );
     end
   endgenerate
+
+  // Forwarded data has no check bits, so its poison is reported as stored
+  // poison would be when read back.
+  function automatic [8*GRAN-1:0] poison_syndrome;
+    input [GRAN-1:0] poison;
+    integer k;
+    begin
+      for (k = 0; k < GRAN; k = k + 1) begin
+        poison_syndrome[8*k+:8] = poison[k] ? ECC_POISON_MASK : 8'd0;
+      end
+    end
+  endfunction
 
   reg [     255:0] s2_data_q;
   reg [  GRAN-1:0] s2_bad_q;
@@ -204,8 +217,8 @@ module shn_llc_data_bank #(
       s2_data_q     <= forward_s1 ? s3_data_q : fixed;
       s2_bad_q      <= forward_s1 ? s3_poison_q : double;
       s2_ce_q       <= forward_s1 ? {GRAN{1'b0}} : single;
-      s2_ue_q       <= forward_s1 ? {GRAN{1'b0}} : (double & ~poisoned);
-      s2_syndrome_q <= syndrome;
+      s2_ue_q       <= forward_s1 ? s3_poison_q : double;
+      s2_syndrome_q <= forward_s1 ? poison_syndrome(s3_poison_q) : syndrome;
     end
   end
 
@@ -220,6 +233,7 @@ module shn_llc_data_bank #(
   wire [     1:0] s2_op = q_op[s2_ptr_q];
   wire [     7:0] s2_wmask = q_wmask[s2_ptr_q];
   wire [     7:0] s2_own_mask = q_own_mask[s2_ptr_q];
+  wire [     7:0] word_whole;
 
   shn_llc_merge #(
       .CLIENT_W(CLIENT_W)
@@ -239,6 +253,7 @@ module shn_llc_data_bank #(
       .mrg_new       (new_data),
       .mrg_new_poison(new_poison),
       .mrg_own_match (bk_res_own_match),
+      .mrg_whole     (word_whole),
       .mrg_vote      (bk_res_owner)
   );
 
@@ -254,8 +269,12 @@ module shn_llc_data_bank #(
   // S2: chunk result
   // ---------------------------------------------------------------------------
   // A read reports errors in the granules it names. A write rewrites the whole
-  // row, so it reports errors in every granule of the row.
+  // row, so it reports errors in every granule of the row except those it
+  // overwrites whole. Those are ignored because the array starts from random
+  // contents and a fill writes every granule of its line. Stored poison is
+  // reported like any other uncorrectable error.
   reg     [GRAN-1:0] touched;
+  reg     [GRAN-1:0] overwritten;
   reg     [GRAN-1:0] counted;
   wire    [GRAN-1:0] ce_seen;
   wire    [GRAN-1:0] ue_seen;
@@ -266,12 +285,15 @@ module shn_llc_data_bank #(
     for (gran_idx = 0; gran_idx < GRAN; gran_idx = gran_idx + 1) begin
       touched[gran_idx] = |(s2_wmask[2*gran_idx+:2] |
           ({2{s2_op == DOP_WRITE}} & s2_own_mask[2*gran_idx+:2]));
+      overwritten[gran_idx] = &word_whole[2*gran_idx+:2];
     end
-    counted = (s2_op == DOP_READ) ? touched : {GRAN{1'b1}};
+    counted = (s2_op == DOP_READ) ? touched : ~overwritten;
   end
 
+  wire [8*GRAN-1:0] s2_syndrome = forward_s2 ? poison_syndrome(s3_poison_q) : s2_syndrome_q;
+
   assign ce_seen = forward_s2 ? {GRAN{1'b0}} : (s2_ce_q & counted);
-  assign ue_seen = forward_s2 ? {GRAN{1'b0}} : (s2_ue_q & counted);
+  assign ue_seen = (forward_s2 ? s3_poison_q : s2_ue_q) & counted;
 
   // lowest uncorrectable granule, else lowest corrected granule
   always @(*) begin
@@ -280,13 +302,13 @@ module shn_llc_data_bank #(
     for (scan = GRAN - 1; scan >= 0; scan = scan - 1) begin
       if (ce_seen[scan]) begin
         bk_res_err_granule = scan[1:0];
-        bk_res_syndrome    = s2_syndrome_q[8*scan+:8];
+        bk_res_syndrome    = s2_syndrome[8*scan+:8];
       end
     end
     for (scan = GRAN - 1; scan >= 0; scan = scan - 1) begin
       if (ue_seen[scan]) begin
         bk_res_err_granule = scan[1:0];
-        bk_res_syndrome    = s2_syndrome_q[8*scan+:8];
+        bk_res_syndrome    = s2_syndrome[8*scan+:8];
       end
     end
   end

@@ -22,6 +22,7 @@ module shn_llc_merge #(
     output reg  [         255:0] mrg_new,
     output reg  [           3:0] mrg_new_poison,
     output reg  [           7:0] mrg_own_match,
+    output wire [           7:0] mrg_whole,
     output wire [8*CLIENT_W-1:0] mrg_vote
 );
 
@@ -137,16 +138,19 @@ module shn_llc_merge #(
     end
   end
 
+  assign mrg_whole = word_full;
+
   // ---------------------------------------------------------------------------
   // Poison
   // ---------------------------------------------------------------------------
   // A granule that read uncorrectable stays poisoned unless both of its words
-  // are written whole. An atomic never clears poison.
+  // are written whole. An atomic never clears poison, and a poisoned operand
+  // poisons its granule.
   integer granule;
 
   always @(*) begin
     for (granule = 0; granule < CHUNK_GRAN; granule = granule + 1) begin
-      mrg_new_poison[granule] = (is_write & mrg_wpoison[granule]) |
+      mrg_new_poison[granule] = ((is_write | is_amo) & mrg_wpoison[granule]) |
           (mrg_old_bad[granule] & ~(word_full[2*granule] & word_full[2*granule+1]));
     end
   end

@@ -136,8 +136,8 @@ module tb_data #(
   // ---------------------------------------------------------------------------
   // Each granule keeps its stored data bits and the syndrome the stored word
   // will produce (injected flips and the poison mask folded in).
-  bit [63:0] ref_raw  [LINES][GRANS];
-  bit [ 7:0] ref_syn  [LINES][GRANS];
+  bit [63:0] ref_raw  [LINES] [GRANS];
+  bit [ 7:0] ref_syn  [LINES] [GRANS];
   bit        ref_known[LINES];
 
   typedef struct {
@@ -165,7 +165,7 @@ module tb_data #(
       end
     end
     r.bad = 1;
-    r.ue  = (s != POISON_SYN);
+    r.ue  = 1;
     return r;
   endfunction
 
@@ -202,13 +202,13 @@ module tb_data #(
       eq = (old[31:0] == cmp[31:0]);
     end
     case (op)
-      A_SWAP: return opnd;
-      A_CAS: return eq ? opnd : old;
-      A_ADD: return old + opnd;
-      A_SMIN: return (so < sp) ? old : opnd;
-      A_SMAX: return (so > sp) ? old : opnd;
-      A_UMIN: return (uo < up) ? old : opnd;
-      A_UMAX: return (uo > up) ? old : opnd;
+      A_SWAP:  return opnd;
+      A_CAS:   return eq ? opnd : old;
+      A_ADD:   return old + opnd;
+      A_SMIN:  return (so < sp) ? old : opnd;
+      A_SMAX:  return (so > sp) ? old : opnd;
+      A_UMIN:  return (uo < up) ? old : opnd;
+      A_UMAX:  return (uo > up) ? old : opnd;
       default: return old;
     endcase
   endfunction
@@ -217,42 +217,42 @@ module tb_data #(
   // Commands and expected results
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit [1:0]    op;
-    int          set;
-    int          way;
-    bit [31:0]   wmask;
-    bit [127:0]  be;
-    bit [1023:0] wdata;
-    bit [31:0]   own_mask;
-    bit [4:0]    owner;
-    bit          own_check;
-    bit [2:0]    amo_op;
-    bit          amo_size;
-    bit [15:0]   wpoison;
+    bit [1:0]       op;
+    int             set;
+    int             way;
+    bit [31:0]      wmask;
+    bit [127:0]     be;
+    bit [1023:0]    wdata;
+    bit [31:0]      own_mask;
+    bit [4:0]       owner;
+    bit             own_check;
+    bit [2:0]       amo_op;
+    bit             amo_size;
+    bit [15:0]      wpoison;
     bit [TAG_W-1:0] tag;
   } cmd_t;
 
   typedef struct {
     bit [TAG_W-1:0] tag;
-    bit          known;
-    bit [1023:0] data;
-    bit [31:0]   dmask;
-    bit [15:0]   poison;
-    bit [159:0]  owner;
-    bit [31:0]   own_match;
-    bit          ce;
-    bit          ue;
-    bit [3:0]    err_granule;
-    bit [7:0]    syndrome;
-    longint      drive_cycle;
-    bit [1:0]    op;
+    bit             known;
+    bit [1023:0]    data;
+    bit [31:0]      dmask;
+    bit [15:0]      poison;
+    bit [159:0]     owner;
+    bit [31:0]      own_match;
+    bit             ce;
+    bit             ue;
+    bit [3:0]       err_granule;
+    bit [7:0]       syndrome;
+    longint         drive_cycle;
+    bit [1:0]       op;
   } exp_t;
 
-  exp_t   expect_q[$];
-  int     errors = 0;
-  int     results = 0;
-  longint cycle = 0;
-  bit [TAG_W-1:0] next_tag = 0;
+  exp_t               expect_q     [$];
+  int                 errors = 0;
+  int                 results = 0;
+  longint             cycle = 0;
+  bit     [TAG_W-1:0] next_tag = 0;
 
   function automatic int line_of(int set, int way);
     return set * NUM_WAYS + way;
@@ -270,6 +270,7 @@ module tb_data #(
     bit [CHUNKS-1:0] chunk_hit;
     bit [31:0] written;
     bit [31:0] whole;
+    bit [31:0] whole_pre;
     bit [31:0] named;
     int amo_index;
     bit [63:0] amo_old, amo_opnd, amo_cmp, amo_new;
@@ -299,16 +300,25 @@ module tb_data #(
       endcase
     end
 
+    // words a write replaces whole, whose old errors are not reported
+    whole_pre = 0;
+    if (c.op == OP_WRITE) begin
+      for (int w = 0; w < WORDS; w++) begin
+        whole_pre[w] = c.own_mask[w] ||
+            (c.wmask[w] && (&c.be[4*w+:4]) && (!c.own_check || ref_vote(old_word[w]) == c.owner));
+      end
+    end
+
     for (int g = 0; g < GRANS; g++) begin
       bit gran_named = named[2*g] | named[2*g+1];
       if (c.op == OP_READ) counted[g] = gran_named;
-      else counted[g] = chunk_hit[g/4];
+      else counted[g] = chunk_hit[g/4] && !(whole_pre[2*g] && whole_pre[2*g+1]);
       e.poison[g] = gd[g].bad & gran_named;
     end
 
     for (int w = 0; w < WORDS; w++) begin
       e.data[32*w+:32] = old_word[w];
-      e.owner[5*w+:5] = ref_vote(old_word[w]) & 5'((1 << CLIENT_W) - 1);
+      e.owner[5*w+:5]  = ref_vote(old_word[w]) & 5'((1 << CLIENT_W) - 1);
     end
     e.dmask = named;
 
@@ -332,18 +342,16 @@ module tb_data #(
 
     // new contents
     written = 0;
-    whole = 0;
+    whole   = 0;
     for (int w = 0; w < WORDS; w++) new_word[w] = old_word[w];
     if (c.op == OP_WRITE) begin
       for (int w = 0; w < WORDS; w++) begin
         if (c.own_mask[w]) begin
           new_word[w] = ref_ownid(c.owner);
           whole[w] = 1;
-        end else if (c.wmask[w] && (!c.own_check ||
-                     ref_vote(old_word[w]) == c.owner)) begin
+        end else if (c.wmask[w] && (!c.own_check || ref_vote(old_word[w]) == c.owner)) begin
           written[w] = 1;
-          for (int b = 0; b < 4; b++)
-            if (c.be[4*w+b]) new_word[w][8*b+:8] = c.wdata[32*w+8*b+:8];
+          for (int b = 0; b < 4; b++) if (c.be[4*w+b]) new_word[w][8*b+:8] = c.wdata[32*w+8*b+:8];
           whole[w] = (c.be[4*w+:4] == 4'hF);
         end
       end
@@ -362,7 +370,7 @@ module tb_data #(
     if (c.op != OP_READ) begin
       for (int g = 0; g < GRANS; g++) begin
         if (chunk_hit[g/4]) begin
-          bit p = (c.op == OP_WRITE && c.wpoison[g]) || (gd[g].bad && !(whole[2*g] && whole[2*g+1]));
+          bit p = c.wpoison[g] || (gd[g].bad && !(whole[2*g] && whole[2*g+1]));
           ref_raw[line][g] = {new_word[2*g+1], new_word[2*g]};
           ref_syn[line][g] = p ? POISON_SYN : 8'd0;
         end
@@ -443,9 +451,9 @@ module tb_data #(
   // A command is released while dp_room is high and reaches the unit
   // drive_lag cycles later (1 to 3), as from a core whose issue stage sits
   // that far ahead of the data command.
-  cmd_t   send_q[$];
-  cmd_t   line_q[$];
-  longint due_q[$];
+  cmd_t   send_q          [$];
+  cmd_t   line_q          [$];
+  longint due_q           [$];
   int     drive_lag = 1;
   int     gap_max = 0;
   int     gap_left = 0;
@@ -542,30 +550,47 @@ module tb_data #(
         if (lat > lat_max) lat_max = lat;
         if (dp_res_tag !== e.tag) fail($sformatf("tag %0h, expected %0h", dp_res_tag, e.tag));
         if (e.op == OP_WRITE && dp_res_own_match !== WORDS'(e.own_match))
-          fail($sformatf("tag %0h own_match %h, expected %h", e.tag, dp_res_own_match,
-                         WORDS'(e.own_match)));
+          fail($sformatf(
+               "tag %0h own_match %h, expected %h", e.tag, dp_res_own_match, WORDS'(e.own_match)));
         if (e.op != OP_WRITE && dp_res_own_match !== '0)
           fail($sformatf("tag %0h own_match %h on a non-write", e.tag, dp_res_own_match));
         if (e.known) begin
           for (int w = 0; w < WORDS; w++) begin
             if (e.dmask[w]) begin
               if (dp_res_data[32*w+:32] !== e.data[32*w+:32])
-                fail($sformatf("tag %0h word %0d data %h, expected %h", e.tag, w,
-                               dp_res_data[32*w+:32], e.data[32*w+:32]));
+                fail($sformatf(
+                     "tag %0h word %0d data %h, expected %h",
+                     e.tag,
+                     w,
+                     dp_res_data[32*w+:32],
+                     e.data[32*w+:32]
+                     ));
               if (dp_res_owner[CLIENT_W*w+:CLIENT_W] !== e.owner[5*w+:CLIENT_W])
-                fail($sformatf("tag %0h word %0d owner %0d, expected %0d", e.tag, w,
-                               dp_res_owner[CLIENT_W*w+:CLIENT_W], e.owner[5*w+:CLIENT_W]));
+                fail($sformatf(
+                     "tag %0h word %0d owner %0d, expected %0d",
+                     e.tag,
+                     w,
+                     dp_res_owner[CLIENT_W*w+:CLIENT_W],
+                     e.owner[5*w+:CLIENT_W]
+                     ));
             end
           end
           if (dp_res_poison !== GRANS'(e.poison))
-            fail($sformatf("tag %0h poison %h, expected %h", e.tag, dp_res_poison, GRANS'(e.poison)));
+            fail($sformatf("tag %0h poison %h, expected %h", e.tag, dp_res_poison, GRANS'(e.poison)
+                 ));
           if (dp_res_ce !== e.ce || dp_res_ue !== e.ue)
-            fail($sformatf("tag %0h ce/ue %b%b, expected %b%b", e.tag, dp_res_ce, dp_res_ue, e.ce,
-                           e.ue));
+            fail($sformatf(
+                 "tag %0h ce/ue %b%b, expected %b%b", e.tag, dp_res_ce, dp_res_ue, e.ce, e.ue));
           else if ((e.ce || e.ue) && (dp_res_err_granule !== GRAN_IDX_W'(e.err_granule) ||
                                       dp_res_syndrome !== e.syndrome))
-            fail($sformatf("tag %0h error granule %0d syndrome %h, expected %0d %h", e.tag,
-                           dp_res_err_granule, dp_res_syndrome, e.err_granule, e.syndrome));
+            fail($sformatf(
+                 "tag %0h error granule %0d syndrome %h, expected %0d %h",
+                 e.tag,
+                 dp_res_err_granule,
+                 dp_res_syndrome,
+                 e.err_granule,
+                 e.syndrome
+                 ));
         end
       end
     end
@@ -626,6 +651,8 @@ module tb_data #(
     c.wdata[32*(word^4)+:32] = compare[31:0];
     if (wide) c.wdata[32*((word^4)+1)+:32] = compare[63:32];
     c.be = {4{$urandom}};
+    // a poisoned operand poisons the granule of the named word
+    if ($urandom_range(7) == 0) c.wpoison = 16'd1 << (word / 2);
     send(c);
   endtask
 
@@ -635,7 +662,14 @@ module tb_data #(
       @(posedge clk);
       guard++;
     end
-    if (guard >= 100000) fail($sformatf("drain timed out: send %0d line %0d expect %0d room %b", send_q.size(), line_q.size(), expect_q.size(), dp_room));
+    if (guard >= 100000)
+      fail($sformatf(
+           "drain timed out: send %0d line %0d expect %0d room %b",
+           send_q.size(),
+           line_q.size(),
+           expect_q.size(),
+           dp_room
+           ));
     repeat (2) @(posedge clk);
   endtask
 
@@ -664,13 +698,13 @@ module tb_data #(
     for (int i = 0; i < 8; i++) begin
       drain();
       lat_max = 0;
-      read_line($urandom_range(NUM_SETS - 1), $urandom_range(NUM_WAYS - 1),
-                32'd1 << $urandom_range(WORDS - 1));
+      read_line($urandom_range(NUM_SETS - 1), $urandom_range(NUM_WAYS - 1), 32'd1 << $urandom_range(
+                WORDS - 1));
       drain();
       if (lat_max > unloaded) unloaded = lat_max;
       lat_max = 0;
-      amo($urandom_range(NUM_SETS - 1), $urandom_range(NUM_WAYS - 1), 2 * $urandom_range(WORDS / 2 - 1),
-          A_ADD, 1, 64'd1, 64'd0);
+      amo($urandom_range(NUM_SETS - 1), $urandom_range(NUM_WAYS - 1), 2 * $urandom_range(
+          WORDS / 2 - 1), A_ADD, 1, 64'd1, 64'd0);
       drain();
       if (lat_max > unloaded) unloaded = lat_max;
     end
@@ -692,8 +726,8 @@ module tb_data #(
 
   task automatic test_owner();
     for (int i = 0; i < 300; i++) begin
-      int s = $urandom_range(NUM_SETS - 1);
-      int w = $urandom_range(NUM_WAYS - 1);
+      int   s = $urandom_range(NUM_SETS - 1);
+      int   w = $urandom_range(NUM_WAYS - 1);
       cmd_t c = blank(s, w);
       c.op = OP_WRITE;
       c.owner = 5'($urandom_range(NUM_CLIENTS - 1));
@@ -852,9 +886,9 @@ module tb_data #(
 
   task automatic test_poison();
     for (int i = 0; i < 60; i++) begin
-      int s = $urandom_range(NUM_SETS - 1);
-      int w = $urandom_range(NUM_WAYS - 1);
-      int g = $urandom_range(GRANS - 1);
+      int   s = $urandom_range(NUM_SETS - 1);
+      int   w = $urandom_range(NUM_WAYS - 1);
+      int   g = $urandom_range(GRANS - 1);
       cmd_t c = blank(s, w);
       // store poisoned, with or without data
       c.op = OP_WRITE;
@@ -903,16 +937,16 @@ module tb_data #(
 
   task automatic test_amo_edges();
     bit [63:0] edges[12];
-    edges[0] = 64'd0;
-    edges[1] = 64'd1;
-    edges[2] = 64'hFFFF_FFFF_FFFF_FFFF;
-    edges[3] = 64'h7FFF_FFFF_FFFF_FFFF;
-    edges[4] = 64'h8000_0000_0000_0000;
-    edges[5] = 64'h0000_0000_7FFF_FFFF;
-    edges[6] = 64'h0000_0000_8000_0000;
-    edges[7] = 64'h0000_0000_FFFF_FFFF;
-    edges[8] = 64'hFFFF_FFFF_0000_0000;
-    edges[9] = 64'h8000_0000_7FFF_FFFF;
+    edges[0]  = 64'd0;
+    edges[1]  = 64'd1;
+    edges[2]  = 64'hFFFF_FFFF_FFFF_FFFF;
+    edges[3]  = 64'h7FFF_FFFF_FFFF_FFFF;
+    edges[4]  = 64'h8000_0000_0000_0000;
+    edges[5]  = 64'h0000_0000_7FFF_FFFF;
+    edges[6]  = 64'h0000_0000_8000_0000;
+    edges[7]  = 64'h0000_0000_FFFF_FFFF;
+    edges[8]  = 64'hFFFF_FFFF_0000_0000;
+    edges[9]  = 64'h8000_0000_7FFF_FFFF;
     edges[10] = {$urandom, $urandom};
     edges[11] = 64'h0000_0001_0000_0000;
     for (int op = 0; op < 7; op++) begin
@@ -953,9 +987,12 @@ module tb_data #(
     // one row, several granules, mixed operations
     for (int i = 0; i < 400; i++) begin
       int wd = (word & ~7) + $urandom_range(7);
-      case ($urandom_range(3))
-        0: amo(s, w, wd & ~1, 3'($urandom_range(6)), $urandom_range(1), {$urandom, $urandom},
-               {$urandom, $urandom});
+      case ($urandom_range(
+          3
+      ))
+        0:
+        amo(s, w, wd & ~1, 3'($urandom_range(6)), $urandom_range(1), {$urandom, $urandom}, {
+            $urandom, $urandom});
         1: write_words(s, w, 32'd1 << wd, {$urandom, $urandom, $urandom, $urandom}, random_line());
         2: read_line(s, w, 32'd1 << wd);
         default: amo(s, w, wd, A_CAS, 0, {$urandom, $urandom}, {$urandom, $urandom});
@@ -978,14 +1015,18 @@ module tb_data #(
         w = $urandom_range(NUM_WAYS - 1);
       end
       c = blank(s, w);
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0, 1, 2: begin
           c.op = OP_READ;
-          c.wmask = ($urandom_range(1) ? (32'd1 << $urandom_range(WORDS - 1)) : $urandom) & all_words();
+          c.wmask = ($urandom_range(1) ? (32'd1 << $urandom_range(WORDS - 1)) : $urandom) &
+              all_words();
         end
         3, 4: begin
           c.op = OP_WRITE;
-          c.wmask = ($urandom_range(1) ? (32'd1 << $urandom_range(WORDS - 1)) : $urandom) & all_words();
+          c.wmask = ($urandom_range(1) ? (32'd1 << $urandom_range(WORDS - 1)) : $urandom) &
+              all_words();
           c.be = {$urandom, $urandom, $urandom, $urandom};
           c.wdata = random_line();
         end
@@ -1002,8 +1043,8 @@ module tb_data #(
         default: begin
           int wide = $urandom_range(1);
           int word = wide ? 2 * $urandom_range(WORDS / 2 - 1) : $urandom_range(WORDS - 1);
-          amo(s, w, word, 3'($urandom_range(6)), wide[0], {$urandom, $urandom},
-              $urandom_range(1) ? {ref_raw[line_of(s, w)][word/2]} : {$urandom, $urandom});
+          amo(s, w, word, 3'($urandom_range(6)), wide[0], {$urandom, $urandom}, $urandom_range(1
+              ) ? {ref_raw[line_of(s, w)][word/2]} : {$urandom, $urandom});
           continue;
         end
       endcase
@@ -1028,11 +1069,13 @@ module tb_data #(
     gap_max = 0;
     start = cycle;
     for (int i = 0; i < count; i++) begin
-      int s = $urandom_range(NUM_SETS - 1);
-      int w = $urandom_range(NUM_WAYS - 1);
-      int word = $urandom_range(WORDS - 1);
+      int   s = $urandom_range(NUM_SETS - 1);
+      int   w = $urandom_range(NUM_WAYS - 1);
+      int   word = $urandom_range(WORDS - 1);
       cmd_t c = blank(s, w);
-      case ($urandom_range(6))
+      case ($urandom_range(
+          6
+      ))
         0: begin
           c.op = OP_READ;
           c.wmask = 32'd1 << word;
@@ -1144,13 +1187,13 @@ module tb_data #(
     $display("phase throughput");
     test_throughput(mix_rate);
     $display("phase random traffic");
-    gap_max = 0;
+    gap_max   = 0;
     drive_lag = 3;
     random_traffic(6000, 6);
-    gap_max = 3;
+    gap_max   = 3;
     drive_lag = 2;
     random_traffic(6000, 0);
-    gap_max = 1;
+    gap_max   = 1;
     drive_lag = 1;
     random_traffic(4000, 3);
     $display("phase reset under traffic");
@@ -1167,7 +1210,8 @@ module tb_data #(
     if (hot_rate > 2.1) fail($sformatf("hot word atomics one per %0.2f cycles", hot_rate));
     if (mix_rate < 0.85) fail($sformatf("request mix %0.3f commands per cycle", mix_rate));
     if (errors == 0) begin
-      $display("PASS tb_data LINE_BYTES=%0d NUM_CLIENTS=%0d seed %0d", LINE_BYTES, NUM_CLIENTS, seed);
+      $display("PASS tb_data LINE_BYTES=%0d NUM_CLIENTS=%0d seed %0d", LINE_BYTES, NUM_CLIENTS,
+               seed);
       $finish;
     end else begin
       $display("FAIL tb_data LINE_BYTES=%0d: %0d errors", LINE_BYTES, errors);
