@@ -28,6 +28,7 @@ module shn_llc_axi_rd #(
     // read error event
     output wire                                                 ms_rerr_valid,
     output wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_rerr_laddr,
+    output wire [                                          1:0] ms_rerr_resp,
 
     // AXI4 read address
     output wire                   axi_arvalid,
@@ -161,6 +162,7 @@ module shn_llc_axi_rd #(
   reg ms_skid_valid_q;
   reg [NUM_TRACKERS*CHUNK_IDX_W-1:0] ms_beat_cnt_q;
   reg [NUM_TRACKERS-1:0] ms_fill_err_q;
+  reg [NUM_TRACKERS*2-1:0] ms_fill_resp_q;
 
   wire ms_r_take = axi_rvalid && axi_rready;
   wire [TRK_W-1:0] ms_r_trk = axi_rid[TRK_W-1:0];
@@ -168,6 +170,7 @@ module shn_llc_axi_rd #(
   wire ms_r_last = (ms_r_chunk == CHUNK_LAST);
   wire ms_r_err = (axi_rresp != AXI_RESP_OKAY);
   wire ms_r_fill_err = ms_r_err || ms_fill_err_q[ms_r_trk];
+  wire [1:0] ms_r_first_resp = ms_fill_err_q[ms_r_trk] ? ms_fill_resp_q[ms_r_trk*2+:2] : axi_rresp;
   wire [BEAT_W-1:0] ms_r_beat = {ms_r_trk, ms_r_chunk, axi_rdata, axi_ruser, ms_r_err, ms_r_last};
 
   assign axi_rready = ms_live_q && !ms_skid_valid_q;
@@ -182,21 +185,25 @@ module shn_llc_axi_rd #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_beat_cnt_q <= {(NUM_TRACKERS * CHUNK_IDX_W) {1'b0}};
-      ms_fill_err_q <= {NUM_TRACKERS{1'b0}};
+      ms_beat_cnt_q  <= {(NUM_TRACKERS * CHUNK_IDX_W) {1'b0}};
+      ms_fill_err_q  <= {NUM_TRACKERS{1'b0}};
+      ms_fill_resp_q <= {(NUM_TRACKERS * 2) {1'b0}};
     end else if (ms_r_take) begin
       ms_beat_cnt_q[ms_r_trk*CHUNK_IDX_W+:CHUNK_IDX_W] <= ms_r_last ? {CHUNK_IDX_W{1'b0}} :
           ms_r_chunk + 1'b1;
       ms_fill_err_q[ms_r_trk] <= ms_r_fill_err && !ms_r_last;
+      ms_fill_resp_q[ms_r_trk*2+:2] <= ms_r_first_resp;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Read error report
   // ---------------------------------------------------------------------------
-  // One report per fill, the cycle after its last beat is taken from R.
+  // One report per fill, the cycle after its last beat is taken from R, with
+  // the response of its first failing beat.
 
-  reg ms_rerr_valid_q;
+  reg       ms_rerr_valid_q;
+  reg [1:0] ms_rerr_resp_q;
 
   assign ms_rerr_re  = ms_r_take && ms_r_last && ms_r_fill_err;
   assign ms_rerr_trk = ms_r_trk;
@@ -204,12 +211,17 @@ module shn_llc_axi_rd #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_rerr_valid_q <= 1'b0;
+      ms_rerr_resp_q  <= AXI_RESP_OKAY;
     end else begin
       ms_rerr_valid_q <= ms_rerr_re;
+      if (ms_rerr_re) begin
+        ms_rerr_resp_q <= ms_r_first_resp;
+      end
     end
   end
 
   assign ms_rerr_valid = ms_rerr_valid_q;
+  assign ms_rerr_resp  = ms_rerr_resp_q;
 
   // ---------------------------------------------------------------------------
   // Beat output and skid

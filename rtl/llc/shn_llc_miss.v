@@ -56,6 +56,7 @@ module shn_llc_miss #(
     // error events
     output wire                                                 ms_rerr_valid,
     output wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_rerr_laddr,
+    output wire [                                          1:0] ms_rerr_resp,
     output wire                                                 ms_werr_valid,
     output wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_werr_laddr,
     output wire [                                          1:0] ms_werr_resp,
@@ -153,6 +154,7 @@ module shn_llc_miss #(
       .ms_beat_last  (ms_beat_last),
       .ms_rerr_valid (ms_rerr_valid),
       .ms_rerr_laddr (ms_rerr_laddr),
+      .ms_rerr_resp  (ms_rerr_resp),
       .axi_arvalid   (axi_arvalid),
       .axi_arready   (axi_arready),
       .axi_arid      (axi_arid),

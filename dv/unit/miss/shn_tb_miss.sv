@@ -60,6 +60,7 @@ module shn_tb_miss #(
   logic                   ms_wpt_free;
   logic                   ms_rerr_valid;
   logic [    LADDR_W-1:0] ms_rerr_laddr;
+  logic [            1:0] ms_rerr_resp;
   logic                   ms_werr_valid;
   logic [    LADDR_W-1:0] ms_werr_laddr;
   logic [            1:0] ms_werr_resp;
@@ -178,6 +179,7 @@ module shn_tb_miss #(
       .ms_wpt_free      (ms_wpt_free),
       .ms_rerr_valid    (ms_rerr_valid),
       .ms_rerr_laddr    (ms_rerr_laddr),
+      .ms_rerr_resp     (ms_rerr_resp),
       .ms_werr_valid    (ms_werr_valid),
       .ms_werr_laddr    (ms_werr_laddr),
       .ms_werr_resp     (ms_werr_resp),
@@ -476,6 +478,9 @@ module shn_tb_miss #(
       fail($sformatf("ms_rerr_valid %0b, model %0b", ms_rerr_valid, exp_rerr));
     end else if (exp_rerr && longint'(ms_rerr_laddr) != exp_rerr_laddr) begin
       fail($sformatf("ms_rerr_laddr %0h, model %0h", ms_rerr_laddr, exp_rerr_laddr));
+    end else if (exp_rerr && ms_rerr_resp !== cfg_rerr_resp) begin
+      // one beat of a line fails, so its response is the first failing one
+      fail($sformatf("ms_rerr_resp %0b, injected %0b", ms_rerr_resp, cfg_rerr_resp));
     end
     if (ms_werr_valid !== exp_werr[1]) begin
       fail($sformatf("ms_werr_valid %0b, model %0b", ms_werr_valid, exp_werr[1]));
