@@ -1,0 +1,96 @@
+# ============================================================================
+# Makefile : top-level testbench builds and test runs
+# ============================================================================
+
+REPO      := $(abspath ..)
+BUILD     ?= $(REPO)/build/dv
+VERILATOR ?= verilator
+JOBS      ?= 2
+TEST      ?=
+SEED      ?=
+
+# ----------------------------------------------------------------------------
+# Builds, each with its file list, checkers and top-level parameters
+# ----------------------------------------------------------------------------
+BUILDS := main acc big
+
+SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_llc_ingress_chk.sv \
+            rtl/sva/shn_llc_regs_chk.sv rtl/sva/shn_llc_core_chk.sv rtl/sva/shn_llc_data_chk.sv \
+            rtl/sva/shn_llc_miss_chk.sv rtl/sva/shn_bind_core.sv rtl/sva/shn_bind_edge.sv
+SVA_TU   := rtl/sva/shn_mesi_tu_chk.sv rtl/sva/shn_gpu_tu_chk.sv rtl/sva/shn_bind_tu.sv
+
+FLIST_main := rtl/shn_llc_full.f
+SVA_main   := $(SVA_CORE) $(SVA_TU)
+PARAM_main := -GNUM_SLICES=2 -GNUM_SETS=64 -GNUM_WAYS=16 -GLINE_BYTES=64 -GNUM_CLIENTS=8 \
+              -GNUM_TRACKERS=48 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
+
+# The accelerator-only file list has no shn_mesi_tu, so its checker and the
+# translation-unit binds stay out. The build has no GPU client either.
+FLIST_acc  := rtl/shn_llc_accel.f
+SVA_acc    := $(SVA_CORE)
+PARAM_acc  := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=2 \
+              -GNUM_TRACKERS=64 -GSHARERS_EN=0 -GNUM_MESI=0 -GNUM_GPU=0 -DSHN_TB_NO_MESI
+
+FLIST_big  := rtl/shn_llc_full.f
+SVA_big    := $(SVA_CORE) $(SVA_TU)
+PARAM_big  := -GNUM_SLICES=3 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=32 \
+              -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4
+
+# Verilator makes one copy of the slice code per SLICE_ID, so sixteen slices
+# are about 250 MB of C++ and cannot be built within the ten minutes of make
+# test. That corner is built and run by make corner.
+FLIST_corner := rtl/shn_llc_full.f
+SVA_corner   := $(SVA_CORE) $(SVA_TU)
+PARAM_corner := -GNUM_SLICES=16 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=32 \
+                -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4
+
+OPT_main   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+OPT_acc    := $(OPT_main)
+OPT_big    := $(OPT_main)
+OPT_corner := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_net.sv \
+           dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv dv/tb/shn_tb_mesi.sv \
+           dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
+TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(REPO)/dv/tests/shn_tb_tests.svh
+
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
+          -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
+          --output-split 20000 --output-split-cfuncs 2000
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+.PHONY: all build test run corner lint clean
+.SECONDEXPANSION:
+
+all: test
+
+build: $(foreach b,$(BUILDS),$(BUILD)/$(b)/Vshn_tb_top)
+
+# a build depends on every RTL and checker file it reads
+RTL_DEPS = $(REPO)/$(1) $(addprefix $(REPO)/,$(shell grep -v '^+' $(REPO)/$(1)) $(2))
+
+$(BUILD)/%/Vshn_tb_top: $(TB_DEPS) $$(call RTL_DEPS,$$(FLIST_$$*),$$(SVA_$$*))
+	@mkdir -p $(BUILD)/$*
+	cd $(REPO) && $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(OPT_$*)" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
+	  -Mdir $(BUILD)/$* -j $(JOBS) > $(BUILD)/$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
+
+test: build
+	@BUILD=$(BUILD) JOBS=$(JOBS) bash $(REPO)/dv/tests/run.sh $(REPO)/dv/tests/tests.list
+
+# one test of the list, optionally with another seed: make run TEST=test_random SEED=7
+run: build
+	@BUILD=$(BUILD) JOBS=1 ONLY=$(TEST) SEED=$(SEED) bash $(REPO)/dv/tests/run.sh $(REPO)/dv/tests/tests.list
+
+# sixteen slices, outside the ten-minute run
+corner: $(BUILD)/corner/Vshn_tb_top
+	@BUILD=$(BUILD) JOBS=$(JOBS) bash $(REPO)/dv/tests/run.sh $(REPO)/dv/tests/corner.list
+
+lint:
+	cd $(REPO) && $(VERILATOR) --lint-only --timing -Wall --top-module shn_tb_top -Irtl/include -Idv/tests -Idv/tb \
+	  dv/tb/shn_tb_waivers.vlt $(PARAM_main) -f $(FLIST_main) $(SVA_main) $(TB_SRCS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,257 @@
+// ============================================================================
+// shn_tb_axi_mem.sv : AXI4 memory with latency, reordering and errors
+// ============================================================================
+
+module shn_tb_axi_mem #(
+    parameter int SLICE       = 0,
+    parameter int PADDR_WIDTH = 48,
+    parameter int LINE_BYTES  = 64
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   awvalid,
+    output logic                   awready,
+    input  logic [5:0]             awid,
+    input  logic [PADDR_WIDTH-1:0] awaddr,
+    input  logic [7:0]             awlen,
+    input  logic [2:0]             awsize,
+    input  logic [1:0]             awburst,
+    input  logic                   wvalid,
+    output logic                   wready,
+    input  logic [255:0]           wdata,
+    input  logic [31:0]            wstrb,
+    input  logic                   wlast,
+    input  logic [3:0]             wuser,
+    output logic                   bvalid,
+    input  logic                   bready,
+    output logic [5:0]             bid,
+    output logic [1:0]             bresp,
+    input  logic                   arvalid,
+    output logic                   arready,
+    input  logic [5:0]             arid,
+    input  logic [PADDR_WIDTH-1:0] araddr,
+    input  logic [7:0]             arlen,
+    input  logic [2:0]             arsize,
+    input  logic [1:0]             arburst,
+    output logic                   rvalid,
+    input  logic                   rready,
+    output logic [5:0]             rid,
+    output logic [255:0]           rdata,
+    output logic [1:0]             rresp,
+    output logic                   rlast,
+    output logic [3:0]             ruser
+);
+
+  import shn_tb_pkg::*;
+
+  localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
+  localparam int BEATS      = LINE_BYTES / 32;
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+  int unsigned rd_lat     = 20;
+  int unsigned wr_lat     = 10;
+  int unsigned jitter     = 8;
+  int unsigned ready_pct  = 80;
+  bit          interleave = 0;
+
+  // ---------------------------------------------------------------------------
+  // Reads
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int     id;
+    longint beat0;
+    int     len;
+    int     sent;
+    longint t;
+  } rd_t;
+  rd_t rd_q [$];
+  int  rd_cur = -1;
+
+  // statistics
+  longint unsigned rd_bursts = 0;
+  longint unsigned rd_beats  = 0;
+  longint unsigned wr_bursts = 0;
+  int unsigned     rd_out    = 0;
+  int unsigned     rd_out_max = 0;
+
+  // ---------------------------------------------------------------------------
+  // Writes
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int     id;
+    longint beat0;
+    int     len;
+  } aw_t;
+  aw_t aw_q [$];
+  typedef struct {
+    bit [255:0] d;
+    bit [31:0]  s;
+    bit [3:0]   u;
+    bit         l;
+  } wb_t;
+  wb_t w_q [$];
+  typedef struct {
+    int     id;
+    bit [1:0] resp;
+    longint t;
+    longint line;
+  } b_t;
+  b_t b_q [$];
+  int pend_wr [longint];
+
+  initial begin
+    void'($value$plusargs("axi_rd_lat=%d", rd_lat));
+    void'($value$plusargs("axi_wr_lat=%d", wr_lat));
+    void'($value$plusargs("axi_jitter=%d", jitter));
+    void'($value$plusargs("axi_ready=%d", ready_pct));
+    void'($value$plusargs("axi_interleave=%d", interleave));
+  end
+
+  function automatic bit rnd_ready();
+    return ($urandom_range(99) < ready_pct);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 0;
+      wready  <= 0;
+      arready <= 0;
+      bvalid  <= 0;
+      rvalid  <= 0;
+      rlast   <= 0;
+      rd_q.delete();
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      pend_wr.delete();
+      rd_cur = -1;
+      rd_out = 0;
+    end else begin
+
+      // read address
+      if (arvalid && arready) begin
+        rd_t r;
+        automatic longint line = longint'(araddr >> LINE_SHIFT);
+        if (arsize != 3'd5 || arburst != 2'b01 || int'(arlen) != BEATS - 1 || araddr[LINE_SHIFT-1:0] != 0)
+          fail($sformatf("axi%0d AR size %0d burst %0d len %0d addr %0h", SLICE, arsize, arburst, arlen, araddr));
+        if (pend_wr.exists(line))
+          fail($sformatf("axi%0d read of line %0h while its write is outstanding", SLICE, line));
+        foreach (rd_q[i]) if (rd_q[i].id == int'(arid))
+          fail($sformatf("axi%0d second read on ID %0d in flight", SLICE, arid));
+        r.id = int'(arid);
+        r.beat0 = longint'(araddr >> 5);
+        r.len = int'(arlen) + 1;
+        r.sent = 0;
+        // the beat is registered, so it is scheduled one cycle early to be
+        // sampled rd_lat cycles after the AR handshake
+        r.t = longint'(cycle) + longint'(rd_lat) - 1 + longint'($urandom_range(jitter));
+        rd_q.push_back(r);
+        if (cfg_verbose) $display("[%0d] axi%0d AR id %0d addr %0h", cycle, SLICE, arid, araddr);
+        rd_bursts++;
+        rd_out++;
+        if (rd_out > rd_out_max) rd_out_max = rd_out;
+      end
+      arready <= rnd_ready();
+
+      // read data
+      if (rvalid && rready) begin
+        rd_beats++;
+        rd_q[rd_cur].sent++;
+        if (rd_q[rd_cur].sent == rd_q[rd_cur].len) begin
+          rd_q.delete(rd_cur);
+          rd_out--;
+          rd_cur = -1;
+        end else if (interleave) begin
+          rd_cur = -1;
+        end
+      end
+      if (!rvalid || rready) begin
+        automatic int pick = rd_cur;
+        if (pick < 0) begin
+          automatic int ready [$];
+          foreach (rd_q[i]) if (rd_q[i].t <= longint'(cycle)) ready.push_back(i);
+          if (ready.size() > 0) pick = ready[$urandom_range(ready.size() - 1)];
+        end
+        if (pick >= 0 && $urandom_range(99) < ready_pct + (100 - ready_pct) / 2) begin
+          automatic longint b = rd_q[pick].beat0 + longint'(rd_q[pick].sent);
+          automatic longint line = b >> (LINE_SHIFT - 5);
+          automatic bit err = axi_rerr.exists(line) && axi_rerr[line][rd_q[pick].sent];
+          rd_cur = pick;
+          rvalid <= 1;
+          rid    <= 6'(rd_q[pick].id);
+          rdata  <= mem_beat(b);
+          ruser  <= axi_pois.exists(b) ? axi_pois[b] : 4'd0;
+          rresp  <= err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          rlast  <= (rd_q[pick].sent + 1 == rd_q[pick].len);
+        end else begin
+          rvalid <= 0;
+          if (rd_cur >= 0 && pick < 0) rd_cur = -1;
+        end
+      end
+
+      // write address and data
+      if (awvalid && awready) begin
+        aw_t a;
+        automatic longint line = longint'(awaddr >> LINE_SHIFT);
+        if (awsize != 3'd5 || awburst != 2'b01 || int'(awlen) != BEATS - 1 || awaddr[LINE_SHIFT-1:0] != 0)
+          fail($sformatf("axi%0d AW size %0d burst %0d len %0d addr %0h", SLICE, awsize, awburst, awlen, awaddr));
+        a.id = int'(awid);
+        a.beat0 = longint'(awaddr >> 5);
+        a.len = int'(awlen) + 1;
+        aw_q.push_back(a);
+        pend_wr[line] = pend_wr.exists(line) ? pend_wr[line] + 1 : 1;
+        wr_bursts++;
+      end
+      if (wvalid && wready) begin
+        wb_t x;
+        x.d = wdata; x.s = wstrb; x.u = wuser; x.l = wlast;
+        w_q.push_back(x);
+      end
+      awready <= rnd_ready();
+      wready  <= rnd_ready();
+
+      // complete a burst once all its beats are here
+      if (aw_q.size() > 0 && w_q.size() >= aw_q[0].len) begin
+        automatic aw_t a = aw_q.pop_front();
+        b_t bb;
+        automatic longint line = a.beat0 >> (LINE_SHIFT - 5);
+        for (int i = 0; i < a.len; i++) begin
+          automatic wb_t x = w_q.pop_front();
+          automatic bit [255:0] d = mem_beat(a.beat0 + i);
+          if (x.l != (i == a.len - 1)) fail($sformatf("axi%0d WLAST on beat %0d of %0d", SLICE, i, a.len));
+          for (int k = 0; k < 32; k++) if (x.s[k]) d[8*k +: 8] = x.d[8*k +: 8];
+          if (!axi_werr.exists(line)) begin
+            axi_mem[a.beat0 + i] = d;
+            axi_pois[a.beat0 + i] = x.u;
+          end
+        end
+        bb.id = a.id;
+        bb.resp = axi_werr.exists(line) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        bb.t = longint'(cycle) + longint'(wr_lat) + longint'($urandom_range(jitter));
+        bb.line = line;
+        b_q.push_back(bb);
+      end
+
+      // write response, any ready one
+      if (bvalid && bready) bvalid <= 0;
+      if (!bvalid || bready) begin
+        automatic int ready [$];
+        foreach (b_q[i]) if (b_q[i].t <= longint'(cycle)) ready.push_back(i);
+        if (ready.size() > 0 && rnd_ready()) begin
+          automatic int k = ready[$urandom_range(ready.size() - 1)];
+          bvalid <= 1;
+          bid    <= 6'(b_q[k].id);
+          bresp  <= b_q[k].resp;
+          if (pend_wr.exists(b_q[k].line)) begin
+            pend_wr[b_q[k].line]--;
+            if (pend_wr[b_q[k].line] == 0) pend_wr.delete(b_q[k].line);
+          end
+          b_q.delete(k);
+        end
+      end
+    end
+  end
+
+endmodule
