@@ -1,0 +1,41 @@
+# ============================================================================
+# Makefile : MESI translation unit testbench
+# ============================================================================
+
+ROOT      := ../../..
+BUILD     ?= $(ROOT)/build/tu/mesi_tu
+VERILATOR ?= verilator
+SEEDS     ?= 1 2 3
+LINES     ?= 64 128
+
+RTL := $(ROOT)/rtl/common/shn_fifo.v \
+       $(ROOT)/rtl/tu/shn_mesi_tu_fwd.v \
+       $(ROOT)/rtl/tu/shn_mesi_tu.v \
+       $(ROOT)/rtl/sva/shn_mesi_tu_chk.sv \
+       $(ROOT)/rtl/sva/shn_gpu_tu_chk.sv \
+       $(ROOT)/rtl/sva/shn_bind_tu.sv
+
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+          -I$(ROOT)/rtl/include --top-module tb_mesi_tu -j 0
+
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
+.PHONY: run clean
+
+run:
+	@mkdir -p $(BUILD)
+	@set -e; for l in $(LINES); do for s in $(SEEDS); do \
+	  dir=$(BUILD)/l$${l}_s$${s}; \
+	  $(VERILATOR) $(VFLAGS) -GLINE_BYTES=$$l -GSEED=$$s --Mdir $$dir \
+	    $(RTL) $(ROOT)/rtl/tu/shn_gpu_tu.v tb_mesi_tu.sv -o sim >$$dir.build.log 2>&1 \
+	    || { echo "FAIL build LINE_BYTES=$$l SEED=$$s (see $$dir.build.log)"; exit 1; }; \
+	  $$dir/sim $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/mesi_tu_l$${l}_s$${s}.dat) | tee $$dir.log; \
+	  grep -q '^PASS' $$dir.log || exit 1; \
+	done; done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,5 @@
+// ============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// ============================================================================
+`verilator_config
+

@@ -1,0 +1,30 @@
++incdir+rtl/include
+rtl/common/shn_rst_sync.v
+rtl/common/shn_fifo.v
+rtl/common/shn_rr_arb.v
+rtl/common/shn_ram_1rw.v
+rtl/common/shn_ram_1r1w.v
+rtl/common/shn_secded_enc.v
+rtl/common/shn_secded_dec.v
+rtl/llc/shn_llc_netport.v
+rtl/llc/shn_llc_ingress.v
+rtl/llc/shn_llc_trk.v
+rtl/llc/shn_llc_trk_age.v
+rtl/llc/shn_llc_tp.v
+rtl/llc/shn_llc_tp_dec.v
+rtl/llc/shn_llc_shr.v
+rtl/llc/shn_llc_owner.v
+rtl/llc/shn_llc_lbuf.v
+rtl/llc/shn_llc_resp.v
+rtl/llc/shn_llc_data.v
+rtl/llc/shn_llc_data_bank.v
+rtl/llc/shn_llc_merge.v
+rtl/llc/shn_llc_amo.v
+rtl/llc/shn_llc_miss.v
+rtl/llc/shn_llc_vbuf.v
+rtl/llc/shn_llc_axi_rd.v
+rtl/llc/shn_llc_axi_wr.v
+rtl/llc/shn_llc_regs.v
+rtl/llc/shn_llc_slice.v
+rtl/shn_llc.v
+rtl/tu/shn_gpu_tu.v

@@ -1,0 +1,153 @@
+// ============================================================================
+// shn_gpu_tu_chk.sv : GPU translation unit assertions
+// ============================================================================
+
+module shn_gpu_tu_chk #(
+    parameter LADDR_W       = 42,
+    parameter WORDS         = 16,
+    parameter MISS_ENTRIES  = 8,
+    parameter WRITE_ENTRIES = 8,
+    parameter FWD_DEPTH     = 2,
+    parameter RSP_DEPTH     = 8,
+    parameter DAT_DEPTH     = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire               l1_acc_valid,
+    input wire               l1_acc_ready,
+    input wire [        2:0] l1_acc_op,
+    input wire [LADDR_W-1:0] l1_acc_laddr,
+    input wire [  WORDS-1:0] l1_acc_wmask,
+    input wire               l1_inv_valid,
+    input wire               l1_inv_ready,
+    input wire               l1_rsp_valid,
+    input wire               l1_rsp_install,
+    input wire               gtu_proto_err,
+
+    input wire       gtu_up,
+    input wire       gtu_up_q,
+    input wire       lnk_fwd_crd,
+    input wire       lnk_rspi_crd,
+    input wire       lnk_dati_crd,
+    input wire       send_gen,
+    input wire       send_rsp,
+    input wire       send_dat,
+    input wire [4:0] crd_gen_q,
+    input wire [4:0] crd_rsp_q,
+    input wire [4:0] crd_dat_q,
+    input wire [4:0] fwd_count_ext,
+    input wire [4:0] rspi_count_ext,
+    input wire [4:0] dati_count_ext,
+    input wire [4:0] owed_fwd,
+    input wire [4:0] owed_rspi,
+    input wire [4:0] owed_dati,
+
+    input wire [        MISS_ENTRIES-1:0] ms_valid_q,
+    input wire [        MISS_ENTRIES-1:0] ms_marked_q,
+    input wire [       WRITE_ENTRIES-1:0] wr_valid_q,
+    input wire [       WRITE_ENTRIES-1:0] wr_atomic_q,
+    input wire [                     1:0] fn_state_q,
+    input wire                            fn_acq_q,
+    input wire                            acc_take,
+    input wire                            merge_hit,
+    input wire [$clog2(MISS_ENTRIES)-1:0] merge_idx,
+    input wire                            drain_go,
+    input wire                            drain_marked,
+    input wire                            fn_rsp_go
+);
+
+  localparam [2:0] OP_ACQUIRE = 3'd3;
+  localparam [2:0] OP_RELEASE = 3'd4;
+  localparam [1:0] FN_NONE = 2'd0;
+  localparam [1:0] FN_INV = 2'd2;
+  localparam [1:0] FN_RSP = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // L1 handshakes
+  // ---------------------------------------------------------------------------
+
+  a_acc_hold :
+  assert property (l1_acc_valid && !l1_acc_ready |=> l1_acc_valid && $stable(
+      l1_acc_op
+  ) && $stable(
+      l1_acc_laddr
+  ) && $stable(
+      l1_acc_wmask
+  ));
+
+  a_inv_hold :
+  assert property (l1_inv_valid && !l1_inv_ready |=> l1_inv_valid);
+
+  // ---------------------------------------------------------------------------
+  // Link credits
+  // ---------------------------------------------------------------------------
+
+  a_send_gen_crd :
+  assert property (send_gen |-> crd_gen_q != 5'd0 && gtu_up);
+  a_send_rsp_crd :
+  assert property (send_rsp |-> crd_rsp_q != 5'd0 && gtu_up);
+  a_send_dat_crd :
+  assert property (send_dat |-> crd_dat_q != 5'd0 && gtu_up);
+  a_crd_max :
+  assert property (crd_gen_q <= 5'd16 && crd_rsp_q <= 5'd16 && crd_dat_q <= 5'd16);
+  a_crd_clear :
+  assert property (!gtu_up |=> crd_gen_q == 5'd0 && crd_rsp_q == 5'd0 && crd_dat_q == 5'd0);
+  a_crd_ret_up :
+  assert property ((lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd) |-> $past(
+      gtu_up
+  ) && $past(
+      gtu_up_q
+  ));
+
+  a_fwd_bound :
+  assert property (fwd_count_ext + owed_fwd <= FWD_DEPTH);
+  a_rspi_bound :
+  assert property (rspi_count_ext + owed_rspi <= RSP_DEPTH);
+  a_dati_bound :
+  assert property (dati_count_ext + owed_dati <= DAT_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Fences
+  // ---------------------------------------------------------------------------
+
+  // nothing is taken behind a fence
+  a_fence_blocks :
+  assert property (fn_state_q != FN_NONE |-> !l1_acc_ready);
+
+  // a release completes only with every store and atomic acknowledged
+  a_release_drained :
+  assert property (fn_rsp_go && !fn_acq_q |-> wr_valid_q == {WRITE_ENTRIES{1'b0}});
+
+  // an acquire invalidates the L1 only after every atomic and before it answers
+  a_acquire_atomics :
+  assert property (l1_inv_valid |-> (wr_valid_q & wr_atomic_q) == {WRITE_ENTRIES{1'b0}});
+  a_acquire_inv_first :
+  assert property (fn_rsp_go && fn_acq_q |-> !l1_inv_valid);
+  a_inv_only_acquire :
+  assert property (l1_inv_valid |-> fn_state_q == FN_INV);
+
+  // every miss in flight is marked when an acquire is taken
+  a_acquire_marks :
+  assert property (acc_take && l1_acc_op == OP_ACQUIRE |=> (ms_valid_q & ~ms_marked_q) == {MISS_ENTRIES{1'b0}});
+
+  // no load merges into a marked miss, and a marked miss never installs
+  a_no_merge_marked :
+  assert property (acc_take && l1_acc_op == 3'd0 && merge_hit |-> !ms_marked_q[merge_idx]);
+  a_marked_no_install :
+  assert property (drain_go && drain_marked |=> !l1_rsp_install);
+
+  // ---------------------------------------------------------------------------
+  // Forwards
+  // ---------------------------------------------------------------------------
+
+  a_fwd_flags :
+  assert property (send_rsp |=> gtu_proto_err);
+  a_err_sticky :
+  assert property (gtu_proto_err |=> gtu_proto_err);
+
+endmodule

@@ -1,0 +1,186 @@
+// ============================================================================
+// shn_mesi_tu_chk.sv : MESI translation unit assertions
+// ============================================================================
+
+module shn_mesi_tu_chk #(
+    parameter LADDR_W         = 42,
+    parameter LINES_IN_FLIGHT = 4,
+    parameter WB_DEPTH        = 2,
+    parameter FWD_DEPTH       = 4,
+    parameter RSP_DEPTH       = 4,
+    parameter DAT_DEPTH       = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire               l1_req_valid,
+    input wire               l1_req_ready,
+    input wire [        1:0] l1_req_op,
+    input wire [LADDR_W-1:0] l1_req_laddr,
+    input wire               l1_snp_valid,
+    input wire               l1_snp_ready,
+    input wire [        1:0] l1_snp_op,
+    input wire [LADDR_W-1:0] l1_snp_laddr,
+    input wire               l1_sna_valid,
+
+    input wire mtu_up,
+    input wire mtu_up_q,
+    input wire lnk_req_valid,
+    input wire [98:0] lnk_req_flit,
+    input wire lnk_rspo_valid,
+    input wire lnk_dato_valid,
+    input wire lnk_fwd_valid,
+    input wire lnk_rspi_valid,
+    input wire lnk_dati_valid,
+    input wire lnk_fwd_crd,
+    input wire lnk_rspi_crd,
+    input wire lnk_dati_crd,
+    input wire send_gen,
+    input wire send_wb,
+    input wire send_rsp,
+    input wire send_dat,
+    input wire [4:0] crd_gen_q,
+    input wire [4:0] crd_wb_q,
+    input wire [4:0] crd_rsp_q,
+    input wire [4:0] crd_dat_q,
+    input wire [4:0] fwd_count_ext,
+    input wire [4:0] rspi_count_ext,
+    input wire [4:0] dati_count_ext,
+    input wire [4:0] fwd_occ_ext,
+    input wire [4:0] owed_fwd,
+    input wire [4:0] owed_rspi,
+    input wire [4:0] owed_dati,
+
+    input wire [LINES_IN_FLIGHT-1:0] slot_valid_q,
+    input wire [LINES_IN_FLIGHT*LADDR_W-1:0] slot_laddr_ext,
+    input wire [WB_DEPTH-1:0] wb_valid_q,
+    input wire [WB_DEPTH*LADDR_W-1:0] wb_laddr_ext,
+    input wire [LADDR_W-1:0] send_gen_laddr,
+
+    input wire [2:0] fe_state_q,
+    input wire [2:0] fwd_op,
+    input wire class_hold,
+    input wire class_go,
+    input wire fwd_bad,
+    input wire fe_dat_valid,
+    input wire fe_dat_ready,
+    input wire send_pl,
+    input wire pullq_empty
+);
+
+  localparam [2:0] FWD_INV = 3'd5;
+  localparam [2:0] FE_CLASS = 3'd1;
+  localparam [2:0] FE_SNOOP = 3'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // L1 handshakes
+  // ---------------------------------------------------------------------------
+
+  a_req_hold :
+  assert property (l1_req_valid && !l1_req_ready |=> l1_req_valid && $stable(
+      l1_req_op
+  ) && $stable(
+      l1_req_laddr
+  ));
+
+  a_snp_hold :
+  assert property (l1_snp_valid && !l1_snp_ready |=> l1_snp_valid && $stable(
+      l1_snp_op
+  ) && $stable(
+      l1_snp_laddr
+  ));
+
+  // a snoop answer only while the engine waits for one
+  a_sna_expected :
+  assert property (l1_sna_valid |-> fe_state_q == 3'd3);
+
+  // ---------------------------------------------------------------------------
+  // Link credits
+  // ---------------------------------------------------------------------------
+
+  a_send_gen_crd :
+  assert property (send_gen |-> crd_gen_q != 5'd0 && mtu_up);
+  a_send_wb_crd :
+  assert property (send_wb |-> crd_wb_q != 5'd0 && mtu_up);
+  a_send_rsp_crd :
+  assert property (send_rsp |-> crd_rsp_q != 5'd0 && mtu_up);
+  a_send_dat_crd :
+  assert property (send_dat |-> crd_dat_q != 5'd0 && mtu_up);
+  a_one_req :
+  assert property (!(send_gen && send_wb));
+
+  a_crd_max :
+  assert property (crd_gen_q <= 5'd16 && crd_wb_q <= 5'd16 && crd_rsp_q <= 5'd16 && crd_dat_q <= 5'd16);
+
+  a_crd_clear :
+  assert property (!mtu_up |=> crd_gen_q == 5'd0 && crd_wb_q == 5'd0 && crd_rsp_q == 5'd0 && crd_dat_q == 5'd0);
+
+  a_crd_ret_up :
+  assert property ((lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd) |-> $past(
+      mtu_up
+  ) && $past(
+      mtu_up_q
+  ));
+
+  // a receive queue never holds more than its credits allow
+  a_fwd_bound :
+  assert property (fwd_count_ext + fwd_occ_ext + owed_fwd <= FWD_DEPTH);
+  a_rspi_bound :
+  assert property (rspi_count_ext + owed_rspi <= RSP_DEPTH);
+  a_dati_bound :
+  assert property (dati_count_ext + owed_dati <= DAT_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // One request per line
+  // ---------------------------------------------------------------------------
+  // Slots and writeback buffers never name the same line twice, so no
+  // request can name a word that a ReqWB still covers.
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < LINES_IN_FLIGHT + WB_DEPTH; i++) begin
+        for (int j = i + 1; j < LINES_IN_FLIGHT + WB_DEPTH; j++) begin
+          logic vi, vj;
+          logic [LADDR_W-1:0] li, lj;
+          vi = (i < LINES_IN_FLIGHT) ? slot_valid_q[i] : wb_valid_q[i-LINES_IN_FLIGHT];
+          vj = (j < LINES_IN_FLIGHT) ? slot_valid_q[j] : wb_valid_q[j-LINES_IN_FLIGHT];
+          li = (i < LINES_IN_FLIGHT) ? slot_laddr_ext[i*LADDR_W+:LADDR_W]
+                                     : wb_laddr_ext[(i-LINES_IN_FLIGHT)*LADDR_W+:LADDR_W];
+          lj = (j < LINES_IN_FLIGHT) ? slot_laddr_ext[j*LADDR_W+:LADDR_W]
+                                     : wb_laddr_ext[(j-LINES_IN_FLIGHT)*LADDR_W+:LADDR_W];
+          a_line_unique :
+          assert (!(vi && vj && (li == lj)))
+          else $error("two entries on line %h", li);
+        end
+      end
+      if (send_gen) begin
+        for (int w = 0; w < WB_DEPTH; w++) begin
+          a_no_req_over_wb :
+          assert (!(wb_valid_q[w] && (wb_laddr_ext[w*LADDR_W+:LADDR_W] == send_gen_laddr)))
+          else $error("request sent on a line with a ReqWB in flight");
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forwards
+  // ---------------------------------------------------------------------------
+
+  // an Inv is never parked and goes straight to the L1
+  a_inv_not_held :
+  assert property (class_hold |-> fwd_op != FWD_INV);
+  a_inv_to_l1 :
+  assert property (class_go && fwd_op == FWD_INV && !fwd_bad |=> fe_state_q == FE_SNOOP);
+
+  // the engine and the payload sender never share a DAT cycle
+  a_dat_one :
+  assert property (!(fe_dat_valid && fe_dat_ready && send_pl));
+  a_pl_after_pull :
+  assert property (send_pl |-> !pullq_empty);
+
+endmodule

@@ -1,0 +1,925 @@
+// ============================================================================
+// shn_gpu_tu.v : GPU L1 translation unit
+// ============================================================================
+
+module shn_gpu_tu #(
+    parameter CLIENT_ID     = 0,
+    parameter NUM_SLICES    = 8,
+    parameter LINE_BYTES    = 64,
+    parameter PADDR_WIDTH   = 48,
+    parameter MISS_ENTRIES  = 8,
+    parameter LOAD_ENTRIES  = 16,
+    parameter WRITE_ENTRIES = 8,
+    parameter L1_ID_W       = 8,
+    parameter FWD_DEPTH     = 2,
+    parameter RSP_DEPTH     = 8,
+    parameter DAT_DEPTH     = 8
+) (
+    clk,
+    rst_n,
+    l1_acc_valid,
+    l1_acc_ready,
+    l1_acc_op,
+    l1_acc_laddr,
+    l1_acc_wmask,
+    l1_acc_be,
+    l1_acc_data,
+    l1_acc_amo_op,
+    l1_acc_amo_size,
+    l1_acc_id,
+    l1_rsp_valid,
+    l1_rsp_id,
+    l1_rsp_op,
+    l1_rsp_data,
+    l1_rsp_wmask,
+    l1_rsp_install,
+    l1_rsp_err,
+    l1_rsp_poison,
+    l1_inv_valid,
+    l1_inv_ready,
+    gtu_proto_err,
+    lnk_rdy_o,
+    lnk_rdy_i,
+    lnk_req_valid,
+    lnk_req_flit,
+    lnk_req_crd_gen,
+    lnk_req_crd_wb,
+    lnk_rspo_valid,
+    lnk_rspo_flit,
+    lnk_rspo_crd,
+    lnk_dato_valid,
+    lnk_dato_flit,
+    lnk_dato_crd,
+    lnk_fwd_valid,
+    lnk_fwd_flit,
+    lnk_fwd_crd,
+    lnk_rspi_valid,
+    lnk_rspi_flit,
+    lnk_rspi_crd,
+    lnk_dati_valid,
+    lnk_dati_flit,
+    lnk_dati_crd
+);
+
+  `include "shn_msg.vh"
+  `include "shn_home.vh"
+  `include "shn_tu.vh"
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  input wire clk;
+  input wire rst_n;
+
+  // L1 accesses
+  input wire l1_acc_valid;
+  output wire l1_acc_ready;
+  input wire [GTU_OP_W-1:0] l1_acc_op;
+  input wire [TU_LADDR_W-1:0] l1_acc_laddr;
+  input wire [TU_WORDS-1:0] l1_acc_wmask;
+  input wire [LINE_BYTES-1:0] l1_acc_be;
+  input wire [TU_LINE_W-1:0] l1_acc_data;
+  input wire [MSG_AMO_OP_W-1:0] l1_acc_amo_op;
+  input wire l1_acc_amo_size;
+  input wire [L1_ID_W-1:0] l1_acc_id;
+
+  // L1 responses
+  output reg l1_rsp_valid;
+  output reg [L1_ID_W-1:0] l1_rsp_id;
+  output reg [GTU_OP_W-1:0] l1_rsp_op;
+  output reg [TU_LINE_W-1:0] l1_rsp_data;
+  output reg [TU_WORDS-1:0] l1_rsp_wmask;
+  output reg l1_rsp_install;
+  output reg l1_rsp_err;
+  output reg l1_rsp_poison;
+
+  // invalidate-all command
+  output reg l1_inv_valid;
+  input wire l1_inv_ready;
+
+  output reg gtu_proto_err;
+
+  // client link
+  output wire lnk_rdy_o;
+  input wire lnk_rdy_i;
+  output reg lnk_req_valid;
+  output reg [REQ_W-1:0] lnk_req_flit;
+  input wire lnk_req_crd_gen;
+  input wire lnk_req_crd_wb;
+  output reg lnk_rspo_valid;
+  output reg [RSP_W-1:0] lnk_rspo_flit;
+  input wire lnk_rspo_crd;
+  output reg lnk_dato_valid;
+  output reg [DAT_W-1:0] lnk_dato_flit;
+  input wire lnk_dato_crd;
+  input wire lnk_fwd_valid;
+  input wire [FWD_W-1:0] lnk_fwd_flit;
+  output wire lnk_fwd_crd;
+  input wire lnk_rspi_valid;
+  input wire [RSP_W-1:0] lnk_rspi_flit;
+  output wire lnk_rspi_crd;
+  input wire lnk_dati_valid;
+  input wire [DAT_W-1:0] lnk_dati_flit;
+  output wire lnk_dati_crd;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+
+  localparam MISS_W = (MISS_ENTRIES > 1) ? $clog2(MISS_ENTRIES) : 1;
+  localparam LOAD_W = (LOAD_ENTRIES > 1) ? $clog2(LOAD_ENTRIES) : 1;
+  localparam WR_W = (WRITE_ENTRIES > 1) ? $clog2(WRITE_ENTRIES) : 1;
+  localparam ENT_W = (MISS_W > WR_W) ? MISS_W : WR_W;
+  localparam REQQ_DEPTH = MISS_ENTRIES + WRITE_ENTRIES;
+  localparam CRD_W = 5;
+  localparam PULL_W = WR_W + MSG_TRK_W + MSG_SLICE_W;
+
+  localparam integer CLIENT_NUM = CLIENT_ID;
+  localparam [MSG_CLIENT_W-1:0] CLIENT = CLIENT_NUM[MSG_CLIENT_W-1:0];
+  localparam integer FWD_DEPTH_NUM = FWD_DEPTH;
+  localparam integer RSP_DEPTH_NUM = RSP_DEPTH;
+  localparam integer DAT_DEPTH_NUM = DAT_DEPTH;
+  localparam integer MISS_NUM = MISS_ENTRIES;
+  localparam integer WR_NUM = WRITE_ENTRIES;
+  localparam [TU_TXN_IDX_W-1:0] MISS_IDX = MISS_NUM[TU_TXN_IDX_W-1:0];
+  localparam [TU_TXN_IDX_W-1:0] WR_IDX = WR_NUM[TU_TXN_IDX_W-1:0];
+
+  localparam [1:0] FN_NONE = 2'd0;
+  localparam [1:0] FN_WAIT = 2'd1;
+  localparam [1:0] FN_INV = 2'd2;
+  localparam [1:0] FN_RSP = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // Link state and send credits
+  // ---------------------------------------------------------------------------
+
+  reg  gtu_rdy_q;
+  reg  gtu_up_q;
+  wire gtu_up = gtu_rdy_q && lnk_rdy_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gtu_rdy_q <= 1'b0;
+      gtu_up_q  <= 1'b0;
+    end else begin
+      gtu_rdy_q <= 1'b1;
+      gtu_up_q  <= gtu_up;
+    end
+  end
+
+  assign lnk_rdy_o = gtu_rdy_q;
+
+  // the unit never sends ReqWB
+  wire crd_wb_unused = lnk_req_crd_wb;
+
+  reg [CRD_W-1:0] crd_gen_q;
+  reg [CRD_W-1:0] crd_rsp_q;
+  reg [CRD_W-1:0] crd_dat_q;
+  wire send_gen;
+  wire send_rsp;
+  wire send_dat;
+
+  function automatic [CRD_W-1:0] crd_next;
+    input [CRD_W-1:0] count;
+    input returned;
+    input spent;
+    begin
+      crd_next = count + {{(CRD_W - 1) {1'b0}}, returned} - {{(CRD_W - 1) {1'b0}}, spent};
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_gen_q <= {CRD_W{1'b0}};
+      crd_rsp_q <= {CRD_W{1'b0}};
+      crd_dat_q <= {CRD_W{1'b0}};
+    end else if (!gtu_up) begin
+      crd_gen_q <= {CRD_W{1'b0}};
+      crd_rsp_q <= {CRD_W{1'b0}};
+      crd_dat_q <= {CRD_W{1'b0}};
+    end else begin
+      crd_gen_q <= crd_next(crd_gen_q, lnk_req_crd_gen, send_gen);
+      crd_rsp_q <= crd_next(crd_rsp_q, lnk_rspo_crd, send_rsp);
+      crd_dat_q <= crd_next(crd_dat_q, lnk_dato_crd, send_dat);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receive queues
+  // ---------------------------------------------------------------------------
+
+  wire [FWD_W-1:0] fwd_head;
+  wire fwd_empty;
+  wire fwd_full_unused;
+  wire [CRD_W-1:0] fwd_count;
+  wire fwd_pop;
+
+  shn_fifo #(
+      .DEPTH(FWD_DEPTH),
+      .CNT_W(CRD_W),
+      .WIDTH(FWD_W)
+  ) u_fwd_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lnk_fwd_valid),
+      .push_data(lnk_fwd_flit),
+      .pop      (fwd_pop),
+      .pop_data (fwd_head),
+      .full     (fwd_full_unused),
+      .empty    (fwd_empty),
+      .count    (fwd_count)
+  );
+
+  wire [RSP_W-1:0] rspi_head;
+  wire rspi_empty;
+  wire rspi_full_unused;
+  wire [CRD_W-1:0] rspi_count;
+  wire rspi_pop;
+
+  shn_fifo #(
+      .DEPTH(RSP_DEPTH),
+      .CNT_W(CRD_W),
+      .WIDTH(RSP_W)
+  ) u_rspi_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lnk_rspi_valid),
+      .push_data(lnk_rspi_flit),
+      .pop      (rspi_pop),
+      .pop_data (rspi_head),
+      .full     (rspi_full_unused),
+      .empty    (rspi_empty),
+      .count    (rspi_count)
+  );
+
+  wire [DAT_W-1:0] dati_head;
+  wire dati_empty;
+  wire dati_full_unused;
+  wire [CRD_W-1:0] dati_count;
+  wire dati_pop;
+
+  shn_fifo #(
+      .DEPTH(DAT_DEPTH),
+      .CNT_W(CRD_W),
+      .WIDTH(DAT_W)
+  ) u_dati_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lnk_dati_valid),
+      .push_data(lnk_dati_flit),
+      .pop      (dati_pop),
+      .pop_data (dati_head),
+      .full     (dati_full_unused),
+      .empty    (dati_empty),
+      .count    (dati_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Credit return
+  // ---------------------------------------------------------------------------
+  // Every free entry is owed to the peer at the rising edge of link-up, then
+  // one credit per entry freed.
+
+  wire [2:0] rxq_freed = {dati_pop, rspi_pop, fwd_pop};
+  wire [3*CRD_W-1:0] rxq_free;
+  assign rxq_free[0+:CRD_W] = FWD_DEPTH_NUM[CRD_W-1:0] - fwd_count;
+  assign rxq_free[CRD_W+:CRD_W] = RSP_DEPTH_NUM[CRD_W-1:0] - rspi_count;
+  assign rxq_free[2*CRD_W+:CRD_W] = DAT_DEPTH_NUM[CRD_W-1:0] - dati_count;
+
+  reg [CRD_W-1:0] rxq_owed_q[0:2];
+  reg [2:0] rxq_crd_q;
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < 3; q = q + 1) begin
+        rxq_owed_q[q] <= {CRD_W{1'b0}};
+      end
+      rxq_crd_q <= 3'b000;
+    end else begin
+      for (q = 0; q < 3; q = q + 1) begin
+        if (!gtu_up) begin
+          rxq_owed_q[q] <= {CRD_W{1'b0}};
+          rxq_crd_q[q]  <= 1'b0;
+        end else if (!gtu_up_q) begin
+          rxq_owed_q[q] <= rxq_free[q*CRD_W+:CRD_W] + {{(CRD_W - 1) {1'b0}}, rxq_freed[q]};
+          rxq_crd_q[q]  <= 1'b0;
+        end else begin
+          rxq_owed_q[q] <= crd_next(rxq_owed_q[q], rxq_freed[q], rxq_owed_q[q] != {CRD_W{1'b0}});
+          rxq_crd_q[q]  <= (rxq_owed_q[q] != {CRD_W{1'b0}});
+        end
+      end
+    end
+  end
+
+  assign lnk_fwd_crd  = rxq_crd_q[0];
+  assign lnk_rspi_crd = rxq_crd_q[1];
+  assign lnk_dati_crd = rxq_crd_q[2];
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  // A miss entry is one ReqV in flight. A marked miss neither installs nor
+  // takes new loads. Waiters are the loads served by a miss. A write entry is
+  // one ReqWT or ReqWT+data, kept until its acknowledgement.
+
+  reg [MISS_ENTRIES-1:0] ms_valid_q;
+  reg [MISS_ENTRIES-1:0] ms_marked_q;
+  reg [MISS_ENTRIES-1:0] ms_acq_q;
+  reg [MISS_ENTRIES-1:0] ms_done_q;
+  reg [MISS_ENTRIES-1:0] ms_err_q;
+  reg [MISS_ENTRIES-1:0] ms_poison_q;
+  reg [TU_LADDR_W-1:0] ms_laddr_q[0:MISS_ENTRIES-1];
+  reg [TU_WORDS-1:0] ms_mask_q[0:MISS_ENTRIES-1];
+  reg [TU_LINE_W-1:0] ms_data_q[0:MISS_ENTRIES-1];
+
+  reg [LOAD_ENTRIES-1:0] wt_valid_q;
+  reg [MISS_W-1:0] wt_miss_q[0:LOAD_ENTRIES-1];
+  reg [L1_ID_W-1:0] wt_id_q[0:LOAD_ENTRIES-1];
+
+  reg [WRITE_ENTRIES-1:0] wr_valid_q;
+  reg [WRITE_ENTRIES-1:0] wr_atomic_q;
+  reg [TU_LADDR_W-1:0] wr_laddr_q[0:WRITE_ENTRIES-1];
+  reg [TU_WORDS-1:0] wr_mask_q[0:WRITE_ENTRIES-1];
+  reg [LINE_BYTES-1:0] wr_be_q[0:WRITE_ENTRIES-1];
+  reg [TU_LINE_W-1:0] wr_data_q[0:WRITE_ENTRIES-1];
+  reg [MSG_AMO_OP_W-1:0] wr_amo_op_q[0:WRITE_ENTRIES-1];
+  reg [WRITE_ENTRIES-1:0] wr_amo_size_q;
+  reg [L1_ID_W-1:0] wr_id_q[0:WRITE_ENTRIES-1];
+
+  // ---------------------------------------------------------------------------
+  // Access acceptance
+  // ---------------------------------------------------------------------------
+  // ACQUIRE and RELEASE are fences: nothing behind them is taken until they
+  // complete. A load merges into an unmarked miss that covers its words.
+
+  reg [1:0] fn_state_q;
+  reg fn_acq_q;
+  reg fn_has_miss_q;
+  reg [MISS_W-1:0] fn_miss_q;
+  reg [L1_ID_W-1:0] fn_id_q;
+
+  wire acc_load = (l1_acc_op == GTU_OP_LOAD);
+  wire acc_write = (l1_acc_op == GTU_OP_STORE) || (l1_acc_op == GTU_OP_ATOMIC);
+  wire acc_acq = (l1_acc_op == GTU_OP_ACQUIRE);
+  wire acc_rel = (l1_acc_op == GTU_OP_RELEASE);
+  wire acc_acq_load = acc_acq && (l1_acc_wmask != {TU_WORDS{1'b0}});
+
+  reg merge_hit;
+  reg [MISS_W-1:0] merge_idx;
+  reg [MISS_ENTRIES-1:0] line_hit;
+  reg miss_free_any;
+  reg [MISS_W-1:0] miss_free_idx;
+  reg wt_free_any;
+  reg [LOAD_W-1:0] wt_free_idx;
+  reg wr_free_any;
+  reg [WR_W-1:0] wr_free_idx;
+  integer a;
+
+  always @(*) begin
+    merge_hit = 1'b0;
+    merge_idx = {MISS_W{1'b0}};
+    miss_free_any = 1'b0;
+    miss_free_idx = {MISS_W{1'b0}};
+    for (a = MISS_ENTRIES - 1; a >= 0; a = a - 1) begin
+      line_hit[a] = ms_valid_q[a] && (ms_laddr_q[a] == l1_acc_laddr);
+      if (line_hit[a] && !ms_marked_q[a] && !ms_done_q[a] && ((l1_acc_wmask & ~ms_mask_q[a]) == {TU_WORDS{1'b0}})) begin
+        merge_hit = 1'b1;
+        merge_idx = a[MISS_W-1:0];
+      end
+      if (!ms_valid_q[a]) begin
+        miss_free_any = 1'b1;
+        miss_free_idx = a[MISS_W-1:0];
+      end
+    end
+    wt_free_any = 1'b0;
+    wt_free_idx = {LOAD_W{1'b0}};
+    for (a = LOAD_ENTRIES - 1; a >= 0; a = a - 1) begin
+      if (!wt_valid_q[a]) begin
+        wt_free_any = 1'b1;
+        wt_free_idx = a[LOAD_W-1:0];
+      end
+    end
+    wr_free_any = 1'b0;
+    wr_free_idx = {WR_W{1'b0}};
+    for (a = WRITE_ENTRIES - 1; a >= 0; a = a - 1) begin
+      if (!wr_valid_q[a]) begin
+        wr_free_any = 1'b1;
+        wr_free_idx = a[WR_W-1:0];
+      end
+    end
+  end
+
+  wire acc_room = acc_load ? (wt_free_any && (merge_hit || miss_free_any)) :
+                  acc_write ? wr_free_any :
+                  acc_acq ? (!acc_acq_load || miss_free_any) : acc_rel;
+
+  assign l1_acc_ready = gtu_up && (fn_state_q == FN_NONE) && acc_room;
+
+  wire acc_take = l1_acc_valid && l1_acc_ready;
+  wire wt_alloc = acc_take && acc_load;
+  wire ms_alloc = acc_take && ((acc_load && !merge_hit) || acc_acq_load);
+  wire wr_alloc = acc_take && acc_write;
+  wire [MISS_W-1:0] wt_miss_idx = merge_hit ? merge_idx : miss_free_idx;
+
+  // ---------------------------------------------------------------------------
+  // REQ send
+  // ---------------------------------------------------------------------------
+
+  wire [ENT_W:0] reqq_head;
+  wire reqq_empty;
+  wire reqq_full_unused;
+  wire [$clog2(REQQ_DEPTH+1)-1:0] reqq_count_unused;
+  wire [ENT_W:0] reqq_push_data = ms_alloc ? {1'b0, {(ENT_W - MISS_W) {1'b0}}, miss_free_idx}
+                                           : {1'b1, {(ENT_W - WR_W) {1'b0}}, wr_free_idx};
+
+  shn_fifo #(
+      .DEPTH(REQQ_DEPTH),
+      .WIDTH(ENT_W + 1)
+  ) u_reqq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ms_alloc || wr_alloc),
+      .push_data(reqq_push_data),
+      .pop      (send_gen),
+      .pop_data (reqq_head),
+      .full     (reqq_full_unused),
+      .empty    (reqq_empty),
+      .count    (reqq_count_unused)
+  );
+
+  assign send_gen = gtu_up && !reqq_empty && (crd_gen_q != {CRD_W{1'b0}});
+
+  wire reqq_write = reqq_head[ENT_W];
+  wire [MISS_W-1:0] reqq_miss = reqq_head[MISS_W-1:0];
+  wire [WR_W-1:0] reqq_wr = reqq_head[WR_W-1:0];
+
+  reg [REQ_W-1:0] req_flit;
+  always @(*) begin
+    req_flit = {REQ_W{1'b0}};
+    req_flit[REQ_SRC_LSB+:MSG_CLIENT_W] = CLIENT;
+    req_flit[REQ_GRAN_LSB] = GRAN_WORD;
+    if (reqq_write) begin
+      req_flit[REQ_OP_LSB+:REQ_OP_W] = wr_atomic_q[reqq_wr] ? REQ_WTDATA : REQ_WT;
+      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(wr_mask_q[reqq_wr]);
+      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(wr_laddr_q[reqq_wr]);
+      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WR_W) {1'b0}}, reqq_wr};
+      req_flit[REQ_AMO_LSB+:MSG_AMO_OP_W] = wr_atomic_q[reqq_wr] ? wr_amo_op_q[reqq_wr] : {MSG_AMO_OP_W{1'b0}};
+      req_flit[REQ_AMOSZ_LSB] = wr_atomic_q[reqq_wr] && wr_amo_size_q[reqq_wr];
+    end else begin
+      req_flit[REQ_OP_LSB+:REQ_OP_W] = REQ_V;
+      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(ms_mask_q[reqq_miss]);
+      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(ms_laddr_q[reqq_miss]);
+      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b0, {(TU_TXN_IDX_W - MISS_W) {1'b0}}, reqq_miss};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_req_valid <= 1'b0;
+    end else begin
+      lnk_req_valid <= send_gen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_gen) begin
+      lnk_req_flit <= req_flit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Messages from the home
+  // ---------------------------------------------------------------------------
+
+  wire [RSP_OP_W-1:0] rsp_op = rspi_head[RSP_OP_LSB+:RSP_OP_W];
+  wire [MSG_CLIENT_W-1:0] rsp_client = rspi_head[RSP_CLIENT_LSB+:MSG_CLIENT_W];
+  wire [MSG_TXN_W-1:0] rsp_txn = rspi_head[RSP_TXN_LSB+:MSG_TXN_W];
+  wire [MSG_TRK_W-1:0] rsp_trk = rspi_head[RSP_TRK_LSB+:MSG_TRK_W];
+  wire [MSG_SLICE_W-1:0] rsp_slice = rspi_head[RSP_SLICE_LSB+:MSG_SLICE_W];
+  wire [MSG_WMASK_W+MSG_ERR_W-1:0] rsp_fields_unused = rspi_head[RSP_WMASK_LSB+:MSG_WMASK_W+MSG_ERR_W];
+  wire [TU_TXN_IDX_W-1:0] rsp_idx = rsp_txn[TU_TXN_IDX_W-1:0];
+  wire [MISS_W-1:0] rsp_miss = rsp_idx[MISS_W-1:0];
+  wire [WR_W-1:0] rsp_wr = rsp_idx[WR_W-1:0];
+  wire rsp_miss_ok = !rsp_txn[TU_TXN_POOL] && (rsp_idx < MISS_IDX) && ms_valid_q[rsp_miss] && !ms_done_q[rsp_miss];
+  wire rsp_wr_ok = rsp_txn[TU_TXN_POOL] && (rsp_idx < WR_IDX) && wr_valid_q[rsp_wr];
+
+  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wr_ok;
+  wire rsp_is_wtdone = (rsp_op == RSP_RSPWT) && rsp_wr_ok && !wr_atomic_q[rsp_wr];
+  wire rsp_is_wr_err = (rsp_op == RSP_ERR) && rsp_wr_ok;
+  wire rsp_is_miss_err = (rsp_op == RSP_ERR) && rsp_miss_ok;
+  wire rsp_wants_l1 = rsp_is_wtdone || rsp_is_wr_err;
+  wire rsp_unexpected = !rsp_is_pull && !rsp_wants_l1 && !rsp_is_miss_err;
+  wire rsp_misrouted = (rsp_client != CLIENT) || (rsp_is_pull && (rsp_slice != shn_home_slice(
+      tu_laddr_ext(wr_laddr_q[rsp_wr])
+  )));
+
+  wire [DAT_OP_W-1:0] dat_op = dati_head[DAT_OP_LSB+:DAT_OP_W];
+  wire [MSG_TXN_W-1:0] dat_txn = dati_head[DAT_TXN_LSB+:MSG_TXN_W];
+  wire [TU_TXN_IDX_W-1:0] dat_idx = dat_txn[TU_TXN_IDX_W-1:0];
+  wire [MISS_W-1:0] dat_miss = dat_idx[MISS_W-1:0];
+  wire [WR_W-1:0] dat_wr = dat_idx[WR_W-1:0];
+  wire [MSG_CHUNK_W-1:0] dat_chunk_full = dati_head[DAT_CHUNK_LSB+:MSG_CHUNK_W];
+  wire [TU_CHUNK_IDX_W-1:0] dat_chunk = dat_chunk_full[TU_CHUNK_IDX_W-1:0];
+  wire dat_last = dati_head[DAT_LAST_LSB];
+  wire dat_poison = (dati_head[DAT_POISON_LSB+:MSG_CGRAN] != {MSG_CGRAN{1'b0}});
+  wire [MSG_CDATA_W-1:0] dat_data = dati_head[DAT_DATA_LSB+:MSG_CDATA_W];
+  wire dat_range_ok = (tu_chunk_ext(dat_chunk) == dat_chunk_full);
+  wire dat_is_fill = (dat_op == DAT_RSPV) && !dat_txn[TU_TXN_POOL] && (dat_idx < MISS_IDX)
+      && ms_valid_q[dat_miss] && !ms_done_q[dat_miss];
+  wire dat_is_amo = (dat_op == DAT_RSPWTDATA) && dat_txn[TU_TXN_POOL] && (dat_idx < WR_IDX)
+      && wr_valid_q[dat_wr] && wr_atomic_q[dat_wr];
+
+  // ---------------------------------------------------------------------------
+  // L1 response port
+  // ---------------------------------------------------------------------------
+  // Priority: atomic data, write acknowledgements, loads, then the fence.
+
+  reg drain_any;
+  reg [LOAD_W-1:0] drain_idx;
+  reg [MISS_ENTRIES-1:0] ms_has_waiter;
+  integer d;
+
+  always @(*) begin
+    drain_any = 1'b0;
+    drain_idx = {LOAD_W{1'b0}};
+    ms_has_waiter = {MISS_ENTRIES{1'b0}};
+    for (d = LOAD_ENTRIES - 1; d >= 0; d = d - 1) begin
+      if (wt_valid_q[d]) begin
+        ms_has_waiter[wt_miss_q[d]] = 1'b1;
+        if (ms_done_q[wt_miss_q[d]]) begin
+          drain_any = 1'b1;
+          drain_idx = d[LOAD_W-1:0];
+        end
+      end
+    end
+  end
+
+  wire dat_go = !dati_empty;
+  wire dat_amo_go = dat_go && dat_is_amo;
+  wire rsp_go = !rspi_empty && !(rsp_wants_l1 && dat_amo_go);
+  wire rsp_l1_go = rsp_go && rsp_wants_l1;
+  wire drain_go = drain_any && !dat_amo_go && !rsp_l1_go;
+  wire fn_rsp_go = (fn_state_q == FN_RSP) && !dat_amo_go && !rsp_l1_go && !drain_go;
+  wire [MISS_W-1:0] drain_miss = wt_miss_q[drain_idx];
+
+  // A store taken in this cycle already counts, or a load response formed in
+  // the same cycle would install data older than the store.
+  wire acc_marks = acc_take && (acc_acq || acc_write);
+  wire [MISS_ENTRIES-1:0] ms_marked_now = ms_marked_q | ({MISS_ENTRIES{acc_marks}} & (acc_acq ? ms_valid_q : line_hit));
+
+  assign dati_pop = dat_go;
+  assign rspi_pop = rsp_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_rsp_valid <= 1'b0;
+    end else begin
+      l1_rsp_valid <= dat_amo_go || rsp_l1_go || drain_go || fn_rsp_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_amo_go) begin
+      l1_rsp_id <= wr_id_q[dat_wr];
+      l1_rsp_op <= GTU_OP_ATOMIC;
+      l1_rsp_data <= {TU_CHUNKS{dat_data}};
+      l1_rsp_wmask <= wr_mask_q[dat_wr];
+      l1_rsp_install <= 1'b0;
+      l1_rsp_err <= 1'b0;
+      l1_rsp_poison <= dat_poison;
+    end else if (rsp_l1_go) begin
+      l1_rsp_id <= wr_id_q[rsp_wr];
+      l1_rsp_op <= wr_atomic_q[rsp_wr] ? GTU_OP_ATOMIC : GTU_OP_STORE;
+      l1_rsp_wmask <= wr_mask_q[rsp_wr];
+      l1_rsp_install <= 1'b0;
+      l1_rsp_err <= rsp_is_wr_err;
+      l1_rsp_poison <= 1'b0;
+    end else if (drain_go) begin
+      l1_rsp_id <= wt_id_q[drain_idx];
+      l1_rsp_op <= GTU_OP_LOAD;
+      l1_rsp_data <= ms_data_q[drain_miss];
+      l1_rsp_wmask <= ms_mask_q[drain_miss];
+      l1_rsp_install <= !ms_marked_now[drain_miss] && !ms_err_q[drain_miss] && !ms_poison_q[drain_miss];
+      l1_rsp_err <= ms_err_q[drain_miss];
+      l1_rsp_poison <= ms_poison_q[drain_miss];
+    end else if (fn_rsp_go) begin
+      l1_rsp_id <= fn_id_q;
+      l1_rsp_op <= fn_acq_q ? GTU_OP_ACQUIRE : GTU_OP_RELEASE;
+      l1_rsp_data <= ms_data_q[fn_miss_q];
+      l1_rsp_wmask <= fn_has_miss_q ? ms_mask_q[fn_miss_q] : {TU_WORDS{1'b0}};
+      l1_rsp_install <= 1'b0;
+      l1_rsp_err <= fn_has_miss_q && ms_err_q[fn_miss_q];
+      l1_rsp_poison <= fn_has_miss_q && ms_poison_q[fn_miss_q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fences
+  // ---------------------------------------------------------------------------
+  // An acquire marks every miss in flight as it is taken, so no later load
+  // merges with one and no earlier ReqV installs after the invalidate-all.
+  // It waits for its own ReqV and for every atomic, then invalidates the L1.
+  // A release waits for every store and atomic to be acknowledged.
+
+  wire fn_ready = fn_acq_q ? ((!fn_has_miss_q || ms_done_q[fn_miss_q]) && ((wr_valid_q & wr_atomic_q) == {WRITE_ENTRIES{1'b0}}))
+                           : (wr_valid_q == {WRITE_ENTRIES{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_state_q    <= FN_NONE;
+      fn_acq_q      <= 1'b0;
+      fn_has_miss_q <= 1'b0;
+      fn_miss_q     <= {MISS_W{1'b0}};
+      l1_inv_valid  <= 1'b0;
+    end else begin
+      case (fn_state_q)
+        FN_NONE: begin
+          if (acc_take && (acc_acq || acc_rel)) begin
+            fn_state_q    <= FN_WAIT;
+            fn_acq_q      <= acc_acq;
+            fn_has_miss_q <= acc_acq_load;
+            fn_miss_q     <= miss_free_idx;
+          end
+        end
+        FN_WAIT: begin
+          if (fn_ready) begin
+            fn_state_q   <= fn_acq_q ? FN_INV : FN_RSP;
+            l1_inv_valid <= fn_acq_q;
+          end
+        end
+        FN_INV: begin
+          if (l1_inv_ready) begin
+            l1_inv_valid <= 1'b0;
+            fn_state_q   <= FN_RSP;
+          end
+        end
+        default: begin
+          if (fn_rsp_go) begin
+            fn_state_q    <= FN_NONE;
+            fn_has_miss_q <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acc_take && (acc_acq || acc_rel)) begin
+      fn_id_q <= l1_acc_id;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+
+  wire ms_fill_last = dat_go && dat_is_fill && dat_last;
+  integer u;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_valid_q    <= {MISS_ENTRIES{1'b0}};
+      ms_marked_q   <= {MISS_ENTRIES{1'b0}};
+      ms_acq_q      <= {MISS_ENTRIES{1'b0}};
+      ms_done_q     <= {MISS_ENTRIES{1'b0}};
+      ms_err_q      <= {MISS_ENTRIES{1'b0}};
+      ms_poison_q   <= {MISS_ENTRIES{1'b0}};
+      wt_valid_q    <= {LOAD_ENTRIES{1'b0}};
+      wr_valid_q    <= {WRITE_ENTRIES{1'b0}};
+      wr_atomic_q   <= {WRITE_ENTRIES{1'b0}};
+      wr_amo_size_q <= {WRITE_ENTRIES{1'b0}};
+    end else begin
+      for (u = 0; u < MISS_ENTRIES; u = u + 1) begin
+        // an acquire marks every miss, a store or atomic those of its line
+        if (ms_marked_now[u]) begin
+          ms_marked_q[u] <= 1'b1;
+        end
+        if (dat_go && dat_is_fill && (dat_miss == u[MISS_W-1:0]) && dat_poison) begin
+          ms_poison_q[u] <= 1'b1;
+        end
+        if ((ms_fill_last && (dat_miss == u[MISS_W-1:0])) || (rsp_go && rsp_is_miss_err && (rsp_miss == u[MISS_W-1:0]))) begin
+          ms_done_q[u] <= 1'b1;
+        end
+        if (rsp_go && rsp_is_miss_err && (rsp_miss == u[MISS_W-1:0])) begin
+          ms_err_q[u] <= 1'b1;
+        end
+        // a miss leaves once its last waiter is answered
+        if (ms_valid_q[u] && ms_done_q[u] && !ms_acq_q[u] && !ms_has_waiter[u]) begin
+          ms_valid_q[u] <= 1'b0;
+        end
+        if (fn_rsp_go && fn_has_miss_q && (fn_miss_q == u[MISS_W-1:0])) begin
+          ms_valid_q[u] <= 1'b0;
+        end
+        if (ms_alloc && (miss_free_idx == u[MISS_W-1:0])) begin
+          ms_valid_q[u]  <= 1'b1;
+          ms_marked_q[u] <= acc_acq;
+          ms_acq_q[u]    <= acc_acq;
+          ms_done_q[u]   <= 1'b0;
+          ms_err_q[u]    <= 1'b0;
+          ms_poison_q[u] <= 1'b0;
+        end
+      end
+      for (u = 0; u < LOAD_ENTRIES; u = u + 1) begin
+        if (drain_go && (drain_idx == u[LOAD_W-1:0])) begin
+          wt_valid_q[u] <= 1'b0;
+        end
+        if (wt_alloc && (wt_free_idx == u[LOAD_W-1:0])) begin
+          wt_valid_q[u] <= 1'b1;
+        end
+      end
+      for (u = 0; u < WRITE_ENTRIES; u = u + 1) begin
+        if ((dat_amo_go && (dat_wr == u[WR_W-1:0])) || (rsp_l1_go && (rsp_wr == u[WR_W-1:0]))) begin
+          wr_valid_q[u] <= 1'b0;
+        end
+        if (wr_alloc && (wr_free_idx == u[WR_W-1:0])) begin
+          wr_valid_q[u]    <= 1'b1;
+          wr_atomic_q[u]   <= (l1_acc_op == GTU_OP_ATOMIC);
+          wr_amo_size_q[u] <= l1_acc_amo_size;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (u = 0; u < MISS_ENTRIES; u = u + 1) begin
+      if (ms_alloc && (miss_free_idx == u[MISS_W-1:0])) begin
+        ms_laddr_q[u] <= l1_acc_laddr;
+        ms_mask_q[u]  <= l1_acc_wmask;
+      end
+      if (dat_go && dat_is_fill && (dat_miss == u[MISS_W-1:0])) begin
+        ms_data_q[u][dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] <= dat_data;
+      end
+    end
+    for (u = 0; u < LOAD_ENTRIES; u = u + 1) begin
+      if (wt_alloc && (wt_free_idx == u[LOAD_W-1:0])) begin
+        wt_miss_q[u] <= wt_miss_idx;
+        wt_id_q[u]   <= l1_acc_id;
+      end
+    end
+    for (u = 0; u < WRITE_ENTRIES; u = u + 1) begin
+      if (wr_alloc && (wr_free_idx == u[WR_W-1:0])) begin
+        wr_laddr_q[u]  <= l1_acc_laddr;
+        wr_mask_q[u]   <= l1_acc_wmask;
+        wr_be_q[u]     <= l1_acc_be;
+        wr_data_q[u]   <= l1_acc_data;
+        wr_amo_op_q[u] <= l1_acc_amo_op;
+        wr_id_q[u]     <= l1_acc_id;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Payloads
+  // ---------------------------------------------------------------------------
+
+  wire [PULL_W-1:0] pullq_head;
+  wire pullq_empty;
+  wire pullq_full;
+  wire [$clog2(WRITE_ENTRIES+1)-1:0] pullq_count_unused;
+  wire pull_push = rsp_go && rsp_is_pull && !pullq_full;
+  wire pull_pop;
+
+  shn_fifo #(
+      .DEPTH(WRITE_ENTRIES),
+      .WIDTH(PULL_W)
+  ) u_pullq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (pull_push),
+      .push_data({rsp_wr, rsp_trk, rsp_slice}),
+      .pop      (pull_pop),
+      .pop_data (pullq_head),
+      .full     (pullq_full),
+      .empty    (pullq_empty),
+      .count    (pullq_count_unused)
+  );
+
+  wire [WR_W-1:0] pl_wr = pullq_head[MSG_TRK_W+MSG_SLICE_W+:WR_W];
+  wire [MSG_TRK_W-1:0] pl_trk = pullq_head[MSG_SLICE_W+:MSG_TRK_W];
+  wire [MSG_SLICE_W-1:0] pl_slice = pullq_head[0+:MSG_SLICE_W];
+  wire [TU_WORDS-1:0] pl_mask = wr_mask_q[pl_wr];
+
+  reg [TU_CHUNKS-1:0] pl_sent_q;
+  reg [TU_CHUNKS-1:0] pl_todo;
+  reg [TU_CHUNKS-1:0] pl_pick;
+  reg [TU_CHUNK_IDX_W-1:0] pl_chunk;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < TU_CHUNKS; p = p + 1) begin
+      pl_todo[p] = (pl_mask[p*MSG_CWORDS+:MSG_CWORDS] != {MSG_CWORDS{1'b0}}) && !pl_sent_q[p];
+    end
+    pl_pick  = {TU_CHUNKS{1'b0}};
+    pl_chunk = {TU_CHUNK_IDX_W{1'b0}};
+    for (p = TU_CHUNKS - 1; p >= 0; p = p - 1) begin
+      if (pl_todo[p]) begin
+        pl_pick    = {TU_CHUNKS{1'b0}};
+        pl_pick[p] = 1'b1;
+        pl_chunk   = p[TU_CHUNK_IDX_W-1:0];
+      end
+    end
+  end
+
+  wire pl_last = ((pl_todo & ~pl_pick) == {TU_CHUNKS{1'b0}});
+  wire pl_valid = !pullq_empty && (pl_todo != {TU_CHUNKS{1'b0}});
+
+  assign send_dat = gtu_up && pl_valid && (crd_dat_q != {CRD_W{1'b0}});
+  assign pull_pop = (send_dat && pl_last) || (!pullq_empty && (pl_todo == {TU_CHUNKS{1'b0}}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_sent_q <= {TU_CHUNKS{1'b0}};
+    end else if (pull_pop) begin
+      pl_sent_q <= {TU_CHUNKS{1'b0}};
+    end else if (send_dat) begin
+      pl_sent_q <= pl_sent_q | pl_pick;
+    end
+  end
+
+  // The home ignores byte enables of an atomic, so they are sent whole.
+  reg [DAT_W-1:0] pl_flit;
+  reg [MSG_CWORDS-1:0] pl_wval;
+  reg [MSG_CBYTES-1:0] pl_be;
+  integer e;
+
+  always @(*) begin
+    pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
+    for (e = 0; e < MSG_CBYTES; e = e + 1) begin
+      pl_be[e] = pl_wval[e/4] && (wr_atomic_q[pl_wr] || wr_be_q[pl_wr][pl_chunk*MSG_CBYTES+e]);
+    end
+    pl_flit = {DAT_W{1'b0}};
+    pl_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_PAYLOAD;
+    pl_flit[DAT_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
+    pl_flit[DAT_SLICE_LSB+:MSG_SLICE_W] = pl_slice;
+    pl_flit[DAT_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WR_W) {1'b0}}, pl_wr};
+    pl_flit[DAT_TRK_LSB+:MSG_TRK_W] = pl_trk;
+    pl_flit[DAT_CHUNK_LSB+:MSG_CHUNK_W] = tu_chunk_ext(pl_chunk);
+    pl_flit[DAT_WVAL_LSB+:MSG_CWORDS] = pl_wval;
+    pl_flit[DAT_BE_LSB+:MSG_CBYTES] = pl_be;
+    pl_flit[DAT_LAST_LSB] = pl_last;
+    pl_flit[DAT_DATA_LSB+:MSG_CDATA_W] = wr_data_q[pl_wr][pl_chunk*MSG_CDATA_W+:MSG_CDATA_W];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forwards
+  // ---------------------------------------------------------------------------
+  // The GPU L1 owns nothing and shares nothing. Every forward and RvkO is
+  // answered NotOwner and every Inv InvAck, and each one is a protocol error.
+
+  wire [FWD_OP_W-1:0] fwd_op = fwd_head[FWD_OP_LSB+:FWD_OP_W];
+  wire [MSG_SLICE_W-1:0] fwd_slice = fwd_head[FWD_SLICE_LSB+:MSG_SLICE_W];
+  wire [MSG_WMASK_W-1:0] fwd_wmask = fwd_head[FWD_WMASK_LSB+:MSG_WMASK_W];
+  wire [MSG_TRK_W-1:0] fwd_trk = fwd_head[FWD_TRK_LSB+:MSG_TRK_W];
+  wire [MSG_CLIENT_W-1:0] fwd_dst_unused = fwd_head[FWD_DST_LSB+:MSG_CLIENT_W];
+  wire [MSG_LADDR_W-1:0] fwd_laddr_unused = fwd_head[FWD_LADDR_LSB+:MSG_LADDR_W];
+
+  assign send_rsp = gtu_up && !fwd_empty && (crd_rsp_q != {CRD_W{1'b0}});
+  assign fwd_pop  = send_rsp;
+
+  reg [RSP_W-1:0] fwd_ans;
+  always @(*) begin
+    fwd_ans = {RSP_W{1'b0}};
+    fwd_ans[RSP_OP_LSB+:RSP_OP_W] = (fwd_op == FWD_INV) ? RSP_INVACK : RSP_NOTOWNER;
+    fwd_ans[RSP_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
+    fwd_ans[RSP_SLICE_LSB+:MSG_SLICE_W] = fwd_slice;
+    fwd_ans[RSP_TRK_LSB+:MSG_TRK_W] = fwd_trk;
+    fwd_ans[RSP_WMASK_LSB+:MSG_WMASK_W] = fwd_wmask;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_rspo_valid <= 1'b0;
+      lnk_dato_valid <= 1'b0;
+    end else begin
+      lnk_rspo_valid <= send_rsp;
+      lnk_dato_valid <= send_dat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_rsp) begin
+      lnk_rspo_flit <= fwd_ans;
+    end
+    if (send_dat) begin
+      lnk_dato_flit <= pl_flit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Protocol error
+  // ---------------------------------------------------------------------------
+
+  wire dat_bad = dat_go && ((!dat_is_fill && !dat_is_amo) || !dat_range_ok);
+  wire rsp_bad = rsp_go && (rsp_unexpected || rsp_misrouted || (rsp_is_pull && pullq_full));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gtu_proto_err <= 1'b0;
+    end else if (send_rsp || dat_bad || rsp_bad) begin
+      gtu_proto_err <= 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,856 @@
+// ============================================================================
+// shn_mesi_tu.v : MESI L1 translation unit
+// ============================================================================
+
+module shn_mesi_tu #(
+    parameter CLIENT_ID       = 0,
+    parameter NUM_SLICES      = 8,
+    parameter LINE_BYTES      = 64,
+    parameter PADDR_WIDTH     = 48,
+    parameter LINES_IN_FLIGHT = 4,
+    parameter WB_DEPTH        = 2,
+    parameter L1_ID_W         = 8,
+    parameter FWD_DEPTH       = 4,
+    parameter RSP_DEPTH       = 4,
+    parameter DAT_DEPTH       = 8
+) (
+    clk,
+    rst_n,
+    l1_req_valid,
+    l1_req_ready,
+    l1_req_op,
+    l1_req_laddr,
+    l1_req_id,
+    l1_req_data,
+    l1_rsp_valid,
+    l1_rsp_id,
+    l1_rsp_op,
+    l1_rsp_data,
+    l1_rsp_install,
+    l1_rsp_err,
+    l1_rsp_poison,
+    l1_snp_valid,
+    l1_snp_ready,
+    l1_snp_op,
+    l1_snp_laddr,
+    l1_sna_valid,
+    l1_sna_had,
+    l1_sna_data,
+    mtu_proto_err,
+    lnk_rdy_o,
+    lnk_rdy_i,
+    lnk_req_valid,
+    lnk_req_flit,
+    lnk_req_crd_gen,
+    lnk_req_crd_wb,
+    lnk_rspo_valid,
+    lnk_rspo_flit,
+    lnk_rspo_crd,
+    lnk_dato_valid,
+    lnk_dato_flit,
+    lnk_dato_crd,
+    lnk_fwd_valid,
+    lnk_fwd_flit,
+    lnk_fwd_crd,
+    lnk_rspi_valid,
+    lnk_rspi_flit,
+    lnk_rspi_crd,
+    lnk_dati_valid,
+    lnk_dati_flit,
+    lnk_dati_crd
+);
+
+  `include "shn_msg.vh"
+  `include "shn_home.vh"
+  `include "shn_tu.vh"
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  input wire clk;
+  input wire rst_n;
+
+  // L1 requests
+  input wire l1_req_valid;
+  output wire l1_req_ready;
+  input wire [MTU_OP_W-1:0] l1_req_op;
+  input wire [TU_LADDR_W-1:0] l1_req_laddr;
+  input wire [L1_ID_W-1:0] l1_req_id;
+  input wire [TU_LINE_W-1:0] l1_req_data;
+
+  // L1 responses
+  output reg l1_rsp_valid;
+  output reg [L1_ID_W-1:0] l1_rsp_id;
+  output reg [1:0] l1_rsp_op;
+  output reg [TU_LINE_W-1:0] l1_rsp_data;
+  output reg l1_rsp_install;
+  output reg l1_rsp_err;
+  output reg l1_rsp_poison;
+
+  // L1 snoops and their answers
+  output reg l1_snp_valid;
+  input wire l1_snp_ready;
+  output reg [1:0] l1_snp_op;
+  output reg [TU_LADDR_W-1:0] l1_snp_laddr;
+  input wire l1_sna_valid;
+  input wire l1_sna_had;
+  input wire [TU_LINE_W-1:0] l1_sna_data;
+
+  output reg mtu_proto_err;
+
+  // client link
+  output wire lnk_rdy_o;
+  input wire lnk_rdy_i;
+  output reg lnk_req_valid;
+  output reg [REQ_W-1:0] lnk_req_flit;
+  input wire lnk_req_crd_gen;
+  input wire lnk_req_crd_wb;
+  output reg lnk_rspo_valid;
+  output reg [RSP_W-1:0] lnk_rspo_flit;
+  input wire lnk_rspo_crd;
+  output reg lnk_dato_valid;
+  output reg [DAT_W-1:0] lnk_dato_flit;
+  input wire lnk_dato_crd;
+  input wire lnk_fwd_valid;
+  input wire [FWD_W-1:0] lnk_fwd_flit;
+  output wire lnk_fwd_crd;
+  input wire lnk_rspi_valid;
+  input wire [RSP_W-1:0] lnk_rspi_flit;
+  output wire lnk_rspi_crd;
+  input wire lnk_dati_valid;
+  input wire [DAT_W-1:0] lnk_dati_flit;
+  output wire lnk_dati_crd;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+
+  localparam SLOT_W = (LINES_IN_FLIGHT > 1) ? $clog2(LINES_IN_FLIGHT) : 1;
+  localparam WBI_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
+  localparam OCC_W = 5;
+  localparam CRD_W = 5;
+  localparam PULL_W = WBI_W + MSG_TRK_W + MSG_SLICE_W;
+
+  localparam integer CLIENT_NUM = CLIENT_ID;
+  localparam [MSG_CLIENT_W-1:0] CLIENT = CLIENT_NUM[MSG_CLIENT_W-1:0];
+  localparam integer FWD_DEPTH_NUM = FWD_DEPTH;
+  localparam integer RSP_DEPTH_NUM = RSP_DEPTH;
+  localparam integer DAT_DEPTH_NUM = DAT_DEPTH;
+  localparam integer SLOTS_NUM = LINES_IN_FLIGHT;
+  localparam integer WBS_NUM = WB_DEPTH;
+  localparam [TU_TXN_IDX_W-1:0] SLOTS_IDX = SLOTS_NUM[TU_TXN_IDX_W-1:0];
+  localparam [TU_TXN_IDX_W-1:0] WBS_IDX = WBS_NUM[TU_TXN_IDX_W-1:0];
+  localparam [TU_WORDS-1:0] ALL_WORDS = {TU_WORDS{1'b1}};
+
+  // ---------------------------------------------------------------------------
+  // Link state and send credits
+  // ---------------------------------------------------------------------------
+
+  reg  mtu_rdy_q;
+  reg  mtu_up_q;
+  wire mtu_up = mtu_rdy_q && lnk_rdy_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mtu_rdy_q <= 1'b0;
+      mtu_up_q  <= 1'b0;
+    end else begin
+      mtu_rdy_q <= 1'b1;
+      mtu_up_q  <= mtu_up;
+    end
+  end
+
+  assign lnk_rdy_o = mtu_rdy_q;
+
+  reg [CRD_W-1:0] crd_gen_q;
+  reg [CRD_W-1:0] crd_wb_q;
+  reg [CRD_W-1:0] crd_rsp_q;
+  reg [CRD_W-1:0] crd_dat_q;
+  wire send_gen;
+  wire send_wb;
+  wire send_rsp;
+  wire send_dat;
+
+  function automatic [CRD_W-1:0] crd_next;
+    input [CRD_W-1:0] count;
+    input returned;
+    input spent;
+    begin
+      crd_next = count + {{(CRD_W - 1) {1'b0}}, returned} - {{(CRD_W - 1) {1'b0}}, spent};
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_gen_q <= {CRD_W{1'b0}};
+      crd_wb_q  <= {CRD_W{1'b0}};
+      crd_rsp_q <= {CRD_W{1'b0}};
+      crd_dat_q <= {CRD_W{1'b0}};
+    end else if (!mtu_up) begin
+      crd_gen_q <= {CRD_W{1'b0}};
+      crd_wb_q  <= {CRD_W{1'b0}};
+      crd_rsp_q <= {CRD_W{1'b0}};
+      crd_dat_q <= {CRD_W{1'b0}};
+    end else begin
+      crd_gen_q <= crd_next(crd_gen_q, lnk_req_crd_gen, send_gen);
+      crd_wb_q  <= crd_next(crd_wb_q, lnk_req_crd_wb, send_wb);
+      crd_rsp_q <= crd_next(crd_rsp_q, lnk_rspo_crd, send_rsp);
+      crd_dat_q <= crd_next(crd_dat_q, lnk_dato_crd, send_dat);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receive queues
+  // ---------------------------------------------------------------------------
+
+  wire [FWD_W-1:0] fwd_head;
+  wire fwd_empty;
+  wire fwd_full_unused;
+  wire [CRD_W-1:0] fwd_count;
+  wire fwd_pop;
+  wire fwd_done;
+  wire [OCC_W-1:0] fwd_engine_occ;
+
+  shn_fifo #(
+      .DEPTH(FWD_DEPTH),
+      .CNT_W(CRD_W),
+      .WIDTH(FWD_W)
+  ) u_fwd_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lnk_fwd_valid),
+      .push_data(lnk_fwd_flit),
+      .pop      (fwd_pop),
+      .pop_data (fwd_head),
+      .full     (fwd_full_unused),
+      .empty    (fwd_empty),
+      .count    (fwd_count)
+  );
+
+  wire [RSP_W-1:0] rspi_head;
+  wire rspi_empty;
+  wire rspi_full_unused;
+  wire [CRD_W-1:0] rspi_count;
+  wire rspi_pop;
+
+  shn_fifo #(
+      .DEPTH(RSP_DEPTH),
+      .CNT_W(CRD_W),
+      .WIDTH(RSP_W)
+  ) u_rspi_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lnk_rspi_valid),
+      .push_data(lnk_rspi_flit),
+      .pop      (rspi_pop),
+      .pop_data (rspi_head),
+      .full     (rspi_full_unused),
+      .empty    (rspi_empty),
+      .count    (rspi_count)
+  );
+
+  wire [DAT_W-1:0] dati_head;
+  wire dati_empty;
+  wire dati_full_unused;
+  wire [CRD_W-1:0] dati_count;
+  wire dati_pop;
+
+  shn_fifo #(
+      .DEPTH(DAT_DEPTH),
+      .CNT_W(CRD_W),
+      .WIDTH(DAT_W)
+  ) u_dati_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lnk_dati_valid),
+      .push_data(lnk_dati_flit),
+      .pop      (dati_pop),
+      .pop_data (dati_head),
+      .full     (dati_full_unused),
+      .empty    (dati_empty),
+      .count    (dati_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Credit return
+  // ---------------------------------------------------------------------------
+  // At the rising edge of link-up every free entry is owed to the peer, then
+  // one credit per entry freed. Held forwards and the one in the engine keep
+  // their FWD credit until they are answered.
+
+  wire [2:0] rxq_freed = {dati_pop, rspi_pop, fwd_done};
+  wire [3*CRD_W-1:0] rxq_free;
+  assign rxq_free[0+:CRD_W] = FWD_DEPTH_NUM[CRD_W-1:0] - fwd_count - fwd_engine_occ;
+  assign rxq_free[CRD_W+:CRD_W] = RSP_DEPTH_NUM[CRD_W-1:0] - rspi_count;
+  assign rxq_free[2*CRD_W+:CRD_W] = DAT_DEPTH_NUM[CRD_W-1:0] - dati_count;
+
+  reg [CRD_W-1:0] rxq_owed_q[0:2];
+  reg [2:0] rxq_crd_q;
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < 3; q = q + 1) begin
+        rxq_owed_q[q] <= {CRD_W{1'b0}};
+      end
+      rxq_crd_q <= 3'b000;
+    end else begin
+      for (q = 0; q < 3; q = q + 1) begin
+        if (!mtu_up) begin
+          rxq_owed_q[q] <= {CRD_W{1'b0}};
+          rxq_crd_q[q]  <= 1'b0;
+        end else if (!mtu_up_q) begin
+          rxq_owed_q[q] <= rxq_free[q*CRD_W+:CRD_W] + {{(CRD_W - 1) {1'b0}}, rxq_freed[q]};
+          rxq_crd_q[q]  <= 1'b0;
+        end else begin
+          rxq_owed_q[q] <= crd_next(rxq_owed_q[q], rxq_freed[q], rxq_owed_q[q] != {CRD_W{1'b0}});
+          rxq_crd_q[q]  <= (rxq_owed_q[q] != {CRD_W{1'b0}});
+        end
+      end
+    end
+  end
+
+  assign lnk_fwd_crd  = rxq_crd_q[0];
+  assign lnk_rspi_crd = rxq_crd_q[1];
+  assign lnk_dati_crd = rxq_crd_q[2];
+
+  // ---------------------------------------------------------------------------
+  // Request slots and writeback buffers
+  // ---------------------------------------------------------------------------
+
+  reg [LINES_IN_FLIGHT-1:0] slot_valid_q;
+  reg [LINES_IN_FLIGHT-1:0] slot_own_q;
+  reg [LINES_IN_FLIGHT-1:0] slot_noinst_q;
+  reg [LINES_IN_FLIGHT-1:0] slot_poison_q;
+  reg [TU_LADDR_W-1:0] slot_laddr_q[0:LINES_IN_FLIGHT-1];
+  reg [L1_ID_W-1:0] slot_id_q[0:LINES_IN_FLIGHT-1];
+  reg [TU_LINE_W-1:0] slot_data_q[0:LINES_IN_FLIGHT-1];
+
+  reg [WB_DEPTH-1:0] wb_valid_q;
+  reg [WB_DEPTH-1:0] wb_putm_q;
+  reg [TU_LADDR_W-1:0] wb_laddr_q[0:WB_DEPTH-1];
+  reg [TU_WORDS-1:0] wb_mask_q[0:WB_DEPTH-1];
+  reg [L1_ID_W-1:0] wb_id_q[0:WB_DEPTH-1];
+  reg [TU_LINE_W-1:0] wb_data_q[0:WB_DEPTH-1];
+
+  wire [LINES_IN_FLIGHT*TU_LADDR_W-1:0] slot_laddr_flat;
+  wire [WB_DEPTH*TU_LADDR_W-1:0] wb_laddr_flat;
+  wire [WB_DEPTH*TU_WORDS-1:0] wb_mask_flat;
+  wire [WB_DEPTH*TU_LINE_W-1:0] wb_data_flat;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < LINES_IN_FLIGHT; gs = gs + 1) begin : g_slot_flat
+      assign slot_laddr_flat[gs*TU_LADDR_W+:TU_LADDR_W] = slot_laddr_q[gs];
+    end
+    for (gs = 0; gs < WB_DEPTH; gs = gs + 1) begin : g_wb_flat
+      assign wb_laddr_flat[gs*TU_LADDR_W+:TU_LADDR_W] = wb_laddr_q[gs];
+      assign wb_mask_flat[gs*TU_WORDS+:TU_WORDS] = wb_mask_q[gs];
+      assign wb_data_flat[gs*TU_LINE_W+:TU_LINE_W] = wb_data_q[gs];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // L1 request acceptance
+  // ---------------------------------------------------------------------------
+  // One request per line: a request waits while its line has a request slot,
+  // a writeback buffer or a forward in the engine.
+
+  wire [WB_DEPTH-1:0] fe_wb_claim;
+  wire fe_wb_want;
+  wire fe_wb_fill;
+  wire [WBI_W-1:0] fe_wb_fill_idx;
+  wire [TU_WORDS-1:0] fe_wb_fill_mask;
+  wire [TU_LINE_W-1:0] fe_wb_fill_data;
+  wire fe_line_valid;
+  wire [TU_LADDR_W-1:0] fe_line;
+
+  reg req_line_busy;
+  reg slot_free_any;
+  reg [SLOT_W-1:0] slot_free_idx;
+  reg wb_free_any;
+  reg [WBI_W-1:0] wb_free_idx;
+  integer a;
+
+  always @(*) begin
+    req_line_busy = fe_line_valid && (fe_line == l1_req_laddr);
+    slot_free_any = 1'b0;
+    slot_free_idx = {SLOT_W{1'b0}};
+    for (a = LINES_IN_FLIGHT - 1; a >= 0; a = a - 1) begin
+      if (slot_valid_q[a] && (slot_laddr_q[a] == l1_req_laddr)) begin
+        req_line_busy = 1'b1;
+      end
+      if (!slot_valid_q[a]) begin
+        slot_free_any = 1'b1;
+        slot_free_idx = a[SLOT_W-1:0];
+      end
+    end
+    wb_free_any = 1'b0;
+    wb_free_idx = {WBI_W{1'b0}};
+    for (a = WB_DEPTH - 1; a >= 0; a = a - 1) begin
+      if (wb_valid_q[a] && (wb_laddr_q[a] == l1_req_laddr)) begin
+        req_line_busy = 1'b1;
+      end
+      if (!wb_valid_q[a] && !fe_wb_claim[a]) begin
+        wb_free_any = 1'b1;
+        wb_free_idx = a[WBI_W-1:0];
+      end
+    end
+  end
+
+  wire req_putm = (l1_req_op == MTU_OP_PUTM);
+  // a parked TAKE has first claim on a writeback buffer
+  wire req_room = req_putm ? (wb_free_any && !fe_wb_fill && !fe_wb_want) : slot_free_any;
+
+  assign l1_req_ready = mtu_up && !req_line_busy && req_room;
+
+  wire req_take = l1_req_valid && l1_req_ready;
+  wire slot_alloc = req_take && !req_putm;
+  wire wb_alloc_putm = req_take && req_putm;
+
+  // ---------------------------------------------------------------------------
+  // REQ send
+  // ---------------------------------------------------------------------------
+  // Requests leave in allocation order. ReqWB has its own credit pool and
+  // goes first, so a writeback never waits behind general requests.
+
+  wire [SLOT_W-1:0] genq_head;
+  wire genq_empty;
+  wire genq_full_unused;
+  wire [$clog2(LINES_IN_FLIGHT+1)-1:0] genq_count_unused;
+
+  shn_fifo #(
+      .DEPTH(LINES_IN_FLIGHT),
+      .WIDTH(SLOT_W)
+  ) u_genq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (slot_alloc),
+      .push_data(slot_free_idx),
+      .pop      (send_gen),
+      .pop_data (genq_head),
+      .full     (genq_full_unused),
+      .empty    (genq_empty),
+      .count    (genq_count_unused)
+  );
+
+  wire [WBI_W-1:0] wbq_head;
+  wire wbq_empty;
+  wire wbq_full_unused;
+  wire [$clog2(WB_DEPTH+1)-1:0] wbq_count_unused;
+  wire wbq_push = wb_alloc_putm || fe_wb_fill;
+  wire [WBI_W-1:0] wbq_push_idx = fe_wb_fill ? fe_wb_fill_idx : wb_free_idx;
+
+  shn_fifo #(
+      .DEPTH(WB_DEPTH),
+      .WIDTH(WBI_W)
+  ) u_wbq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wbq_push),
+      .push_data(wbq_push_idx),
+      .pop      (send_wb),
+      .pop_data (wbq_head),
+      .full     (wbq_full_unused),
+      .empty    (wbq_empty),
+      .count    (wbq_count_unused)
+  );
+
+  assign send_wb  = mtu_up && !wbq_empty && (crd_wb_q != {CRD_W{1'b0}});
+  assign send_gen = mtu_up && !send_wb && !genq_empty && (crd_gen_q != {CRD_W{1'b0}});
+
+  reg [REQ_W-1:0] req_flit;
+  always @(*) begin
+    req_flit = {REQ_W{1'b0}};
+    req_flit[REQ_SRC_LSB+:MSG_CLIENT_W] = CLIENT;
+    if (send_wb) begin
+      req_flit[REQ_OP_LSB+:REQ_OP_W] = REQ_WB;
+      req_flit[REQ_GRAN_LSB] = (wb_mask_q[wbq_head] == ALL_WORDS) ? GRAN_LINE : GRAN_WORD;
+      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(wb_mask_q[wbq_head]);
+      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(wb_laddr_q[wbq_head]);
+      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WBI_W) {1'b0}}, wbq_head};
+    end else begin
+      req_flit[REQ_OP_LSB+:REQ_OP_W] = slot_own_q[genq_head] ? REQ_ODATA : REQ_S;
+      req_flit[REQ_GRAN_LSB] = GRAN_LINE;
+      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(ALL_WORDS);
+      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(slot_laddr_q[genq_head]);
+      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b0, {(TU_TXN_IDX_W - SLOT_W) {1'b0}}, genq_head};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_req_valid <= 1'b0;
+    end else begin
+      lnk_req_valid <= send_wb || send_gen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_wb || send_gen) begin
+      lnk_req_flit <= req_flit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses from the home
+  // ---------------------------------------------------------------------------
+
+  wire [RSP_OP_W-1:0] rsp_op = rspi_head[RSP_OP_LSB+:RSP_OP_W];
+  wire [MSG_TXN_W-1:0] rsp_txn = rspi_head[RSP_TXN_LSB+:MSG_TXN_W];
+  wire [MSG_TRK_W-1:0] rsp_trk = rspi_head[RSP_TRK_LSB+:MSG_TRK_W];
+  wire [MSG_SLICE_W-1:0] rsp_slice = rspi_head[RSP_SLICE_LSB+:MSG_SLICE_W];
+  wire [TU_TXN_IDX_W-1:0] rsp_idx = rsp_txn[TU_TXN_IDX_W-1:0];
+  wire [SLOT_W-1:0] rsp_slot = rsp_idx[SLOT_W-1:0];
+  wire [WBI_W-1:0] rsp_wb = rsp_idx[WBI_W-1:0];
+  wire [MSG_CLIENT_W-1:0] rsp_client = rspi_head[RSP_CLIENT_LSB+:MSG_CLIENT_W];
+  wire [MSG_WMASK_W+MSG_ERR_W-1:0] rsp_fields_unused = rspi_head[RSP_WMASK_LSB+:MSG_WMASK_W+MSG_ERR_W];
+  wire rsp_slot_ok = !rsp_txn[TU_TXN_POOL] && (rsp_idx < SLOTS_IDX) && slot_valid_q[rsp_slot];
+  wire rsp_wb_ok = rsp_txn[TU_TXN_POOL] && (rsp_idx < WBS_IDX) && wb_valid_q[rsp_wb];
+
+  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wb_ok;
+  wire rsp_is_wbdone = (rsp_op == RSP_RSPWB) && rsp_wb_ok;
+  wire rsp_is_slot_err = (rsp_op == RSP_ERR) && rsp_slot_ok;
+  wire rsp_is_wb_err = (rsp_op == RSP_ERR) && rsp_wb_ok;
+  wire rsp_unexpected = !rsp_is_pull && !rsp_is_wbdone && !rsp_is_slot_err && !rsp_is_wb_err;
+  wire rsp_misrouted = (rsp_client != CLIENT) || (rsp_wb_ok && (rsp_slice != shn_home_slice(
+      tu_laddr_ext(wb_laddr_q[rsp_wb])
+  )));
+  wire rsp_wants_l1 = rsp_is_slot_err || ((rsp_is_wbdone || rsp_is_wb_err) && wb_putm_q[rsp_wb]);
+
+  wire [MSG_TXN_W-1:0] dat_txn = dati_head[DAT_TXN_LSB+:MSG_TXN_W];
+  wire [DAT_OP_W-1:0] dat_op = dati_head[DAT_OP_LSB+:DAT_OP_W];
+  wire [TU_TXN_IDX_W-1:0] dat_idx = dat_txn[TU_TXN_IDX_W-1:0];
+  wire [SLOT_W-1:0] dat_slot = dat_idx[SLOT_W-1:0];
+  wire [MSG_CHUNK_W-1:0] dat_chunk_full = dati_head[DAT_CHUNK_LSB+:MSG_CHUNK_W];
+  wire [TU_CHUNK_IDX_W-1:0] dat_chunk = dat_chunk_full[TU_CHUNK_IDX_W-1:0];
+  wire dat_last = dati_head[DAT_LAST_LSB];
+  wire dat_poison = (dati_head[DAT_POISON_LSB+:MSG_CGRAN] != {MSG_CGRAN{1'b0}});
+  wire [MSG_CDATA_W-1:0] dat_data = dati_head[DAT_DATA_LSB+:MSG_CDATA_W];
+  wire dat_slot_ok = !dat_txn[TU_TXN_POOL] && (dat_idx < SLOTS_IDX) && slot_valid_q[dat_slot];
+  wire dat_kind_ok = slot_own_q[dat_slot] ? (dat_op == DAT_RSPODATA) : (dat_op == DAT_RSPS);
+  wire dat_is_fill = dat_slot_ok && ((dat_op == DAT_RSPS) || (dat_op == DAT_RSPODATA));
+  wire dat_range_ok = (tu_chunk_ext(dat_chunk) == dat_chunk_full);
+
+  // A line response has priority for the L1 response port. An RSP that
+  // needs the port waits one cycle behind it.
+  wire dat_go = !dati_empty;
+  wire dat_complete = dat_go && dat_is_fill && dat_last;
+  wire rsp_go = !rspi_empty && !(rsp_wants_l1 && dat_complete);
+
+  assign dati_pop = dat_go;
+  assign rspi_pop = rsp_go;
+
+  wire [LINES_IN_FLIGHT-1:0] slot_done = ({{(LINES_IN_FLIGHT - 1) {1'b0}}, dat_complete} << dat_slot)
+      | ({{(LINES_IN_FLIGHT - 1) {1'b0}}, rsp_go && rsp_is_slot_err} << rsp_slot);
+
+  reg [TU_LINE_W-1:0] fill_line;
+  always @(*) begin
+    fill_line = slot_data_q[dat_slot];
+    fill_line[dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] = dat_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot and buffer state
+  // ---------------------------------------------------------------------------
+
+  wire [LINES_IN_FLIGHT-1:0] fe_noinst;
+  integer u;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q  <= {LINES_IN_FLIGHT{1'b0}};
+      slot_own_q    <= {LINES_IN_FLIGHT{1'b0}};
+      slot_noinst_q <= {LINES_IN_FLIGHT{1'b0}};
+      slot_poison_q <= {LINES_IN_FLIGHT{1'b0}};
+      wb_valid_q    <= {WB_DEPTH{1'b0}};
+      wb_putm_q     <= {WB_DEPTH{1'b0}};
+    end else begin
+      for (u = 0; u < LINES_IN_FLIGHT; u = u + 1) begin
+        if (fe_noinst[u]) begin
+          slot_noinst_q[u] <= 1'b1;
+        end
+        if (dat_go && dat_is_fill && (dat_slot == u[SLOT_W-1:0]) && dat_poison) begin
+          slot_poison_q[u] <= 1'b1;
+        end
+        if (slot_done[u]) begin
+          slot_valid_q[u] <= 1'b0;
+        end
+        if (slot_alloc && (slot_free_idx == u[SLOT_W-1:0])) begin
+          slot_valid_q[u]  <= 1'b1;
+          slot_own_q[u]    <= (l1_req_op != MTU_OP_GETS);
+          slot_noinst_q[u] <= 1'b0;
+          slot_poison_q[u] <= 1'b0;
+        end
+      end
+      for (u = 0; u < WB_DEPTH; u = u + 1) begin
+        if (rsp_go && (rsp_is_wbdone || rsp_is_wb_err) && (rsp_wb == u[WBI_W-1:0])) begin
+          wb_valid_q[u] <= 1'b0;
+        end
+        if (wb_alloc_putm && (wb_free_idx == u[WBI_W-1:0])) begin
+          wb_valid_q[u] <= 1'b1;
+          wb_putm_q[u]  <= 1'b1;
+        end
+        if (fe_wb_fill && (fe_wb_fill_idx == u[WBI_W-1:0])) begin
+          wb_valid_q[u] <= 1'b1;
+          wb_putm_q[u]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (u = 0; u < LINES_IN_FLIGHT; u = u + 1) begin
+      if (slot_alloc && (slot_free_idx == u[SLOT_W-1:0])) begin
+        slot_laddr_q[u] <= l1_req_laddr;
+        slot_id_q[u]    <= l1_req_id;
+      end
+      if (dat_go && dat_is_fill && (dat_slot == u[SLOT_W-1:0])) begin
+        slot_data_q[u][dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] <= dat_data;
+      end
+    end
+    for (u = 0; u < WB_DEPTH; u = u + 1) begin
+      if (wb_alloc_putm && (wb_free_idx == u[WBI_W-1:0])) begin
+        wb_laddr_q[u] <= l1_req_laddr;
+        wb_mask_q[u]  <= ALL_WORDS;
+        wb_id_q[u]    <= l1_req_id;
+        wb_data_q[u]  <= l1_req_data;
+      end
+      if (fe_wb_fill && (fe_wb_fill_idx == u[WBI_W-1:0])) begin
+        wb_laddr_q[u] <= fe_line;
+        wb_mask_q[u]  <= fe_wb_fill_mask;
+        wb_data_q[u]  <= fe_wb_fill_data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // L1 responses
+  // ---------------------------------------------------------------------------
+
+  wire rsp_l1_go = rsp_go && rsp_wants_l1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_rsp_valid <= 1'b0;
+    end else begin
+      l1_rsp_valid <= dat_complete || rsp_l1_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_complete) begin
+      l1_rsp_id      <= slot_id_q[dat_slot];
+      l1_rsp_op      <= slot_own_q[dat_slot] ? MTU_RSP_M : MTU_RSP_S;
+      l1_rsp_data    <= fill_line;
+      l1_rsp_install <= slot_own_q[dat_slot] || !slot_noinst_q[dat_slot];
+      l1_rsp_err     <= 1'b0;
+      l1_rsp_poison  <= slot_poison_q[dat_slot] || dat_poison;
+    end else if (rsp_l1_go) begin
+      l1_rsp_id <= rsp_is_slot_err ? slot_id_q[rsp_slot] : wb_id_q[rsp_wb];
+      l1_rsp_op <= rsp_is_slot_err ? (slot_own_q[rsp_slot] ? MTU_RSP_M : MTU_RSP_S) : MTU_RSP_PUT;
+      l1_rsp_install <= 1'b0;
+      l1_rsp_err <= rsp_is_slot_err || rsp_is_wb_err;
+      l1_rsp_poison <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Payloads
+  // ---------------------------------------------------------------------------
+  // Payloads leave in DataPull order, one chunk per flit, only the chunks
+  // that hold words of the writeback.
+
+  wire [PULL_W-1:0] pullq_head;
+  wire pullq_empty;
+  wire pullq_full;
+  wire [$clog2(WB_DEPTH+1)-1:0] pullq_count_unused;
+  wire pull_push = rsp_go && rsp_is_pull && !pullq_full;
+  wire pull_pop;
+
+  shn_fifo #(
+      .DEPTH(WB_DEPTH),
+      .WIDTH(PULL_W)
+  ) u_pullq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (pull_push),
+      .push_data({rsp_wb, rsp_trk, rsp_slice}),
+      .pop      (pull_pop),
+      .pop_data (pullq_head),
+      .full     (pullq_full),
+      .empty    (pullq_empty),
+      .count    (pullq_count_unused)
+  );
+
+  wire [WBI_W-1:0] pl_wb = pullq_head[MSG_TRK_W+MSG_SLICE_W+:WBI_W];
+  wire [MSG_TRK_W-1:0] pl_trk = pullq_head[MSG_SLICE_W+:MSG_TRK_W];
+  wire [MSG_SLICE_W-1:0] pl_slice = pullq_head[0+:MSG_SLICE_W];
+  wire [TU_WORDS-1:0] pl_mask = wb_mask_q[pl_wb];
+
+  reg [TU_CHUNKS-1:0] pl_sent_q;
+  reg [TU_CHUNKS-1:0] pl_todo;
+  reg [TU_CHUNKS-1:0] pl_pick;
+  reg [TU_CHUNK_IDX_W-1:0] pl_chunk;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < TU_CHUNKS; p = p + 1) begin
+      pl_todo[p] = (pl_mask[p*MSG_CWORDS+:MSG_CWORDS] != {MSG_CWORDS{1'b0}}) && !pl_sent_q[p];
+    end
+    pl_pick  = {TU_CHUNKS{1'b0}};
+    pl_chunk = {TU_CHUNK_IDX_W{1'b0}};
+    for (p = TU_CHUNKS - 1; p >= 0; p = p - 1) begin
+      if (pl_todo[p]) begin
+        pl_pick    = {TU_CHUNKS{1'b0}};
+        pl_pick[p] = 1'b1;
+        pl_chunk   = p[TU_CHUNK_IDX_W-1:0];
+      end
+    end
+  end
+
+  wire pl_last = ((pl_todo & ~pl_pick) == {TU_CHUNKS{1'b0}});
+  wire pl_valid = !pullq_empty && (pl_todo != {TU_CHUNKS{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Forward engine
+  // ---------------------------------------------------------------------------
+
+  wire fe_rsp_valid;
+  wire fe_rsp_ready;
+  wire [RSP_W-1:0] fe_rsp_flit;
+  wire fe_dat_valid;
+  wire fe_dat_ready;
+  wire [DAT_W-1:0] fe_dat_flit;
+  wire fe_proto;
+
+  shn_mesi_tu_fwd #(
+      .CLIENT_ID      (CLIENT_ID),
+      .NUM_SLICES     (NUM_SLICES),
+      .LINE_BYTES     (LINE_BYTES),
+      .PADDR_WIDTH    (PADDR_WIDTH),
+      .LINES_IN_FLIGHT(LINES_IN_FLIGHT),
+      .WB_DEPTH       (WB_DEPTH),
+      .FWD_DEPTH      (FWD_DEPTH)
+  ) u_fwd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fe_fwd_valid   (!fwd_empty),
+      .fe_fwd_flit    (fwd_head),
+      .fe_fwd_pop     (fwd_pop),
+      .fe_done        (fwd_done),
+      .fe_occupancy   (fwd_engine_occ),
+      .slot_valid     (slot_valid_q),
+      .slot_own       (slot_own_q),
+      .slot_laddr     (slot_laddr_flat),
+      .slot_release   (slot_done),
+      .fe_noinst      (fe_noinst),
+      .wb_valid       (wb_valid_q),
+      .wb_laddr       (wb_laddr_flat),
+      .wb_mask        (wb_mask_flat),
+      .wb_data        (wb_data_flat),
+      .fe_wb_claim    (fe_wb_claim),
+      .fe_wb_want     (fe_wb_want),
+      .fe_wb_fill     (fe_wb_fill),
+      .fe_wb_fill_idx (fe_wb_fill_idx),
+      .fe_wb_fill_mask(fe_wb_fill_mask),
+      .fe_wb_fill_data(fe_wb_fill_data),
+      .l1_snp_valid   (l1_snp_valid),
+      .l1_snp_ready   (l1_snp_ready),
+      .l1_snp_op      (l1_snp_op),
+      .l1_snp_laddr   (l1_snp_laddr),
+      .l1_sna_valid   (l1_sna_valid),
+      .l1_sna_had     (l1_sna_had),
+      .l1_sna_data    (l1_sna_data),
+      .fe_rsp_valid   (fe_rsp_valid),
+      .fe_rsp_ready   (fe_rsp_ready),
+      .fe_rsp_flit    (fe_rsp_flit),
+      .fe_dat_valid   (fe_dat_valid),
+      .fe_dat_ready   (fe_dat_ready),
+      .fe_dat_flit    (fe_dat_flit),
+      .fe_line_valid  (fe_line_valid),
+      .fe_line        (fe_line),
+      .fe_proto       (fe_proto)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RSP and DAT send
+  // ---------------------------------------------------------------------------
+
+  assign send_rsp = mtu_up && fe_rsp_valid && (crd_rsp_q != {CRD_W{1'b0}});
+  assign fe_rsp_ready = send_rsp;
+
+  wire dat_room = mtu_up && (crd_dat_q != {CRD_W{1'b0}});
+  assign fe_dat_ready = dat_room && fe_dat_valid;
+  wire send_pl = dat_room && !fe_dat_valid && pl_valid;
+  assign send_dat = fe_dat_ready || send_pl;
+  assign pull_pop = (send_pl && pl_last) || (!pullq_empty && (pl_todo == {TU_CHUNKS{1'b0}}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_sent_q <= {TU_CHUNKS{1'b0}};
+    end else if (pull_pop) begin
+      pl_sent_q <= {TU_CHUNKS{1'b0}};
+    end else if (send_pl) begin
+      pl_sent_q <= pl_sent_q | pl_pick;
+    end
+  end
+
+  reg [DAT_W-1:0] pl_flit;
+  reg [MSG_CWORDS-1:0] pl_wval;
+  integer e;
+
+  always @(*) begin
+    pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
+    pl_flit = {DAT_W{1'b0}};
+    pl_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_PAYLOAD;
+    pl_flit[DAT_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
+    pl_flit[DAT_SLICE_LSB+:MSG_SLICE_W] = pl_slice;
+    pl_flit[DAT_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WBI_W) {1'b0}}, pl_wb};
+    pl_flit[DAT_TRK_LSB+:MSG_TRK_W] = pl_trk;
+    pl_flit[DAT_CHUNK_LSB+:MSG_CHUNK_W] = tu_chunk_ext(pl_chunk);
+    pl_flit[DAT_WVAL_LSB+:MSG_CWORDS] = pl_wval;
+    for (e = 0; e < MSG_CBYTES; e = e + 1) begin
+      pl_flit[DAT_BE_LSB+e] = pl_wval[e/4];
+    end
+    pl_flit[DAT_LAST_LSB] = pl_last;
+    pl_flit[DAT_DATA_LSB+:MSG_CDATA_W] = wb_data_q[pl_wb][pl_chunk*MSG_CDATA_W+:MSG_CDATA_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_rspo_valid <= 1'b0;
+      lnk_dato_valid <= 1'b0;
+    end else begin
+      lnk_rspo_valid <= send_rsp;
+      lnk_dato_valid <= send_dat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_rsp) begin
+      lnk_rspo_flit <= fe_rsp_flit;
+    end
+    if (send_dat) begin
+      lnk_dato_flit <= fe_dat_ready ? fe_dat_flit : pl_flit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Protocol error
+  // ---------------------------------------------------------------------------
+  // Sticky. Set by a message the unit cannot place; the message is dropped.
+
+  wire dat_bad = dat_go && (!dat_is_fill || !dat_kind_ok || !dat_range_ok);
+  wire rsp_bad = rsp_go && (rsp_unexpected || rsp_misrouted || (rsp_is_pull && pullq_full));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mtu_proto_err <= 1'b0;
+    end else if (dat_bad || rsp_bad || fe_proto) begin
+      mtu_proto_err <= 1'b1;
+    end
+  end
+
+endmodule
