@@ -8,6 +8,13 @@ BUILD     ?= $(ROOT)/build/unit/data
 VERILATOR ?= verilator
 VFLAGS    := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
              -I$(ROOT)/rtl/include -j 0
+
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
 RTL       := $(ROOT)/rtl/common/shn_ram_1rw.v \
              $(ROOT)/rtl/common/shn_secded_enc.v \
              $(ROOT)/rtl/common/shn_secded_dec.v \
@@ -26,7 +33,7 @@ CONFIGS   := l64:64:32:1,2 \
 run: secded data
 
 secded: $(BUILD)/secded/Vtb_secded
-	$(BUILD)/secded/Vtb_secded
+	$(BUILD)/secded/Vtb_secded $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_secded.dat)
 
 $(BUILD)/secded/Vtb_secded: tb_secded.sv $(RTL)
 	mkdir -p $(BUILD)/secded
@@ -40,7 +47,8 @@ data:
 	  $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/$$name --top-module tb_data \
 	    -GLINE_BYTES=$$line -GNUM_CLIENTS=$$clients $(RTL) tb_data.sv >/dev/null; \
 	  for seed in $${seeds//,/ }; do \
-	    $(BUILD)/$$name/Vtb_data +shn_ram_random +seed=$$seed; \
+	    $(BUILD)/$$name/Vtb_data +shn_ram_random +seed=$$seed \
+	      $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_$${name}_$$seed.dat); \
 	  done; \
 	done
 

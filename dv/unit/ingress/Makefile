@@ -21,6 +21,12 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 VFLAGS    := --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
              -I$(ROOT)/rtl/include --top-module tb_ingress
 
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
 # full build, accelerator-only build with odd slices and 128-byte lines, and
 # one slice with the widest line address
 CFG_full  :=
@@ -32,7 +38,8 @@ CONFIGS   := full accel wide
 .PHONY: run
 run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_ingress)
 	@set -e; for c in $(CONFIGS); do echo "config $$c"; \
-	  $(BUILD)/$$c/Vtb_ingress +verilator+seed+$(SEED); done
+	  $(BUILD)/$$c/Vtb_ingress +verilator+seed+$(SEED) \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/ingress_$$c.dat); done
 
 $(BUILD)/%/Vtb_ingress: tb_ingress.sv $(EDGE_SRCS)
 	mkdir -p $(BUILD)/$*

@@ -41,9 +41,17 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initia
           -I$(ROOT)/rtl/include -Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME \
           --top-module shn_tb_miss --timescale 1ns/1ps
 
-.PHONY: all test lint clean $(CONFIGS)
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
+.PHONY: all run test lint clean $(CONFIGS)
 
 all: test
+
+run: test
 
 $(CONFIGS): %: $(BUILD)/%/Vshn_tb_miss
 
@@ -58,7 +66,8 @@ test: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vshn_tb_miss)
 	  cfg=$${run%%:*}; rest=$${run#*:}; test=$${rest%%:*}; seed=$${rest#*:}; \
 	  log=$(BUILD)/$$cfg.$$test.$$seed.log; \
 	  if $(BUILD)/$$cfg/Vshn_tb_miss +test=$$test +verilator+seed+$$seed \
-	       +verilator+rand+reset+2 +shn_ram_random > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	       +verilator+rand+reset+2 +shn_ram_random \
+	       $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/miss_$${cfg}_$${test}_$$seed.dat) > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	    echo "PASS $$cfg $$test seed $$seed"; \
 	  else \
 	    echo "FAIL $$cfg $$test seed $$seed ($$log)"; fail=1; \

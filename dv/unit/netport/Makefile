@@ -21,13 +21,19 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 VFLAGS    := --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
              -I$(ROOT)/rtl/include --top-module tb_netport
 
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
 # default depths, and the smallest and largest legal buffers
 CFG_SMALL := -GREQ_GEN_DEPTH=1 -GREQ_WB_DEPTH=1 -GRSP_IN_DEPTH=16 -GDAT_IN_DEPTH=2
 
 .PHONY: run
 run: $(BUILD)/default/Vtb_netport $(BUILD)/small/Vtb_netport
-	$(BUILD)/default/Vtb_netport +verilator+seed+$(SEED)
-	$(BUILD)/small/Vtb_netport +verilator+seed+$(SEED)
+	$(BUILD)/default/Vtb_netport +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_default.dat)
+	$(BUILD)/small/Vtb_netport +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_small.dat)
 
 $(BUILD)/default/Vtb_netport: tb_netport.sv $(EDGE_SRCS)
 	mkdir -p $(BUILD)/default

@@ -21,6 +21,12 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 VFLAGS    := --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
              -I$(ROOT)/rtl/include --top-module tb_regs
 
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
 # the full-size configuration, three slices, and one small slice
 CFG_full  := -GNUM_SLICES=8 -GFULL_SIZE=1
 CFG_three := -GNUM_SLICES=3 -GS_CAPABLE_RESET=32\'h0000_5A5A
@@ -31,7 +37,8 @@ CONFIGS   := full three small
 .PHONY: run
 run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_regs)
 	@set -e; for c in $(CONFIGS); do echo "config $$c"; \
-	  $(BUILD)/$$c/Vtb_regs +verilator+seed+$(SEED); done
+	  $(BUILD)/$$c/Vtb_regs +verilator+seed+$(SEED) \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/regs_$$c.dat); done
 
 $(BUILD)/%/Vtb_regs: tb_regs.sv $(EDGE_SRCS)
 	mkdir -p $(BUILD)/$*

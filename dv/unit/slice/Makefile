@@ -13,12 +13,18 @@ TB_FILES  := tb_slice.sv
 VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
           -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice
 
+# coverage data, one file per run, written only when COVERAGE names a folder
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+VFLAGS    += --coverage-line --coverage-user
+endif
+
 .PHONY: run test build clean
 
 run: test accel
 
 test: build
-	$(BUILD)/tb_slice | tee $(BUILD)/tb_slice.log
+	$(BUILD)/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_full.dat) | tee $(BUILD)/tb_slice.log
 	grep -q "^PASS" $(BUILD)/tb_slice.log
 
 build: $(BUILD)/tb_slice
@@ -32,7 +38,7 @@ clean:
 # uniform hit mix throughput, 48 trackers
 .PHONY: perf
 perf: $(BUILD)/perf/tb_slice
-	$(BUILD)/perf/tb_slice | tee $(BUILD)/perf/tb_slice.log
+	$(BUILD)/perf/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_perf.dat) | tee $(BUILD)/perf/tb_slice.log
 	grep -q "^PASS" $(BUILD)/perf/tb_slice.log
 
 $(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
@@ -41,7 +47,7 @@ $(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 # accelerator-only build, no sharer directory
 .PHONY: accel
 accel: $(BUILD)/accel/tb_slice
-	$(BUILD)/accel/tb_slice | tee $(BUILD)/accel/tb_slice.log
+	$(BUILD)/accel/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_accel.dat) | tee $(BUILD)/accel/tb_slice.log
 	grep -q "^PASS" $(BUILD)/accel/tb_slice.log
 
 $(BUILD)/accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
