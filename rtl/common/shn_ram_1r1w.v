@@ -28,18 +28,47 @@ module shn_ram_1r1w #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  always @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
-    end
-  end
+`ifdef SHN_ASAP7
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
 
   genvar lane;
   generate
-    for (lane = 0; lane < WMASK_W; lane = lane + 1) begin : g_lane
+    if (USE_MACRO) begin : g_macro
+      wire [WIDTH-1:0] macro_rdata;
+
+      shn_ram_1r1w_asap7 #(
+          .DEPTH  (DEPTH),
+          .WIDTH  (WIDTH),
+          .WMASK_W(WMASK_W)
+      ) u_tiler (
+          .clk  (clk),
+          .re   (re),
+          .raddr(raddr),
+          .rdata(macro_rdata),
+          .we   (we),
+          .waddr(waddr),
+          .wdata(wdata),
+          .wmask(wmask)
+      );
+
+      always @(*) begin
+        rdata = macro_rdata;
+      end
+    end else begin : g_flop
       always @(posedge clk) begin
-        if (we && wmask[lane]) begin
-          mem[waddr][lane*LANE_W+:LANE_W] <= wdata[lane*LANE_W+:LANE_W];
+        if (re) begin
+          rdata <= mem[raddr];
+        end
+      end
+
+      for (lane = 0; lane < WMASK_W; lane = lane + 1) begin : g_lane
+        always @(posedge clk) begin
+          if (we && wmask[lane]) begin
+            mem[waddr][lane*LANE_W+:LANE_W] <= wdata[lane*LANE_W+:LANE_W];
+          end
         end
       end
     end

@@ -22,14 +22,42 @@ module shn_ram_1rw #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  always @(posedge clk) begin
-    if (en) begin
-      rdata <= mem[addr];
-      if (we) begin
-        mem[addr] <= wdata;
+`ifdef SHN_ASAP7
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      wire [WIDTH-1:0] macro_rdata;
+
+      shn_ram_1rw_asap7 #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_tiler (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(macro_rdata)
+      );
+
+      always @(*) begin
+        rdata = macro_rdata;
+      end
+    end else begin : g_flop
+      always @(posedge clk) begin
+        if (en) begin
+          rdata <= mem[addr];
+          if (we) begin
+            mem[addr] <= wdata;
+          end
+        end
       end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Random power-up contents

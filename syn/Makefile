@@ -1,0 +1,121 @@
+# ============================================================================
+# Makefile : full-size synthesis, slice layout and netlist check
+# ============================================================================
+
+SHELL      := /bin/bash
+ROOT       := $(abspath $(CURDIR)/..)
+BUILD      ?= $(ROOT)/build/syn
+SRC        := $(BUILD)/src
+NUM_CORES  ?= $(shell nproc)
+$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow directory))
+PLATFORM   := $(FLOW_HOME)/platforms/asap7
+
+export FLOW_HOME
+export TMPDIR := /tmp
+
+# Full build, one slice of which is synthesized (the eight slices differ
+# only in SLICE_ID). The netlist check uses the real top level with one
+# reduced slice, so that synthesis and simulation take minutes.
+FULL_PARAMS  := NUM_SETS 512 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
+                NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
+SLICE_PARAMS := SLICE_ID 0 NUM_SLICES 8 $(FULL_PARAMS)
+REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
+GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
+                NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1
+
+# A 64 KiB slice is far past what routes in an hour, so make pnr lays out
+# its units one by one, each from config.mk and constraints.sdc.
+PNR_TOPS     ?= shn_llc_ingress shn_llc_netport shn_llc_lbuf shn_llc_shr
+PNR_TARGET   ?= finish
+
+FLIST        := rtl/shn_llc_full.f
+CELL_MODELS  := $(wildcard $(PLATFORM)/verilog/stdcell/*RVT*.v) $(PLATFORM)/verilog/stdcell/empty.v
+MACRO_MODELS := $(wildcard $(CURDIR)/models/*.v)
+TILERS       := $(SRC)/rtl/common/shn_ram_1rw_asap7.v $(SRC)/rtl/common/shn_ram_1r1w_asap7.v
+
+.PHONY: synth pnr gls tilers snapshot
+
+# ----------------------------------------------------------------------------
+# Source snapshot
+# ----------------------------------------------------------------------------
+# Every target builds from a copy of rtl/, so edits made during a long run
+# do not reach it halfway.
+snapshot:
+	rm -rf $(SRC)
+	mkdir -p $(SRC)
+	cp -r $(ROOT)/rtl $(SRC)/
+
+# ----------------------------------------------------------------------------
+# make synth
+# ----------------------------------------------------------------------------
+define yosys_run
+	mkdir -p $(BUILD)/$(1)
+	SYN_FAST=$(5) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_BLACKBOX="$(4)" SYN_FLIST=$(SRC)/$(FLIST) \
+	  SYN_SRC=$(SRC) SYN_OUT=$(BUILD)/$(1) \
+	  yosys -q -l $(BUILD)/$(1)/yosys.log -c $(CURDIR)/synth.tcl > /dev/null
+endef
+
+define sta_run
+	STA_NETLIST=$(BUILD)/$(1)/netlist.v STA_TOP=$(2) STA_OUT=$(BUILD)/$(1) \
+	  sta -no_init -no_splash -exit $(CURDIR)/sta.tcl > $(BUILD)/$(1)/sta.log
+endef
+
+synth: snapshot
+	rm -rf $(BUILD)/slice $(BUILD)/regs $(BUILD)/top
+	$(MAKE) -j3 $(BUILD)/slice/summary.txt $(BUILD)/regs/summary.txt $(BUILD)/top/stat.txt
+	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) | tee $(BUILD)/report.txt
+
+$(BUILD)/slice/summary.txt:
+	$(call yosys_run,slice,shn_llc_slice,$(SLICE_PARAMS),)
+	$(call sta_run,slice,shn_llc_slice)
+
+$(BUILD)/regs/summary.txt:
+	$(call yosys_run,regs,shn_llc_regs,$(REGS_PARAMS),)
+	$(call sta_run,regs,shn_llc_regs)
+
+$(BUILD)/top/stat.txt:
+	$(call yosys_run,top,shn_llc,NUM_SLICES 8 $(FULL_PARAMS),shn_llc_slice shn_llc_regs)
+
+# ----------------------------------------------------------------------------
+# make pnr
+# ----------------------------------------------------------------------------
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SHN_SRC=$(SRC) \
+            PNR_TOP=$(1) WORK_HOME=$(BUILD)/$(1) NUM_CORES=$(NUM_CORES)
+
+pnr: snapshot
+	for top in $(PNR_TOPS); do \
+	  echo "layout of $$top"; \
+	  $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
+	    || tail -20 $(BUILD)/$$top.log; \
+	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(CURDIR)/pnr_check.tcl \
+	    RUN_LOG_NAME_STEM=signoff > /dev/null 2>&1 || true; \
+	done
+	set -o pipefail; python3 $(CURDIR)/report.py --pnr $(BUILD) $(PNR_TOPS) | tee $(BUILD)/report.txt
+
+# ----------------------------------------------------------------------------
+# make gls
+# ----------------------------------------------------------------------------
+# The macro tilers are first checked against a flop reference in every
+# shape the slice uses, then the reduced top-level netlist is simulated from
+# unknown state.
+TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1
+
+tilers: snapshot
+	mkdir -p $(BUILD)/tilers
+	set -e; for case in $(TILER_CASES); do \
+	  IFS=: read depth width mask two <<< "$$case"; \
+	  iverilog -g2005 -o $(BUILD)/tilers/tb.vvp -P shn_ram_asap7_tb.DEPTH=$$depth \
+	    -P shn_ram_asap7_tb.WIDTH=$$width -P shn_ram_asap7_tb.WMASK_W=$$mask \
+	    -P shn_ram_asap7_tb.TWO_PORT=$$two $(CURDIR)/tb/shn_ram_asap7_tb.v $(TILERS) $(MACRO_MODELS); \
+	  vvp -n $(BUILD)/tilers/tb.vvp | tee $(BUILD)/tilers/$$depth.$$width.log | grep -q '^PASS' \
+	    || { cat $(BUILD)/tilers/$$depth.$$width.log; exit 1; }; \
+	  grep '^PASS' $(BUILD)/tilers/$$depth.$$width.log; \
+	done
+
+gls: tilers
+	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1)
+	iverilog -g2005 -o $(BUILD)/gls/gls.vvp -I $(SRC)/rtl/include -P shn_llc_gls_tb.NUM_SETS=64 \
+	  $(CURDIR)/tb/shn_llc_gls_tb.v $(BUILD)/gls/netlist.v $(MACRO_MODELS) $(CELL_MODELS) \
+	  2> $(BUILD)/gls/iverilog.log
+	vvp -n $(BUILD)/gls/gls.vvp | tee $(BUILD)/gls/sim.log | grep -v '^warning'
+	grep -q '^PASS' $(BUILD)/gls/sim.log

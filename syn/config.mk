@@ -1,0 +1,71 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration of one slice, ASAP7
+# ============================================================================
+
+# SHN_SRC is the source tree to build (a snapshot of the repository made by
+# syn/Makefile), and PNR_TOP the module to lay out.
+SHN_SRC        ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+SHN_SYN        := $(abspath $(dir $(DESIGN_CONFIG)))
+PNR_TOP        ?= shn_llc_slice
+PNR_NICKNAME   ?= $(PNR_TOP)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(PNR_TOP)
+export DESIGN_NICKNAME      = $(PNR_NICKNAME)
+
+export VERILOG_FILES        = $(addprefix $(SHN_SRC)/, \
+                                $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SHN_SRC)/rtl/shn_llc_full.f)) \
+                              $(SHN_SRC)/rtl/common/shn_ram_1rw_asap7.v \
+                              $(SHN_SRC)/rtl/common/shn_ram_1r1w_asap7.v
+export VERILOG_INCLUDE_DIRS = $(SHN_SRC)/rtl/include
+export VERILOG_DEFINES      = -D SHN_ASAP7
+export SDC_FILE             = $(SHN_SYN)/constraints.sdc
+
+# One slice of 64 KiB. The other values are those of the full build.
+PNR_PARAMS                 ?= NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
+                              NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
+export VERILOG_TOP_PARAMS   = $(PNR_PARAMS)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+SHN_MACROS                  = fakeram7_256x256 fakeram7_256x32 \
+                              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS      = $(foreach m,$(SHN_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(SHN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export SYNTH_HIERARCHICAL   = 1
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+export ADDER_MAP_FILE       =
+
+# The data unit's reorder buffer (8,192 bits) and the response data queue
+# (4,464 bits) are multi-port flop arrays outside the RAM wrappers, so the
+# refusal limit is raised above them. Every RAM wrapper above 4,096 bits
+# still maps to macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION     ?= 40
+export CORE_ASPECT_RATIO    = 1
+export PLACE_DENSITY        ?= 0.60
+export MACRO_PLACE_HALO     = 2 2
+export TNS_END_PERCENT      = 100

@@ -1,0 +1,68 @@
+# ============================================================================
+# pnr_check.tcl : routed-slice sign-off checks at both corners
+# ============================================================================
+# Run through the flow's run target, so the flow's environment is set.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set fh [open $::env(REPORTS_DIR)/signoff.txt w]
+
+# ----------------------------------------------------------------------------
+# Slack per corner
+# ----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  puts $fh "setup_ws_$corner [sta::worst_slack -max -corner $corner]"
+  puts $fh "setup_tns_$corner [sta::total_negative_slack -max -corner $corner]"
+  puts $fh "hold_ws_$corner [sta::worst_slack -min -corner $corner]"
+  puts $fh "hold_tns_$corner [sta::total_negative_slack -min -corner $corner]"
+}
+
+# ----------------------------------------------------------------------------
+# Routing
+# ----------------------------------------------------------------------------
+# A signal net with two or more terminals and no wire is counted unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $fh "unrouted_nets $unrouted"
+
+# The router's final violation count is taken from its metrics, and a
+# missing count is reported as -1 so that it can never read as clean.
+set violations -1
+set metrics_file $::env(LOG_DIR)/5_2_route.json
+if {[file exists $metrics_file]} {
+  set metrics [open $metrics_file r]
+  regexp {"detailedroute__route__drc_errors":\s*(\d+)} [read $metrics] -> violations
+  close $metrics
+}
+puts $fh "drc_violations $violations"
+
+# ----------------------------------------------------------------------------
+# Instances
+# ----------------------------------------------------------------------------
+# Tap, filler and decap cells are physical only and are not counted.
+set std_cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {![regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    incr std_cells
+  }
+}
+puts $fh "std_cells $std_cells"
+puts $fh "macros $macros"
+close $fh
