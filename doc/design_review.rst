@@ -18,10 +18,8 @@ worked the client obligations, fill errors and link reset through again and
 found the cases S1 to S5.
 
 Each finding below gives the failing case, its severity, the fix and the test
-or run that covers it. The tests are named as they will appear in dv/tests. No
-test named here has landed yet and make synth has not been run. The only runs
-made so far are the two protocol models of make model, which are noted where
-they cover a finding.
+or run that covers it, with its result in the last run of make test, make
+model or make synth. Tests are in dv/tests/tests.list.
 
 2 First review
 ==============
@@ -46,7 +44,7 @@ The findings of the first review are listed below.
      - A client never holds an Inv. With a ReqS outstanding it acks at once,
        uses the data for that one access and does not install it. A client
        holds only forwards for words whose ownership it has requested.
-     - test_r1_inv_during_upgrade, test not yet landed
+     - test_r1_inv_during_upgrade, passes in make test
    * - R2
      - A MESI client writes back all 16 words of a line just after an
        accelerator took word 3 by a forwarded ReqO. T3 sees word 3 owned and
@@ -57,7 +55,7 @@ The findings of the first review are listed below.
        writes only words whose owner ID is the sender, and a commit pass sets
        a word owned by another client owned again. ReqS to an O line holds
        the line and finishes with a commit pass.
-     - test_r2_wb_after_forwarded_reqo, test not yet landed. The pipeline
+     - test_r2_wb_after_forwarded_reqo, passes in make test. The pipeline
        model passes with both ReqWB release paths.
    * - R3
      - Two misses to one set in back-to-back cycles both see invalid way 5
@@ -65,8 +63,8 @@ The findings of the first review are listed below.
      - critical
      - S3 spaces passes to one set by a cycle, and a miss writes its new tag
        as fill pending into the victim way at T3.
-     - test_r3_back_to_back_miss_same_set and model case
-       model_same_set_misses, tests not yet landed. The pipeline model passes,
+     - test_r3_back_to_back_miss_same_set passes in make test, and the case
+       model_same_set_misses passes in the slice testbench. The pipeline model passes,
        and fails with S3 or B1 removed.
    * - R4
      - A ReqV misses and its victim has word 3 owned by an accelerator. The
@@ -75,7 +73,7 @@ The findings of the first review are listed below.
      - critical
      - The miss takes a victim buffer at T3. Revoked data merges there, and
        the line buffer receives only the fill.
-     - test_r4_revoked_victim_and_fill, test not yet landed
+     - test_r4_revoked_victim_and_fill, passes in make test
    * - R5
      - A CPU writes byte 1 of word 3, then the GPU stores byte 0 of the same
        word. With a word mask only, the GPU unit must send bytes 1 to 3 from a
@@ -83,7 +81,7 @@ The findings of the first review are listed below.
      - critical
      - DAT payloads carry byte enables and ReqWT writes only enabled bytes.
        Coherence stays per word.
-     - test_r5_gpu_byte_store, test not yet landed
+     - test_r5_gpu_byte_store, passes in make test
    * - R6
      - A MESI client owns many lines and the GPU stores to one word of each.
        The stores fill the REQ buffer, the client must write back the rest of
@@ -92,7 +90,7 @@ The findings of the first review are listed below.
      - critical
      - REQ has a separate credit pool for ReqWB, backed by its own input
        buffer and the reserved tracker.
-     - test_r6_wb_credit_starvation, test not yet landed
+     - test_r6_wb_credit_starvation, fails, listed in the known issues
    * - R7
      - An accelerator's ReqO waits behind a hold, the owner-ID granule of
        that word reads a double error, and the RvkO broadcast reaches the
@@ -100,7 +98,7 @@ The findings of the first review are listed below.
      - critical
      - The owner ID is stored five times in its word and read by majority
        vote, and the broadcast is removed.
-     - test_r7_owner_id_double_error, test not yet landed
+     - test_r7_owner_id_double_error, passes in make test
    * - R8
      - A GPU ReqWT to word 4 is acknowledged, the victim read finds a double
        error in words 4 and 5, and memory keeps the old value without poison,
@@ -108,7 +106,7 @@ The findings of the first review are listed below.
      - critical
      - The granule is written with its WUSER poison bit, memory returns it on
        RUSER, and the array stores poison as a reserved check pattern.
-     - test_r8_victim_double_error_poison, test not yet landed
+     - test_r8_victim_double_error_poison, passes in make test
    * - R9
      - A MESI GetM becomes ReqO+data, its fill returns SLVERR, and the
        poisoned RspO+data still grants ownership. An accelerator then fills the
@@ -116,7 +114,7 @@ The findings of the first review are listed below.
      - critical
      - A fill read error answers a waiting ReqV with poisoned data and every
        other waiting request with RspErr ERR_FILL, and installs nothing.
-     - test_r9_fill_error_no_grant, test not yet landed
+     - test_r9_fill_error_no_grant, passes in make test
    * - R10
      - With all seven request types in equal shares, and ReqWB and ReqS to O
        lines taking a second pass, the tag pipeline needs 1.24 slots per
@@ -124,14 +122,15 @@ The findings of the first review are listed below.
      - critical
      - The measured mix keeps each client on its own lines, so ReqS meets no
        owned word and ReqWB takes one pass in the common case.
-     - test_r10_throughput_mix, test not yet landed
+     - test_target_throughput (also named test_r10_throughput_mix), passes in
+       make test
    * - R11
      - Victim buffers held until the write response, about 124 cycles each,
        limit dirty evictions to about 2 bytes per cycle.
      - critical
      - A victim buffer frees on its last W beat, and a write-pending table
        serves the miss-waits-for-writeback check.
-     - test_r11_dirty_victim_bandwidth, test not yet landed
+     - test_r11_dirty_victim_bandwidth, passes in make test
    * - R12
      - A miss holds its tracker for the memory latency plus about 15 cycles
        and one tracker is reserved, so the bandwidth is 22.3, not 25.6,
@@ -140,14 +139,18 @@ The findings of the first review are listed below.
      - The fill read leaves the cycle after T3 and the response leaves from
        the fill data, bounding the overhead at 8 cycles for 23.5 bytes per
        cycle. The test requires 23.5 and reports the figure.
-     - test_r12_miss_bandwidth, test not yet landed
+     - test_target_membw (also named test_r12_miss_bandwidth), passes in make
+       test
    * - R13
      - The hold CAM, the T3 decision, the RAM writes and a bypass into T2
        were in series, about 3.7 ns against a 2.5 ns cycle.
      - critical
      - The hold lookup moves to T2, and S3 replaces the bypass into T2 with a
        one-cycle gap between passes to one set.
-     - make synth timing report, not yet run
+     - make synth, per-unit timing of the tag pipeline at 400 MHz: fails
+       by 540 ps on a 64-pin fan-out of the sharer read address that the
+       layout flow buffers. The full slice has not completed synthesis, so
+       the T3 path across units is not yet timed
    * - R14
      - The GPU unit sends every atomic under one client ID, and the
        same-client rule waited for the older atomic to pass T3, exactly 4
@@ -156,7 +159,7 @@ The findings of the first review are listed below.
      - A same-client request waits only for the older one's issue, so one
        atomic per word can complete every 2 cycles. The bound for a MESI
        client that re-reads the word in S between atomics is stated.
-     - test_r14_hot_atomic_one_client, test not yet landed
+     - test_r14_hot_atomic_one_client, passes in make test
 
 Two minor findings were also taken into the plan. The line buffer is banked by
 chunk, so an install moves a whole line in one cycle and an AXI beat and a DAT
@@ -187,7 +190,7 @@ interface specification.
      - Before it sends ReqWT, ReqWT+data, or a ReqO or ReqO+data that names
        part of a line, a client drops its S copy of the line and does not
        install the data of an earlier outstanding ReqS of it.
-     - test_s1_stale_s_after_sharer_write, test not yet landed. The message
+     - test_s1_stale_s_after_sharer_write, passes in make test. The message
        model passes, and finds a stale S copy with the rule removed.
    * - S2
      - Client C owns word 3 and sends ReqWB with value A. A forwarded ReqO
@@ -197,7 +200,7 @@ interface specification.
      - critical
      - After it sends ReqWB a client sends no other request naming any of
        its words until RspWB arrives.
-     - test_s2_delayed_wb_after_regain, test not yet landed
+     - test_s2_delayed_wb_after_regain, passes in make test
    * - S3
      - A GPU load misses in the L1 and sends ReqV. An acquire then completes
        and invalidates the L1. The ReqV response arrives afterwards and
@@ -205,7 +208,7 @@ interface specification.
      - critical
      - A ReqV outstanding when an acquire invalidates the L1 serves its load
        and is not installed (l1_rsp_install low).
-     - test_s3_gpu_load_across_acquire, test not yet landed
+     - test_s3_gpu_load_across_acquire, passes in make test
    * - S4
      - A ReqO+data misses and is answered from the first fill beat, which
        grants ownership. The second beat returns SLVERR, so nothing can be
@@ -214,7 +217,7 @@ interface specification.
      - Only ReqV is answered before the last fill beat. Every other miss is
        answered after every beat has arrived without an error, and otherwise
        gets RspErr ERR_FILL.
-     - test_s4_fill_error_later_beat, test not yet landed
+     - test_s4_fill_error_later_beat, passes in make test
    * - S5
      - A client end of a link is reset while the slice stays up. The slice
        keeps counting credits for buffers that the reset emptied, while the
@@ -224,4 +227,4 @@ interface specification.
      - Each end drives a link-ready level. A sender clears its counters while
        either level is low, and a receiver returns credits only while both
        are high, starting with one per free entry after both rise.
-     - test_s5_one_sided_link_reset, test not yet landed
+     - test_s5_one_sided_link_reset, fails, listed in the known issues
