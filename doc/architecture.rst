@@ -517,9 +517,9 @@ those of the slice.
    * - ms_wpt_laddr, ms_wpt_hit, ms_wpt_free
      - in, out, out
      - Write-pending lookup and release pulse
-   * - ms_rerr_valid, ms_rerr_laddr
+   * - ms_rerr_valid, ms_rerr_laddr, ms_rerr_resp
      - out
-     - Read error event
+     - Read error event, with the response of the first failing beat
    * - ms_werr_valid, ms_werr_laddr, ms_werr_resp
      - out
      - Write error event

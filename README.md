@@ -1,0 +1,170 @@
+# Schilthorn LLC
+
+Schilthorn LLC is a sliced shared last-level cache and coherence home for a
+heterogeneous SoC. Up to 32 dissimilar clients are kept coherent at 32-bit word
+granularity in one protocol: MESI CPU L1s through a translation unit,
+self-invalidating GPU L1s through a translation unit, and word-owning
+accelerator caches natively. The full configuration has 8 slices, 4 MiB,
+16 ways, 48 transactions in flight per slice and SECDED-protected data. The
+RTL is hand-written Verilog-2005 and the testbench is module-based
+SystemVerilog under Verilator.
+
+## Block diagram
+
+```
+             client links (REQ, RSP, DAT in / FWD, RSP, DAT out), one per slice
+                   |                    |                         |
+   +---------------v----+  +------------v-------+      +----------v---------+
+   | slice 0            |  | slice 1            |  ... | slice N-1          |
+   |  netport           |  |                    |      |                    |
+   |  ingress           |  |                    |      |                    |
+   |  tracker --------+ |  |                    |      |                    |
+   |  tag pipeline    | |  |                    |      |                    |
+   |   sharer dir     | |  |                    |      |                    |
+   |   owner engine   | |  |                    |      |                    |
+   |  data array <----+ |  |                    |      |                    |
+   |  miss/victim unit  |  |                    |      |                    |
+   +---------+----------+  +---------+----------+      +---------+----------+
+             | AXI4 256-bit          | AXI4                      | AXI4
+             v                       v                           v
+                               memory controller
+
+   APB4 ---> shared register block (configuration, counters, error logs, irq)
+
+   client side:  MESI L1 -- shn_mesi_tu --+
+                 GPU L1  -- shn_gpu_tu  --+--> on-chip network --> slices
+                 accelerator L1 ----------+
+```
+
+## Features
+
+- Request set ReqV, ReqS, ReqWT, ReqO, ReqWT+data, ReqO+data and ReqWB, each
+  with a granularity and a word mask; LLC line states I, V, S and O with
+  ownership per word and the owner ID kept in the data field.
+- Forwarded ReqV, ReqO, ReqO+data and ReqS, RvkO and Inv to clients; requests
+  to disjoint words of one line proceed concurrently.
+- Credit-flow link per slice with four message classes, two REQ credit pools
+  (writeback and general) and link-ready levels in each direction.
+- 48 trackers per slice with a reserved writeback tracker, tree-PLRU
+  replacement that prefers lines with no owned words, tag parity.
+- Four-bank data array with SECDED(72,64) per 64-bit granule, poison stored in
+  the array, byte-enable merge and atomics (swap, compare-and-swap, add, signed
+  and unsigned min and max, 32 and 64 bits).
+- Victim buffers that free on their last write beat, a write-pending table,
+  and a 256-bit AXI4 master with per-granule poison on WUSER and RUSER.
+- APB4 register block with configuration, event counters, first-error capture
+  and an interrupt. C header in `sw/shn_llc_regs.h`.
+- Two shipped builds from one RTL: the full heterogeneous home
+  (`rtl/shn_llc_full.f`, SHARERS_EN = 1) and the accelerator-only build
+  (`rtl/shn_llc_accel.f`, SHARERS_EN = 0, no sharer directory, no MESI
+  translation unit, ReqS refused).
+
+The specification is in `doc/interface.rst`, the microarchitecture in
+`doc/architecture.rst` and the review findings with their covering tests in
+`doc/design_review.rst`.
+
+## Running
+
+The test command is:
+
+```
+make test
+```
+
+It runs the unit testbenches in `dv/unit/` and the top-level tests in `dv/`.
+Other targets:
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator -Wall and slang on both builds and both translation units, Verible format check |
+| `make elab` | Yosys (read_slang) on each build: no latch, combinational loop, undriven or multiply driven net |
+| `make test` | unit and top-level tests, fixed seeds, assertions on |
+| `make formal` | SymbiYosys proofs of `formal/` |
+| `make coverage` | line and branch coverage of the RTL over the tests (outside CI) |
+| `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
+| `make model` | the two Murphi models under rumur (outside CI) |
+| `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
+| `make pnr` | OpenROAD flow on one slice at 64 KiB (outside CI) |
+
+CI runs `.ci/run`, which calls lint, elab, formal, test and mutants.
+
+## Measured results
+
+The figures below are from the last runs of the named targets. The block
+targets are measured by the top-level tests on a 2-slice, 16-way, 64-byte-line
+build with 8 clients and 48 trackers per slice, at a 120-cycle memory latency
+for the bandwidth figure.
+
+| Target | Required | Measured | Make target (test) |
+|---|---|---|---|
+| Accepted requests per cycle per slice, uniform random hit mix | >= 0.85 | 0.997 | `make test` (test_target_throughput) |
+| Read hit to an unowned word, acceptance to first data flit, unloaded | <= 16 cycles | 12 cycles | `make test` (test_target_latency) |
+| Revocations for disjoint-word ReqO by two accelerators | 0 | 0 | `make test` (test_target_norvk) |
+| Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.74 cycles (one GPU unit) | `make test` (test_target_amo) |
+| Fill bandwidth at 120-cycle latency, 47 misses in flight | >= 23.5 bytes/cycle | 23.58 bytes/cycle | `make test` (test_target_membw) |
+
+Other results:
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
+| Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Formal proofs (FIFO, arbiter, network port, victim buffers, tracker age order) | 7 proofs pass, 6 unbounded, 1 bounded at depth 12 | `make formal` |
+| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
+| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 3,539,918 states, no violation | `make model` |
+| Synthesis per unit at full size, ASAP7 slow corner, 400 MHz | register block, ingress, netport, sharer directory, line buffers, owner engine and response builder meet timing (worst +720 ps); tag pipeline fails by 540 ps | `make synth` |
+| Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
+
+## Known issues
+
+Each line is a missing feature, a missed target, a failing test or a weakness
+found by a probe, with its reason.
+
+- The MESI translation unit does not answer a forward or RvkO that crosses its
+  own outstanding ReqWB, so the slice deadlocks on that line. The top-level
+  tests test_random (main build), test_r6_wb_credit_starvation and
+  test_s5_one_sided_link_reset fail on it and are listed in
+  `dv/tests/known_failures.txt`.
+- Maintenance operations (clean and invalidate by address, by set and way, and
+  all) are not built. Their registers read back and a command has no effect.
+- `make synth` does not complete. The full slice did not finish technology
+  mapping in 90 minutes, so the slice, the tracker, the data unit and every
+  path between units are untimed, and the eight-slice total is not formed.
+  Per unit, the tag pipeline fails 400 MHz by 540 ps on a 64-pin fan-out of
+  the sharer read address register.
+- `make pnr` has routed only the ingress unit. The network port did not finish
+  detailed routing, and the line buffers and sharer directory stop at clock
+  tree synthesis on hold repair of macro inputs driven straight from unit
+  inputs. The other units have not been laid out, and no netlist-level top
+  test has run (the gate-level reset check ran on a reduced configuration).
+- Two flop arrays exceed 4,096 bits outside the RAM wrappers: the result
+  buffer of the data unit (8,192 bits) and the DAT queue of the response
+  builder (4,464 bits). Synthesis admits them by raising its memory limit.
+- Loop variables shared between always blocks in the tracker, the data unit
+  and the response builder appear as multiply driven nets in the synthesis
+  flow, although `make elab` passes.
+- The 16-slice corner is not in `make test`, because Verilator copies the slice
+  per instance and the build does not fit the run time. `make -C dv corner`
+  has not completed. The 3-slice build with 32 clients and 8 trackers runs
+  instead.
+- `make test` took 18.5 minutes with two jobs on a heavily loaded machine,
+  against an aim of ten minutes. It has not been timed on an idle machine.
+- Coverage (`make coverage`) is not yet part of CI and the 90% line and branch
+  target has not been shown.
+- The tag pipeline model took 421 s under heavy load, against a limit of five
+  minutes. It has not been timed on an idle machine.
+- The victim-buffer proof is bounded at depth 12, and tracker hold exclusivity
+  is checked only by simulation assertions, not proved.
+- Writes to a shared line merge into the array at T3, before the InvAcks
+  arrive, while the line stays held and the response waits for the acks. The
+  microarchitecture document describes the merge after the acks. Nothing at
+  the ports can tell the two apart.
+- A ReqWB sets the dirty bit at T3 even when none of its words turns out to
+  be owned by the sender, which can cause an unneeded write-back.
+- shn_gpu_tu.v (about 710 lines of logic) and shn_mesi_tu.v (about 650) are
+  over the 600-line split guide. Their link and credit block is the same in
+  both and is the piece to move out.
+- `make -C dv lint` reports 23 unused-signal and unused-parameter warnings in
+  the bound checkers.
+- Poison and RspErr on writebacks through the MESI translation unit, and
+  malformed home messages, are only lightly tested.
