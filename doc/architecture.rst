@@ -263,7 +263,10 @@ replays after the eviction and misses.
 The sharer directory (full build only) holds a NUM_CLIENTS-bit vector per way.
 It adds sharers on ReqS, and on a write to an S line, an eviction or a
 maintenance operation it sends Inv to every sharer except the requester and
-counts the InvAcks. The line stays held until the last ack.
+counts the InvAcks. The line stays held until the last ack. A ReqWT,
+ReqWT+data or ReqO to an S line writes the array in its T3 pass, because
+the held line cannot be read by anyone else before the acks arrive, and its
+response waits for the last ack.
 
 7 Data unit
 ===========

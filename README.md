@@ -155,10 +155,6 @@ found by a probe, with its reason.
   minutes. It has not been timed on an idle machine.
 - The victim-buffer proof is bounded at depth 12, and tracker hold exclusivity
   is checked only by simulation assertions, not proved.
-- Writes to a shared line merge into the array at T3, before the InvAcks
-  arrive, while the line stays held and the response waits for the acks. The
-  microarchitecture document describes the merge after the acks. Nothing at
-  the ports can tell the two apart.
 - A ReqWB sets the dirty bit at T3 even when none of its words turns out to
   be owned by the sender, which can cause an unneeded write-back.
 - shn_gpu_tu.v (about 710 lines of logic) and shn_mesi_tu.v (about 650) are
