@@ -1509,8 +1509,9 @@ requester.
      - in pipeline
    * - ReqWT
      - S with other sharers
-     - Inv to each sharer except the requester. After every InvAck the
-       payload is merged, sharers cleared, line V. RspWT.
+     - Inv to each sharer except the requester. The payload is merged,
+       sharers cleared, line V, and the line is held. RspWT after every
+       InvAck.
      - line
    * - ReqWT
      - O, no named word owned
