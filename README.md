@@ -149,8 +149,11 @@ found by a probe, with its reason.
   instead.
 - `make test` took 18.5 minutes with two jobs on a heavily loaded machine,
   against an aim of ten minutes. It has not been timed on an idle machine.
-- Coverage (`make coverage`) is not yet part of CI and the 90% line and branch
-  target has not been shown.
+- Coverage is not yet part of CI. Its steps, run one by one on a testbench a
+  little older than the one committed, gave 98.8% of RTL lines and 98.6% of
+  branches, but 4 of the 49 cover points were not hit (ERR_OWNED for
+  ReqWT+data and for ReqO+data, ReqWB on a line being filled, Inv of a
+  victim's sharers). `make coverage` has not been run end to end.
 - The tag pipeline model took 421 s under heavy load, against a limit of five
   minutes. It has not been timed on an idle machine.
 - The victim-buffer proof is bounded at depth 12, and tracker hold exclusivity
