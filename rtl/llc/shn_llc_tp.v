@@ -686,6 +686,9 @@ module shn_llc_tp #(
   wire park;
   wire fill_go;
 
+  wire dec_ev_hit;
+  wire dec_ev_miss;
+
   shn_llc_tp_dec #(
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
@@ -769,8 +772,8 @@ module shn_llc_tp #(
       .sd_job_vec(sd_job_vec),
       .oe_resv(oe_resv),
       .ms_vb_alloc(ms_vb_alloc),
-      .ev_hit(ev_hit),
-      .ev_miss(ev_miss)
+      .ev_hit(dec_ev_hit),
+      .ev_miss(dec_ev_miss)
   );
 
   wire t3_needs_dat = (t3_pass == PASS_REQ) &&
@@ -852,20 +855,25 @@ module shn_llc_tp #(
 
   // The miss unit registers the read address, so AR leaves the cycle after
   // T3.
-  assign ms_fill_valid = fill_go;
-  assign ms_fill_trk   = t3_trk;
-  assign ms_fill_laddr = t3_laddr;
+  assign ms_fill_valid  = fill_go;
+  assign ms_fill_trk    = t3_trk;
+  assign ms_fill_laddr  = t3_laddr;
 
   // ---------------------------------------------------------------------------
   // Commit report
   // ---------------------------------------------------------------------------
-  assign cm_valid_t3 = tp_up_report;
-  assign cm_trk_t3   = t3_trk;
-  assign cm_src_t3   = t3_src;
-  assign cm_txn_t3   = tk_txn_all[t3_trk*8+:8];
-  assign cm_op_t3    = t3_op;
-  assign cm_laddr_t3 = t3_laddr;
-  assign cm_wmask_t3 = t3_wmask;
+  assign cm_valid_t3    = tp_up_report;
+
+  // A request already reported (an atomic replayed after its commit or install
+  // pass) is not counted again, so hits and misses add up to the reports.
+  assign ev_hit         = dec_ev_hit && !t3_reported;
+  assign ev_miss        = dec_ev_miss && !t3_reported;
+  assign cm_trk_t3      = t3_trk;
+  assign cm_src_t3      = t3_src;
+  assign cm_txn_t3      = tk_txn_all[t3_trk*8+:8];
+  assign cm_op_t3       = t3_op;
+  assign cm_laddr_t3    = t3_laddr;
+  assign cm_wmask_t3    = t3_wmask;
 
   // ---------------------------------------------------------------------------
   // Tag parity log

@@ -211,6 +211,8 @@ module tb_slice;
   int tpar_logs = 0;
   logic [SET_W-1:0] tpar_set;
   int commits = 0;
+  int hit_events = 0;
+  int miss_events = 0;
   int vb_parks = 0;
   int wpt_parks = 0;
   int fwd_drop_word = -1;
@@ -546,6 +548,8 @@ module tb_slice;
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (log_proto_valid) proto_logs++;
+    if (ev_hit) hit_events++;
+    if (ev_miss) miss_events++;
     if (log_ce_valid) ce_logs++;
     if (log_ue_valid) ue_logs++;
     if (log_tpar_valid) begin
@@ -1315,7 +1319,37 @@ module tb_slice;
       else $display("[%0d] ok   atomic operand poison kept", cycle);
     end
 
+    // 32: a ReqS waits for a hold on another word of its line
+    if (SHARERS != 0) begin
+      logic [LADDR_W-1:0] ls = 'h43A;
+      int t_o;
+      int t_s;
+      int logs0;
+      result_t ro;
+      result_t rs;
+      take_owner(0, ls, 0, 32'hE0E0_0000);
+      take_owner(1, ls, 1, 32'hE1E1_0001);
+      logs0 = proto_logs;
+      owned_data[2][ls][0] = 32'hE2E2_0000;
+      send_req(2, REQ_ODATA, ls, wbit(0), '0, '0, 3'd0, 1'b0, t_o);
+      send_req(3, REQ_S, ls, '1, '0, '0, 3'd0, 1'b0, t_s);
+      wait_result(2, t_o, ro);
+      wait_result(3, t_s, rs);
+      if (!ro.is_dat || ro.dat_op != DAT_RSPODATA || word_of(ro.data, 0) !== 32'hE0E0_0000)
+        fail($sformatf("ReqS behind a word hold: RspO+data %08h", word_of(ro.data, 0)));
+      if (!rs.is_dat || rs.dat_op != DAT_RSPS || word_of(rs.data, 0) !== 32'hE2E2_0000 ||
+          word_of(rs.data, 1) !== 32'hE1E1_0001)
+        fail($sformatf("ReqS behind a word hold: RspS %08h %08h", word_of(rs.data, 0),
+                       word_of(rs.data, 1)));
+      else if (proto_logs != logs0) fail("ReqS behind a word hold: unexpected owner answer");
+      else $display("[%0d] ok   ReqS waits for a word hold on its line", cycle);
+    end
+
+    // every commit report counts once as a hit or a miss
     repeat (20) @(posedge clk);
+    if (hit_events + miss_events != commits)
+      fail($sformatf("%0d hits and %0d misses counted for %0d commit reports", hit_events,
+                     miss_events, commits));
     if (errors == 0) begin
       $display("PASS: tb_slice");
     end else begin
