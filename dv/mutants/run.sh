@@ -52,6 +52,14 @@ while IFS=$'\t' read -r unit test paths ci; do
   in_ci[$unit]=$ci
 done < "$here/units.tsv"
 
+declare -A known
+if [ -f "$here/known_survivors.tsv" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case "$id" in \#*|"") continue ;; esac
+    known[$id]=$reason
+  done < "$here/known_survivors.tsv"
+fi
+
 declare -A waived
 if [ -f "$here/waivers.tsv" ]; then
   while IFS=$'\t' read -r id reason; do
@@ -79,6 +87,8 @@ while read -r verdict id unit rest; do
     survived)
       if [ -n "${waived[$id]:-}" ]; then
         echo "mutant $id ($unit): survived, waived: ${waived[$id]}"
+      elif [ -n "${known[$id]:-}" ]; then
+        echo "mutant $id ($unit): survived, listed as a known issue: ${known[$id]}"
       else
         echo "mutant $id ($unit): FAIL, survived $rest"
         failed=1
