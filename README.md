@@ -113,6 +113,7 @@ Other results:
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 3,539,918 states, no violation | `make model` |
 | Synthesis per unit at full size, ASAP7 slow corner, 400 MHz | register block, ingress, netport, sharer directory, line buffers, owner engine and response builder meet timing (worst +720 ps); tag pipeline fails by 540 ps | `make synth` |
+| Planted faults, 30 one-line deliberate test bugs across every unit | 24 killed by their tests, 2 waived as unobservable, 4 survive (listed below) | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
 ## Known issues
@@ -163,6 +164,13 @@ found by a probe, with its reason.
 - shn_gpu_tu.v (about 710 lines of logic) and shn_mesi_tu.v (about 650) are
   over the 600-line split guide. Their link and credit block is the same in
   both and is the piece to move out.
+- Four planted faults survive their tests and are listed in
+  `dv/mutants/known_survivors.tsv`: the line-wide hold dependency (no test
+  yet separates it from the word dependency), an S and V swap in the line
+  state (equivalent by reading, no eqy proof run), the forward and Inv
+  alternation on the FWD output (fairness is not measured) and a writeback
+  buffer of the MESI translation unit reserved by reset (capacity after reset
+  is not measured).
 - `make -C dv lint` reports 23 unused-signal and unused-parameter warnings in
   the bound checkers.
 - Poison and RspErr on writebacks through the MESI translation unit, and
