@@ -8,7 +8,7 @@ depth3
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

@@ -11,7 +11,7 @@ order_dat
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

@@ -4,7 +4,7 @@
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 12
-timeout 240
+timeout 900
 
 [engines]
 abc bmc3

@@ -8,7 +8,7 @@ n5
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

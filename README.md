@@ -158,7 +158,9 @@ found by a probe, with its reason.
 - The tag pipeline model took 421 s under heavy load, against a limit of five
   minutes. It has not been timed on an idle machine.
 - The victim-buffer proof is bounded at depth 12, and tracker hold exclusivity
-  is checked only by simulation assertions, not proved.
+  is checked only by simulation assertions, not proved. Under a load average
+  near 40 three network-port proofs ran past their first 240-second limit;
+  the limit is now 900 seconds, and a proof that reaches it still fails.
 - A ReqWB sets the dirty bit at T3 even when none of its words turns out to
   be owned by the sender, which can cause an unneeded write-back.
 - shn_gpu_tu.v (about 710 lines of logic) and shn_mesi_tu.v (about 650) are
