@@ -52,7 +52,7 @@ OPT_corner := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_net.sv \
            dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv dv/tb/shn_tb_mesi.sv \
            dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
-TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(REPO)/dv/tests/shn_tb_tests.svh
+TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh)
 
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \

@@ -1596,6 +1596,10 @@
   `SHN_TB_TEST("test_r7_owner_id_double_error",      test_r7_owner_id_double_error)
   `SHN_TB_TEST("test_r8_victim_double_error_poison", test_r8_victim_double_error_poison)
 
+  // translation-unit and maintenance tests
+`include "shn_tb_tests_tu.svh"
+`include "shn_tb_tests_maint.svh"
+
 `undef SHN_TB_TEST
 
   // ---------------------------------------------------------------------------
