@@ -45,11 +45,11 @@ The units of a slice and their files are listed below.
      - Decode and checks of REQ, RspErr for refused requests, the general and
        writeback request paths into the tracker
    * - Tracker
-     - shn_llc_trk*
+     - shn_llc_trk
      - NUM_TRACKERS entries, allocation with the reserved writeback tracker,
        payload pull, issue, dependency vectors, answer counting, completion
    * - Tag pipeline
-     - shn_llc_tp*
+     - shn_llc_tp
      - Issue, T1 to T3, hit and victim choice, hold lookup, the protocol
        decision, tag parity, the commit report
    * - Sharer directory
@@ -74,6 +74,37 @@ The units of a slice and their files are listed below.
    * - Register block
      - shn_llc_regs
      - APB slave, registers, counters, first-error capture, interrupt
+
+The tracker and the tag pipeline are each split into the modules below. The
+top module of each holds the allocation or the pipeline registers and RAMs,
+and connects the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - shn_llc_trk
+     - Allocation, same-client order, the ECC error log
+   * - shn_llc_trk_ent
+     - Entry state and its update from every event, entry status vectors
+   * - shn_llc_trk_iss
+     - Issue candidates (S2, S3), the issue pick and the issue field mux
+   * - shn_llc_trk_age
+     - Age matrix, oldest candidate per class
+   * - shn_llc_trk_hold
+     - T2 hold lookup and held ways
+   * - shn_llc_trk_rsp
+     - RSP and DAT response arbitration, victim buffer release
+   * - shn_llc_tp
+     - Tag walk after reset, issue to T1, stage registers, tag and PLRU RAMs
+   * - shn_llc_tp_t2
+     - B1 bypass, way compare, parity, victim choice, T2 to T3 registers
+   * - shn_llc_tp_t3
+     - Footprint and dependencies, tag row update, B1 register, reports
+   * - shn_llc_tp_dec
+     - The T3 protocol decision
 
 3 Request flow
 ==============

@@ -9,8 +9,14 @@ rtl/common/shn_secded_dec.v
 rtl/llc/shn_llc_netport.v
 rtl/llc/shn_llc_ingress.v
 rtl/llc/shn_llc_trk.v
+rtl/llc/shn_llc_trk_ent.v
+rtl/llc/shn_llc_trk_iss.v
+rtl/llc/shn_llc_trk_hold.v
+rtl/llc/shn_llc_trk_rsp.v
 rtl/llc/shn_llc_trk_age.v
 rtl/llc/shn_llc_tp.v
+rtl/llc/shn_llc_tp_t2.v
+rtl/llc/shn_llc_tp_t3.v
 rtl/llc/shn_llc_tp_dec.v
 rtl/llc/shn_llc_shr.v
 rtl/llc/shn_llc_owner.v

@@ -146,8 +146,6 @@ module shn_llc_tp #(
   localparam [SET_W-1:0] LAST_SET = LAST_SET_I[SET_W-1:0];
 
   // tag entry fields
-  localparam TE_OWN_LSB = TAG_W;
-  localparam TE_ST_LSB = TAG_W + WORDS;
   localparam TE_W = TAG_W + WORDS + LS_W + 2;
   localparam TAG_ROW_W = NUM_WAYS * TE_W;
 
@@ -285,10 +283,10 @@ module shn_llc_tp #(
   output wire tp_up_vb_valid;
   output wire [VB_W-1:0] tp_up_vb_id;
   output wire tp_up_vb_write;
-  output reg tp_up_report;
+  output wire tp_up_report;
 
   output wire tp_resv_iss;
-  output reg tp_resv_drop;
+  output wire tp_resv_drop;
 
   output wire cm_valid_t3;
   output wire [TRK_W-1:0] cm_trk_t3;
@@ -304,83 +302,6 @@ module shn_llc_tp #(
   output wire log_tpar_valid;
   output wire [SET_W-1:0] log_tpar_set;
   output wire [WAY_W-1:0] log_tpar_way;
-
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  // Tree PLRU: node n has children 2n+1 and 2n+2, and a set bit points the
-  // victim search to the upper half.
-  function automatic [WAY_W-1:0] plru_pick;
-    input [PLRU_W-1:0] bits;
-    input [NUM_WAYS-1:0] mask;
-    integer lvl;
-    integer w;
-    integer node;
-    integer lo;
-    integer size;
-    reg low_any;
-    reg high_any;
-    reg go_high;
-    begin
-      node = 0;
-      lo   = 0;
-      size = NUM_WAYS;
-      for (lvl = 0; lvl < WAY_W; lvl = lvl + 1) begin
-        low_any  = 1'b0;
-        high_any = 1'b0;
-        for (w = 0; w < NUM_WAYS; w = w + 1) begin
-          if ((w >= lo) && (w < lo + size / 2) && mask[w]) begin
-            low_any = 1'b1;
-          end
-          if ((w >= lo + size / 2) && (w < lo + size) && mask[w]) begin
-            high_any = 1'b1;
-          end
-        end
-        go_high = (bits[node] && high_any) || !low_any;
-        node = 2 * node + (go_high ? 2 : 1);
-        lo = go_high ? lo + size / 2 : lo;
-        size = size / 2;
-      end
-      plru_pick = lo[WAY_W-1:0];
-    end
-  endfunction
-
-  function automatic [PLRU_W-1:0] plru_touch;
-    input [PLRU_W-1:0] bits;
-    input [WAY_W-1:0] way;
-    integer lvl;
-    integer node;
-    reg high;
-    begin
-      plru_touch = bits;
-      node = 0;
-      for (lvl = 0; lvl < WAY_W; lvl = lvl + 1) begin
-        high = way[WAY_W-1-lvl];
-        plru_touch[node] = !high;
-        node = 2 * node + (high ? 2 : 1);
-      end
-    end
-  endfunction
-
-  function automatic [NUM_WAYS-1:0] first_one;
-    input [NUM_WAYS-1:0] vec;
-    begin
-      first_one = vec & (~vec + 1'b1);
-    end
-  endfunction
-
-  function automatic [WAY_W-1:0] way_index;
-    input [NUM_WAYS-1:0] onehot;
-    integer w;
-    begin
-      way_index = {WAY_W{1'b0}};
-      for (w = 0; w < NUM_WAYS; w = w + 1) begin
-        if (onehot[w]) begin
-          way_index = way_index | w[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Tag walk after reset
@@ -513,298 +434,218 @@ module shn_llc_tp #(
   assign sd_rd_set = t1_set;
 
   // ---------------------------------------------------------------------------
-  // T2: bypass, compare, victim and hold lookup
+  // T2
   // ---------------------------------------------------------------------------
-  // B1: a request whose read fell in the cycle of a T3 write of its set takes
-  // the registered write instead of the stale RAM row.
+  wire b1_valid;
+  wire [SET_W-1:0] b1_set;
+  wire [TAG_ROW_W-1:0] b1_tag;
+  wire [PLRU_W-1:0] b1_plru;
+  wire [SHR_ROW_W-1:0] b1_shr;
 
-  reg b1_valid_q;
-  reg [SET_W-1:0] b1_set_q;
-  reg [TAG_ROW_W-1:0] b1_tag_q;
-  reg [PLRU_W-1:0] b1_plru_q;
-  reg [SHR_ROW_W-1:0] b1_shr_q;
+  wire t3_hit;
+  wire [WAY_W-1:0] t3_match_way;
+  wire t3_perr;
+  wire [WAY_W-1:0] t3_perr_way;
+  wire [WAY_W-1:0] t3_vic_way;
+  wire t3_vic_found;
+  wire [NT-1:0] t3_dep_word;
+  wire [NT-1:0] t3_dep_line;
+  wire t3_wpt;
+  wire [TAG_ROW_W-1:0] t3_tag_row;
+  wire [PLRU_W-1:0] t3_plru_row;
+  wire [SHR_ROW_W-1:0] t3_shr_row;
 
-  wire [TRK_W-1:0] t2_trk = t2_rb_q[RB_TRK+:TRK_W];
-  wire [PASS_W-1:0] t2_pass = t2_rb_q[RB_PASS+:PASS_W];
-  wire [LADDR_W-1:0] t2_laddr = t2_rb_q[RB_LADDR+:LADDR_W];
-  wire [WORDS-1:0] t2_wmask = t2_rb_q[RB_WMASK+:WORDS];
-  wire [2:0] t2_op = t2_rb_q[RB_OP+:3];
-  wire [SET_W-1:0] t2_set = t2_laddr[SET_W-1:0];
-  wire [TAG_W-1:0] t2_tag = t2_laddr[LADDR_W-1:SET_W];
-
-  wire b1_hit = b1_valid_q && (b1_set_q == t2_set);
-  wire [TAG_ROW_W-1:0] t2_tag_row = b1_hit ? b1_tag_q : tag_rrow;
-  wire [PLRU_W-1:0] t2_plru_row = b1_hit ? b1_plru_q : plru_rrow;
-  wire [SHR_ROW_W-1:0] t2_shr_row = b1_hit ? b1_shr_q : sd_rd_row;
-
-  reg [NUM_WAYS-1:0] t2_match;
-  reg [NUM_WAYS-1:0] t2_inval;
-  reg [NUM_WAYS-1:0] t2_fill;
-  reg [NUM_WAYS-1:0] t2_owned;
-  reg [NUM_WAYS-1:0] t2_perr;
-  integer w;
-
-  always @(*) begin
-    for (w = 0; w < NUM_WAYS; w = w + 1) begin
-      t2_inval[w] = (t2_tag_row[w*TE_W+TE_ST_LSB+:LS_W] == LS_I);
-      t2_fill[w]  = (t2_tag_row[w*TE_W+TE_ST_LSB+:LS_W] == LS_FILL);
-      t2_match[w] = !t2_inval[w] && (t2_tag_row[w*TE_W+:TAG_W] == t2_tag);
-      t2_owned[w] = (t2_tag_row[w*TE_W+TE_OWN_LSB+:WORDS] != {WORDS{1'b0}});
-      t2_perr[w]  = ^t2_tag_row[w*TE_W+:TE_W];
-    end
-  end
-
-  wire [NUM_WAYS-1:0] t2_free_ways = ~tk_t2_held_ways & ~t2_fill;
-  wire [NUM_WAYS-1:0] t2_inv_pick = t2_inval & ~tk_t2_held_ways;
-  wire [NUM_WAYS-1:0] t2_clean_pick = t2_free_ways & ~t2_inval & ~t2_owned;
-  wire [NUM_WAYS-1:0] t2_any_pick = t2_free_ways & ~t2_inval;
-
-  reg [WAY_W-1:0] t2_vic_way;
-  reg t2_vic_found;
-  always @(*) begin
-    t2_vic_found = 1'b1;
-    if (t2_inv_pick != {NUM_WAYS{1'b0}}) begin
-      t2_vic_way = way_index(first_one(t2_inv_pick));
-    end else if (t2_clean_pick != {NUM_WAYS{1'b0}}) begin
-      t2_vic_way = plru_pick(t2_plru_row, t2_clean_pick);
-    end else begin
-      t2_vic_way   = plru_pick(t2_plru_row, t2_any_pick);
-      t2_vic_found = (t2_any_pick != {NUM_WAYS{1'b0}});
-    end
-  end
-
-  wire t2_req = t2_valid_q && (t2_pass == PASS_REQ);
-  assign tp_t2_valid  = t2_req;
-  assign tp_t2_trk    = t2_trk;
-  assign tp_t2_laddr  = t2_laddr;
-  assign tp_t2_wmask  = (t2_op == REQ_S) ? {WORDS{1'b1}} : t2_wmask;
-  assign ms_wpt_laddr = t2_laddr;
-
-  // payload and commit data arrive from the line buffer in T3
-  wire t2_payload = (t2_op == REQ_WT) || (t2_op == REQ_WTDATA) || (t2_op == REQ_WB);
-  assign lb_ra_valid = t2_valid_q && ((t2_pass != PASS_REQ) || t2_payload);
-  assign lb_ra_trk   = t2_trk;
-
-  // T2 to T3 registers
-  reg [NUM_WAYS-1:0] t3_match_q;
-  reg [NUM_WAYS-1:0] t3_perr_q;
-  reg [WAY_W-1:0] t3_vic_way_q;
-  reg t3_vic_found_q;
-  reg [NT-1:0] t3_dep_q;
-  reg [NT-1:0] t3_dep_line_q;
-  reg t3_wpt_q;
-  reg [TAG_ROW_W-1:0] t3_tag_row_q;
-  reg [PLRU_W-1:0] t3_plru_row_q;
-  reg [SHR_ROW_W-1:0] t3_shr_row_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t3_match_q     <= {NUM_WAYS{1'b0}};
-      t3_perr_q      <= {NUM_WAYS{1'b0}};
-      t3_vic_way_q   <= {WAY_W{1'b0}};
-      t3_vic_found_q <= 1'b0;
-      t3_dep_q       <= {NT{1'b0}};
-      t3_dep_line_q  <= {NT{1'b0}};
-      t3_wpt_q       <= 1'b0;
-      t3_tag_row_q   <= {TAG_ROW_W{1'b0}};
-      t3_plru_row_q  <= {PLRU_W{1'b0}};
-      t3_shr_row_q   <= {SHR_ROW_W{1'b0}};
-    end else if (t2_valid_q) begin
-      t3_match_q     <= t2_match;
-      t3_perr_q      <= t2_perr;
-      t3_vic_way_q   <= t2_vic_way;
-      t3_vic_found_q <= t2_vic_found;
-      t3_dep_q       <= t2_req ? tk_t2_dep : {NT{1'b0}};
-      t3_dep_line_q  <= t2_req ? tk_t2_dep_line : {NT{1'b0}};
-      t3_wpt_q       <= ms_wpt_hit;
-      t3_tag_row_q   <= t2_tag_row;
-      t3_plru_row_q  <= t2_plru_row;
-      t3_shr_row_q   <= t2_shr_row;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // T3: request fields
-  // ---------------------------------------------------------------------------
-  wire [TRK_W-1:0] t3_trk = t3_rb_q[RB_TRK+:TRK_W];
-  wire [PASS_W-1:0] t3_pass = t3_rb_q[RB_PASS+:PASS_W];
-  wire t3_reported = t3_rb_q[RB_REPORTED];
-  wire [2:0] t3_op = t3_rb_q[RB_OP+:3];
-  wire [WORDS-1:0] t3_wmask = t3_rb_q[RB_WMASK+:WORDS];
-  wire [LADDR_W-1:0] t3_laddr = t3_rb_q[RB_LADDR+:LADDR_W];
-  wire [CLIENT_W-1:0] t3_src = t3_rb_q[RB_SRC+:CLIENT_W];
-  wire [LINE_BYTES-1:0] t3_be = t3_rb_q[RB_BE+:LINE_BYTES];
-  wire [WORDS-1:0] t3_fwd = t3_rb_q[RB_FWD+:WORDS];
-  wire [WORDS-1:0] t3_notown = t3_rb_q[RB_NOTOWN+:WORDS];
-  wire t3_keeps = t3_rb_q[RB_KEEPS];
-  wire [CLIENT_W-1:0] t3_sowner = t3_rb_q[RB_SOWNER+:CLIENT_W];
-  wire [WORDS-1:0] t3_wbmiss = t3_rb_q[RB_WBMISS+:WORDS];
-  wire t3_fill_err = t3_rb_q[RB_FILL_ERR];
-  wire [GRANULES-1:0] t3_fpois = t3_rb_q[RB_FPOIS+:GRANULES];
-  wire [WAY_W-1:0] t3_entry_way = t3_rb_q[RB_WAY+:WAY_W];
-  wire [GRANULES-1:0] t3_apois = t3_rb_q[RB_APOIS+:GRANULES];
-  wire [SET_W-1:0] t3_set = t3_laddr[SET_W-1:0];
-  wire [NUM_CLIENTS-1:0] t3_src_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << t3_src;
-
-  wire t3_hit = (t3_match_q != {NUM_WAYS{1'b0}});
-  wire t3_perr = (t3_perr_q != {NUM_WAYS{1'b0}});
-  wire [WAY_W-1:0] t3_hit_way = (t3_pass == PASS_REQ) ? way_index(t3_match_q) : t3_entry_way;
-  wire [WAY_W-1:0] t3_perr_way = way_index(first_one(t3_perr_q));
-
-  wire [TE_W-1:0] hit_ent = t3_tag_row_q[t3_hit_way*TE_W+:TE_W];
-  wire [WORDS-1:0] hit_owned = hit_ent[TE_OWN_LSB+:WORDS];
-  wire [NUM_CLIENTS-1:0] hit_shr = t3_shr_row_q[t3_hit_way*NUM_CLIENTS+:NUM_CLIENTS];
-
-  wire [TE_W-1:0] vic_ent = t3_tag_row_q[t3_vic_way_q*TE_W+:TE_W];
-  wire [WORDS-1:0] vic_owned = vic_ent[TE_OWN_LSB+:WORDS];
-  wire [TAG_W-1:0] vic_tag = vic_ent[TAG_W-1:0];
-  wire [NUM_CLIENTS-1:0] vic_shr = t3_shr_row_q[t3_vic_way_q*NUM_CLIENTS+:NUM_CLIENTS];
-
-  wire [WORDS-1:0] own_named = hit_owned & t3_wmask;
-  wire [NUM_CLIENTS-1:0] shr_other = hit_shr & ~t3_src_bit;
-  // A request that acts on the whole line also parks on a hold of any other
-  // word of it: a miss, or a write or ReqO that must invalidate sharers.
-  wire line_act = !t3_hit ||
-                  ((shr_other != {NUM_CLIENTS{1'b0}}) && (own_named == {WORDS{1'b0}}) &&
-                   (t3_op != REQ_V) && (t3_op != REQ_S) && (t3_op != REQ_WB));
-  // A hold released since T2 no longer counts, so a request whose vector is
-  // now empty acts in this pass instead of parking on a free tracker.
-  wire [NT-1:0] t3_dep = (line_act ? t3_dep_line_q : t3_dep_q) & tk_hold_vec;
-  wire dep_any = (t3_dep != {NT{1'b0}});
-
-
-  // ---------------------------------------------------------------------------
-  // T3: decision
-  // ---------------------------------------------------------------------------
-  wire wr_en;
-  wire [WAY_W-1:0] wr_way;
-  wire [TE_W-1:0] wr_ent;
-  wire [NUM_CLIENTS-1:0] wr_shr;
-  wire plru_touch_en;
-  wire [WAY_W-1:0] plru_way;
-  wire [DK_W-1:0] dk;
-  wire park;
-  wire fill_go;
-
-  wire dec_ev_hit;
-  wire dec_ev_miss;
-
-  shn_llc_tp_dec #(
+  shn_llc_tp_t2 #(
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
       .LINE_BYTES  (LINE_BYTES),
       .NUM_CLIENTS (NUM_CLIENTS),
       .NUM_TRACKERS(NUM_TRACKERS),
       .PADDR_WIDTH (PADDR_WIDTH)
-  ) u_dec (
-      .t3_valid(t3_valid_q),
-      .t3_pass(t3_pass),
-      .t3_op(t3_op),
-      .t3_wmask(t3_wmask),
-      .t3_laddr(t3_laddr),
-      .t3_src(t3_src),
-      .t3_be(t3_be),
-      .t3_fwd(t3_fwd),
-      .t3_notown(t3_notown),
-      .t3_keeps(t3_keeps),
-      .t3_sowner(t3_sowner),
-      .t3_wbmiss(t3_wbmiss),
-      .t3_fill_err(t3_fill_err),
-      .t3_fpois(t3_fpois),
-      .t3_apois(t3_apois),
-      .t3_hit(t3_hit),
-      .t3_perr(t3_perr),
-      .dep_any(dep_any),
-      .t3_wpt(t3_wpt_q),
-      .t3_vic_found(t3_vic_found_q),
-      .t3_vic_way(t3_vic_way_q),
-      .t3_hit_way(t3_hit_way),
-      .hit_ent(hit_ent),
-      .hit_shr(hit_shr),
-      .vic_ent(vic_ent),
-      .vic_shr(vic_shr),
-      .oe_room(oe_room),
-      .sd_room(sd_room),
-      .ms_vb_free(ms_vb_free),
-      .lb_rdata(lb_rdata),
-      .lb_amo_rdata(lb_amo_rdata),
-      .lb_amo_rpois(lb_amo_rpois),
-      .wr_en(wr_en),
-      .wr_way(wr_way),
-      .wr_ent(wr_ent),
-      .wr_shr(wr_shr),
-      .plru_touch_en(plru_touch_en),
-      .plru_way(plru_way),
-      .dk(dk),
-      .park(park),
-      .fill_go(fill_go),
-      .dp_cmd_valid(dp_cmd_valid),
-      .dp_cmd_op(dp_cmd_op),
-      .dp_cmd_way(dp_cmd_way),
-      .dp_cmd_wmask(dp_cmd_wmask),
-      .dp_cmd_be(dp_cmd_be),
-      .dp_cmd_wdata(dp_cmd_wdata),
-      .dp_cmd_own_mask(dp_cmd_own_mask),
-      .dp_cmd_own_check(dp_cmd_own_check),
-      .dp_cmd_wpoison(dp_cmd_wpoison),
-      .tp_up_next(tp_up_next),
-      .tp_up_after(tp_up_after),
-      .tp_up_rsp_op(tp_up_rsp_op),
-      .tp_up_rsp_err(tp_up_rsp_err),
-      .tp_up_wpt(tp_up_wpt),
-      .tp_up_retry_vb(tp_up_retry_vb),
-      .tp_up_retry_rsc(tp_up_retry_rsc),
-      .tp_up_hold_words(tp_up_hold_words),
-      .tp_up_park_hold(tp_up_park_hold),
-      .tp_up_w_dp(tp_up_w_dp),
-      .tp_up_w_own(tp_up_w_own),
-      .tp_up_w_inv(tp_up_w_inv),
-      .tp_up_w_fill(tp_up_w_fill),
-      .tp_up_w_vdp(tp_up_w_vdp),
-      .tp_up_way_valid(tp_up_way_valid),
-      .tp_up_way(tp_up_way),
-      .tp_up_fwd_words(tp_up_fwd_words),
-      .tp_up_vic_act(tp_up_vic_act),
-      .tp_up_vb_valid(tp_up_vb_valid),
-      .tp_up_vb_write(tp_up_vb_write),
-      .sd_job_valid(sd_job_valid),
-      .sd_job_laddr(sd_job_laddr),
-      .sd_job_vec(sd_job_vec),
-      .oe_resv(oe_resv),
-      .ms_vb_alloc(ms_vb_alloc),
-      .ev_hit(dec_ev_hit),
-      .ev_miss(dec_ev_miss)
+  ) u_t2 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .t2_valid       (t2_valid_q),
+      .t2_trk         (t2_rb_q[RB_TRK+:TRK_W]),
+      .t2_pass        (t2_rb_q[RB_PASS+:PASS_W]),
+      .t2_op          (t2_rb_q[RB_OP+:3]),
+      .t2_laddr       (t2_rb_q[RB_LADDR+:LADDR_W]),
+      .t2_wmask       (t2_rb_q[RB_WMASK+:WORDS]),
+      .tag_rrow       (tag_rrow),
+      .plru_rrow      (plru_rrow),
+      .shr_rrow       (sd_rd_row),
+      .b1_valid       (b1_valid),
+      .b1_set         (b1_set),
+      .b1_tag         (b1_tag),
+      .b1_plru        (b1_plru),
+      .b1_shr         (b1_shr),
+      .tp_t2_valid    (tp_t2_valid),
+      .tp_t2_trk      (tp_t2_trk),
+      .tp_t2_laddr    (tp_t2_laddr),
+      .tp_t2_wmask    (tp_t2_wmask),
+      .tk_t2_dep      (tk_t2_dep),
+      .tk_t2_dep_line (tk_t2_dep_line),
+      .tk_t2_held_ways(tk_t2_held_ways),
+      .ms_wpt_laddr   (ms_wpt_laddr),
+      .ms_wpt_hit     (ms_wpt_hit),
+      .lb_ra_valid    (lb_ra_valid),
+      .lb_ra_trk      (lb_ra_trk),
+      .t3_hit_q       (t3_hit),
+      .t3_match_way_q (t3_match_way),
+      .t3_perr_q      (t3_perr),
+      .t3_perr_way_q  (t3_perr_way),
+      .t3_vic_way_q   (t3_vic_way),
+      .t3_vic_found_q (t3_vic_found),
+      .t3_dep_q       (t3_dep_word),
+      .t3_dep_line_q  (t3_dep_line),
+      .t3_wpt_q       (t3_wpt),
+      .t3_tag_row_q   (t3_tag_row),
+      .t3_plru_row_q  (t3_plru_row),
+      .t3_shr_row_q   (t3_shr_row)
   );
 
-  wire t3_needs_dat = (t3_pass == PASS_REQ) &&
-                      ((t3_op == REQ_V) || (t3_op == REQ_S) ||
-                       (t3_op == REQ_ODATA) || (t3_op == REQ_WTDATA));
-  always @(*) begin
-    tp_resv_drop = t3_valid_q && t3_needs_dat && !(dp_cmd_valid && (dk == DK_RESP));
-  end
+  // ---------------------------------------------------------------------------
+  // T3
+  // ---------------------------------------------------------------------------
+  wire t3_write;
+  wire [TAG_ROW_W-1:0] n_tag_row;
+  wire [PLRU_W-1:0] n_plru_row;
+  wire [SHR_ROW_W-1:0] n_shr_row;
+  wire [SET_W-1:0] t3_set = t3_rb_q[RB_LADDR+:SET_W];
+
+  shn_llc_tp_t3 #(
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH),
+      .NUM_VBUFS   (NUM_VBUFS),
+      .SHARERS_EN  (SHARERS_EN)
+  ) u_t3 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done_q),
+      .t3_valid         (t3_valid_q),
+      .t3_trk           (t3_rb_q[RB_TRK+:TRK_W]),
+      .t3_pass          (t3_rb_q[RB_PASS+:PASS_W]),
+      .t3_reported      (t3_rb_q[RB_REPORTED]),
+      .t3_op            (t3_rb_q[RB_OP+:3]),
+      .t3_wmask         (t3_rb_q[RB_WMASK+:WORDS]),
+      .t3_laddr         (t3_rb_q[RB_LADDR+:LADDR_W]),
+      .t3_src           (t3_rb_q[RB_SRC+:CLIENT_W]),
+      .t3_amo_op        (t3_rb_q[RB_AMO_OP+:3]),
+      .t3_amo_size      (t3_rb_q[RB_AMO_SIZE]),
+      .t3_be            (t3_rb_q[RB_BE+:LINE_BYTES]),
+      .t3_fwd           (t3_rb_q[RB_FWD+:WORDS]),
+      .t3_notown        (t3_rb_q[RB_NOTOWN+:WORDS]),
+      .t3_keeps         (t3_rb_q[RB_KEEPS]),
+      .t3_sowner        (t3_rb_q[RB_SOWNER+:CLIENT_W]),
+      .t3_wbmiss        (t3_rb_q[RB_WBMISS+:WORDS]),
+      .t3_fill_err      (t3_rb_q[RB_FILL_ERR]),
+      .t3_fpois         (t3_rb_q[RB_FPOIS+:GRANULES]),
+      .t3_entry_way     (t3_rb_q[RB_WAY+:WAY_W]),
+      .t3_apois         (t3_rb_q[RB_APOIS+:GRANULES]),
+      .t3_hit           (t3_hit),
+      .t3_match_way     (t3_match_way),
+      .t3_perr          (t3_perr),
+      .t3_perr_way      (t3_perr_way),
+      .t3_vic_way       (t3_vic_way),
+      .t3_vic_found     (t3_vic_found),
+      .t3_dep_word      (t3_dep_word),
+      .t3_dep_line      (t3_dep_line),
+      .t3_wpt           (t3_wpt),
+      .t3_tag_row       (t3_tag_row),
+      .t3_plru_row      (t3_plru_row),
+      .t3_shr_row       (t3_shr_row),
+      .tk_hold_vec      (tk_hold_vec),
+      .oe_room          (oe_room),
+      .sd_room          (sd_room),
+      .ms_vb_free       (ms_vb_free),
+      .ms_vb_free_id    (ms_vb_free_id),
+      .lb_rdata         (lb_rdata),
+      .lb_amo_rdata     (lb_amo_rdata),
+      .lb_amo_rpois     (lb_amo_rpois),
+      .tk_txn_all       (tk_txn_all),
+      .t3_write         (t3_write),
+      .n_tag_row        (n_tag_row),
+      .n_plru_row       (n_plru_row),
+      .n_shr_row        (n_shr_row),
+      .b1_valid_q       (b1_valid),
+      .b1_set_q         (b1_set),
+      .b1_tag_q         (b1_tag),
+      .b1_plru_q        (b1_plru),
+      .b1_shr_q         (b1_shr),
+      .sd_job_valid     (sd_job_valid),
+      .sd_job_trk       (sd_job_trk),
+      .sd_job_laddr     (sd_job_laddr),
+      .sd_job_vec       (sd_job_vec),
+      .oe_resv          (oe_resv),
+      .ms_vb_alloc      (ms_vb_alloc),
+      .ms_vb_alloc_laddr(ms_vb_alloc_laddr),
+      .ms_fill_valid    (ms_fill_valid),
+      .ms_fill_trk      (ms_fill_trk),
+      .ms_fill_laddr    (ms_fill_laddr),
+      .dp_cmd_valid     (dp_cmd_valid),
+      .dp_cmd_op        (dp_cmd_op),
+      .dp_cmd_set       (dp_cmd_set),
+      .dp_cmd_way       (dp_cmd_way),
+      .dp_cmd_wmask     (dp_cmd_wmask),
+      .dp_cmd_be        (dp_cmd_be),
+      .dp_cmd_wdata     (dp_cmd_wdata),
+      .dp_cmd_own_mask  (dp_cmd_own_mask),
+      .dp_cmd_owner     (dp_cmd_owner),
+      .dp_cmd_own_check (dp_cmd_own_check),
+      .dp_cmd_amo_op    (dp_cmd_amo_op),
+      .dp_cmd_amo_size  (dp_cmd_amo_size),
+      .dp_cmd_wpoison   (dp_cmd_wpoison),
+      .dp_cmd_tag       (dp_cmd_tag),
+      .tp_up_valid      (tp_up_valid),
+      .tp_up_trk        (tp_up_trk),
+      .tp_up_next       (tp_up_next),
+      .tp_up_after      (tp_up_after),
+      .tp_up_rsp_op     (tp_up_rsp_op),
+      .tp_up_rsp_err    (tp_up_rsp_err),
+      .tp_up_dep        (tp_up_dep),
+      .tp_up_wpt        (tp_up_wpt),
+      .tp_up_retry_vb   (tp_up_retry_vb),
+      .tp_up_retry_rsc  (tp_up_retry_rsc),
+      .tp_up_hold_words (tp_up_hold_words),
+      .tp_up_park_hold  (tp_up_park_hold),
+      .tp_up_w_dp       (tp_up_w_dp),
+      .tp_up_w_own      (tp_up_w_own),
+      .tp_up_w_inv      (tp_up_w_inv),
+      .tp_up_w_fill     (tp_up_w_fill),
+      .tp_up_w_vdp      (tp_up_w_vdp),
+      .tp_up_way_valid  (tp_up_way_valid),
+      .tp_up_way        (tp_up_way),
+      .tp_up_fwd_words  (tp_up_fwd_words),
+      .tp_up_vic_act    (tp_up_vic_act),
+      .tp_up_vic_laddr  (tp_up_vic_laddr),
+      .tp_up_vic_owned  (tp_up_vic_owned),
+      .tp_up_vb_valid   (tp_up_vb_valid),
+      .tp_up_vb_id      (tp_up_vb_id),
+      .tp_up_vb_write   (tp_up_vb_write),
+      .tp_up_report     (tp_up_report),
+      .tp_resv_drop     (tp_resv_drop),
+      .cm_valid_t3      (cm_valid_t3),
+      .cm_trk_t3        (cm_trk_t3),
+      .cm_src_t3        (cm_src_t3),
+      .cm_txn_t3        (cm_txn_t3),
+      .cm_op_t3         (cm_op_t3),
+      .cm_laddr_t3      (cm_laddr_t3),
+      .cm_wmask_t3      (cm_wmask_t3),
+      .ev_hit           (ev_hit),
+      .ev_miss          (ev_miss),
+      .log_tpar_valid   (log_tpar_valid),
+      .log_tpar_set     (log_tpar_set),
+      .log_tpar_way     (log_tpar_way)
+  );
 
   // ---------------------------------------------------------------------------
-  // T3: outputs
+  // Tag, PLRU and sharer writes
   // ---------------------------------------------------------------------------
-  reg [TAG_ROW_W-1:0] n_tag_row;
-  reg [SHR_ROW_W-1:0] n_shr_row;
-  reg [PLRU_W-1:0] n_plru_row;
-
-  always @(*) begin
-    n_tag_row  = t3_tag_row_q;
-    n_shr_row  = t3_shr_row_q;
-    n_plru_row = t3_plru_row_q;
-    if (wr_en) begin
-      n_tag_row[wr_way*TE_W+:TE_W] = wr_ent;
-      n_shr_row[wr_way*NUM_CLIENTS+:NUM_CLIENTS] = (SHARERS_EN != 0) ? wr_shr : {NUM_CLIENTS{1'b0}};
-    end
-    if (plru_touch_en) begin
-      n_plru_row = plru_touch(t3_plru_row_q, plru_way);
-    end
-  end
-
-  wire t3_write = wr_en || plru_touch_en;
-
+  // The walk after reset clears every set before the first request issues.
   assign tag_we    = !init_done_q || t3_write;
   assign tag_wset  = init_done_q ? t3_set : init_set_q;
   assign tag_wrow  = init_done_q ? n_tag_row : {TAG_ROW_W{1'b0}};
@@ -812,74 +653,5 @@ module shn_llc_tp #(
   assign sd_wr_en  = tag_we;
   assign sd_wr_set = tag_wset;
   assign sd_wr_row = init_done_q ? n_shr_row : {SHR_ROW_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b1_valid_q <= 1'b0;
-      b1_set_q   <= {SET_W{1'b0}};
-      b1_tag_q   <= {TAG_ROW_W{1'b0}};
-      b1_plru_q  <= {PLRU_W{1'b0}};
-      b1_shr_q   <= {SHR_ROW_W{1'b0}};
-    end else begin
-      b1_valid_q <= init_done_q && t3_write;
-      if (t3_write) begin
-        b1_set_q  <= t3_set;
-        b1_tag_q  <= n_tag_row;
-        b1_plru_q <= n_plru_row;
-        b1_shr_q  <= n_shr_row;
-      end
-    end
-  end
-
-  // data command
-  assign dp_cmd_set        = t3_set;
-  assign dp_cmd_owner      = t3_src;
-  assign dp_cmd_amo_op     = t3_rb_q[RB_AMO_OP+:3];
-  assign dp_cmd_amo_size   = t3_rb_q[RB_AMO_SIZE];
-  assign dp_cmd_tag        = {dk, t3_trk};
-
-  // tracker update
-  // the install pass of a ReqV miss belongs to a tracker already freed
-  assign tp_up_valid       = t3_valid_q && !((t3_pass == PASS_INSTALL) && (t3_op == REQ_V));
-  assign tp_up_trk         = t3_trk;
-  assign tp_up_dep         = t3_dep;
-  assign tp_up_vic_laddr   = {vic_tag, t3_set};
-  assign tp_up_vic_owned   = vic_owned;
-  assign tp_up_vb_id       = ms_vb_free_id;
-  assign ms_vb_alloc_laddr = {vic_tag, t3_set};
-  assign sd_job_trk        = t3_trk;
-
-  always @(*) begin
-    tp_up_report = t3_valid_q && (t3_pass == PASS_REQ) && !park && !t3_perr && !t3_reported;
-  end
-
-  // The miss unit registers the read address, so AR leaves the cycle after
-  // T3.
-  assign ms_fill_valid  = fill_go;
-  assign ms_fill_trk    = t3_trk;
-  assign ms_fill_laddr  = t3_laddr;
-
-  // ---------------------------------------------------------------------------
-  // Commit report
-  // ---------------------------------------------------------------------------
-  assign cm_valid_t3    = tp_up_report;
-
-  // A request already reported (an atomic replayed after its commit or install
-  // pass) is not counted again, so hits and misses add up to the reports.
-  assign ev_hit         = dec_ev_hit && !t3_reported;
-  assign ev_miss        = dec_ev_miss && !t3_reported;
-  assign cm_trk_t3      = t3_trk;
-  assign cm_src_t3      = t3_src;
-  assign cm_txn_t3      = tk_txn_all[t3_trk*8+:8];
-  assign cm_op_t3       = t3_op;
-  assign cm_laddr_t3    = t3_laddr;
-  assign cm_wmask_t3    = t3_wmask;
-
-  // ---------------------------------------------------------------------------
-  // Tag parity log
-  // ---------------------------------------------------------------------------
-  assign log_tpar_valid = t3_valid_q && (t3_pass == PASS_REQ) && t3_perr;
-  assign log_tpar_set   = t3_set;
-  assign log_tpar_way   = t3_perr_way;
 
 endmodule

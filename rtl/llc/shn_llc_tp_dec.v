@@ -284,6 +284,52 @@ module shn_llc_tp_dec #(
     end
   endtask
 
+  // Forward to the owners of the named words, or revoke them, and wait for
+  // their answers.
+  task automatic do_forward;
+    input [DK_W-1:0] kind;
+    input [AF_W-1:0] after;
+    input [WORDS-1:0] hold_words;
+    input [WORDS-1:0] fwd_words;
+    begin
+      if (!oe_room) begin
+        do_park(1'b0, 1'b0, 1'b1);
+      end else begin
+        dp_cmd_valid     = 1'b1;
+        dk               = kind;
+        oe_resv          = 1'b1;
+        tp_up_next       = NX_WAIT;
+        tp_up_after      = after;
+        tp_up_w_dp       = 1'b1;
+        tp_up_w_own      = 1'b1;
+        tp_up_hold_words = hold_words;
+        tp_up_fwd_words  = fwd_words;
+      end
+    end
+  endtask
+
+  // Invalidate the other sharers of a written line. The whole line stays held
+  // until every Inv ack has arrived.
+  task automatic do_invalidate;
+    input with_data;
+    begin
+      if (shr_other != {NUM_CLIENTS{1'b0}}) begin
+        sd_job_valid     = 1'b1;
+        tp_up_next       = NX_WAIT;
+        tp_up_w_inv      = 1'b1;
+        tp_up_hold_words = {WORDS{1'b1}};
+        if (with_data) begin
+          dk          = DK_LBUF;
+          tp_up_w_dp  = 1'b1;
+          tp_up_after = AF_DRSP;
+        end
+      end else if (with_data) begin
+        dk         = DK_RESP;
+        tp_up_next = NX_DPRSP;
+      end
+    end
+  endtask
+
   task automatic hit_write;
     begin
       wr_en  = 1'b1;
@@ -367,18 +413,8 @@ module shn_llc_tp_dec #(
                 dp_cmd_valid = 1'b1;
                 dk = DK_RESP;
                 tp_up_next = NX_DPRSP;
-              end else if (!oe_room) begin
-                do_park(1'b0, 1'b0, 1'b1);
               end else begin
-                dp_cmd_valid     = 1'b1;
-                dk               = DK_LBUF;
-                oe_resv          = 1'b1;
-                tp_up_next       = NX_WAIT;
-                tp_up_after      = AF_DRSP;
-                tp_up_w_dp       = 1'b1;
-                tp_up_w_own      = 1'b1;
-                tp_up_hold_words = t3_wmask;
-                tp_up_fwd_words  = own_named;
+                do_forward(DK_LBUF, AF_DRSP, t3_wmask, own_named);
               end
             end
 
@@ -391,36 +427,14 @@ module shn_llc_tp_dec #(
                 dp_cmd_valid = 1'b1;
                 dk = DK_RESP;
                 tp_up_next = NX_DPRSP;
-              end else if (!oe_room) begin
-                do_park(1'b0, 1'b0, 1'b1);
               end else begin
-                dp_cmd_valid     = 1'b1;
-                dk               = DK_LBUF;
-                oe_resv          = 1'b1;
-                tp_up_next       = NX_WAIT;
-                tp_up_after      = AF_COMMIT;
-                tp_up_w_dp       = 1'b1;
-                tp_up_w_own      = 1'b1;
-                tp_up_hold_words = {WORDS{1'b1}};
-                tp_up_fwd_words  = hit_owned;
+                do_forward(DK_LBUF, AF_COMMIT, {WORDS{1'b1}}, hit_owned);
               end
             end
 
             REQ_WT, REQ_WTDATA: begin
               if (own_named != {WORDS{1'b0}}) begin
-                if (!oe_room) begin
-                  do_park(1'b0, 1'b0, 1'b1);
-                end else begin
-                  dp_cmd_valid     = 1'b1;
-                  dk               = DK_OWN;
-                  oe_resv          = 1'b1;
-                  tp_up_next       = NX_WAIT;
-                  tp_up_after      = AF_COMMIT;
-                  tp_up_w_dp       = 1'b1;
-                  tp_up_w_own      = 1'b1;
-                  tp_up_hold_words = t3_wmask;
-                  tp_up_fwd_words  = own_named;
-                end
+                do_forward(DK_OWN, AF_COMMIT, t3_wmask, own_named);
               end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
                 do_park(1'b0, 1'b0, 1'b1);
               end else begin
@@ -435,38 +449,13 @@ module shn_llc_tp_dec #(
                 end else begin
                   dp_cmd_op = DOP_AMO;
                 end
-                if (shr_other != {NUM_CLIENTS{1'b0}}) begin
-                  sd_job_valid     = 1'b1;
-                  tp_up_next       = NX_WAIT;
-                  tp_up_w_inv      = 1'b1;
-                  tp_up_hold_words = {WORDS{1'b1}};
-                  if (t3_op == REQ_WTDATA) begin
-                    dk          = DK_LBUF;
-                    tp_up_w_dp  = 1'b1;
-                    tp_up_after = AF_DRSP;
-                  end
-                end else if (t3_op == REQ_WTDATA) begin
-                  dk         = DK_RESP;
-                  tp_up_next = NX_DPRSP;
-                end
+                do_invalidate(t3_op == REQ_WTDATA);
               end
             end
 
             REQ_O, REQ_ODATA: begin
               if (own_named != {WORDS{1'b0}}) begin
-                if (!oe_room) begin
-                  do_park(1'b0, 1'b0, 1'b1);
-                end else begin
-                  dp_cmd_valid     = 1'b1;
-                  dk               = (t3_op == REQ_O) ? DK_OWN : DK_LBUF;
-                  oe_resv          = 1'b1;
-                  tp_up_next       = NX_WAIT;
-                  tp_up_after      = AF_COMMIT;
-                  tp_up_w_dp       = 1'b1;
-                  tp_up_w_own      = 1'b1;
-                  tp_up_hold_words = t3_wmask;
-                  tp_up_fwd_words  = own_named;
-                end
+                do_forward((t3_op == REQ_O) ? DK_OWN : DK_LBUF, AF_COMMIT, t3_wmask, own_named);
               end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
                 do_park(1'b0, 1'b0, 1'b1);
               end else begin
@@ -478,20 +467,7 @@ module shn_llc_tp_dec #(
                 dp_cmd_op       = DOP_WRITE;
                 dp_cmd_own_mask = t3_wmask;
                 tp_up_rsp_op    = RSP_RSPO;
-                if (shr_other != {NUM_CLIENTS{1'b0}}) begin
-                  sd_job_valid     = 1'b1;
-                  tp_up_next       = NX_WAIT;
-                  tp_up_w_inv      = 1'b1;
-                  tp_up_hold_words = {WORDS{1'b1}};
-                  if (t3_op == REQ_ODATA) begin
-                    dk          = DK_LBUF;
-                    tp_up_w_dp  = 1'b1;
-                    tp_up_after = AF_DRSP;
-                  end
-                end else if (t3_op == REQ_ODATA) begin
-                  dk         = DK_RESP;
-                  tp_up_next = NX_DPRSP;
-                end
+                do_invalidate(t3_op == REQ_ODATA);
               end
             end
 

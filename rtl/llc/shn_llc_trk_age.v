@@ -71,12 +71,13 @@ module shn_llc_trk_age #(
   reg [NT-1:0] old_pass;
   reg [NT-1:0] old_replay;
   reg [NT-1:0] old_new;
+  integer k;
 
   always @(*) begin
-    for (i = 0; i < NT; i = i + 1) begin
-      old_pass[i]   = cand_pass[i] && ((cand_pass & older_q[i]) == {NT{1'b0}});
-      old_replay[i] = cand_replay[i] && ((cand_replay & older_q[i]) == {NT{1'b0}});
-      old_new[i]    = cand_new[i] && ((cand_new & older_q[i]) == {NT{1'b0}});
+    for (k = 0; k < NT; k = k + 1) begin
+      old_pass[k]   = cand_pass[k] && ((cand_pass & older_q[k]) == {NT{1'b0}});
+      old_replay[k] = cand_replay[k] && ((cand_replay & older_q[k]) == {NT{1'b0}});
+      old_new[k]    = cand_new[k] && ((cand_new & older_q[k]) == {NT{1'b0}});
     end
     if (!enable) begin
       iss_sel = {NT{1'b0}};

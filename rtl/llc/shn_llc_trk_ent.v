@@ -1,0 +1,800 @@
+// ============================================================================
+// shn_llc_trk_ent.v : tracker entry state and update
+// ============================================================================
+
+module shn_llc_trk_ent #(
+    parameter NUM_SETS     = 512,
+    parameter NUM_WAYS     = 16,
+    parameter LINE_BYTES   = 64,
+    parameter NUM_CLIENTS  = 32,
+    parameter NUM_TRACKERS = 48,
+    parameter PADDR_WIDTH  = 48,
+    parameter NUM_VBUFS    = 8
+) (
+    clk,
+    rst_n,
+    alloc,
+    alloc_idx,
+    alloc_payload,
+    alloc_op,
+    alloc_wmask,
+    alloc_laddr,
+    alloc_src,
+    alloc_txn,
+    alloc_amo_op,
+    alloc_amo_size,
+    alloc_cwait,
+    iss_sel,
+    rsp_take,
+    drsp_take,
+    vdone_gnt,
+    vpz_take,
+    tp_up_valid,
+    tp_up_trk,
+    tp_up_next,
+    tp_up_after,
+    tp_up_rsp_op,
+    tp_up_rsp_err,
+    tp_up_dep,
+    tp_up_wpt,
+    tp_up_retry_vb,
+    tp_up_retry_rsc,
+    tp_up_hold_words,
+    tp_up_park_hold,
+    tp_up_w_dp,
+    tp_up_w_own,
+    tp_up_w_inv,
+    tp_up_w_fill,
+    tp_up_w_vdp,
+    tp_up_way_valid,
+    tp_up_way,
+    tp_up_fwd_words,
+    tp_up_vic_act,
+    tp_up_vic_laddr,
+    tp_up_vic_owned,
+    tp_up_vb_valid,
+    tp_up_vb_id,
+    tp_up_vb_write,
+    tp_up_report,
+    dp_res_valid,
+    dp_res_trk,
+    dp_res_kind,
+    dp_res_poison,
+    dp_res_own_match,
+    oe_sent_valid,
+    oe_sent_trk,
+    oe_done_valid,
+    oe_done_trk,
+    oe_done_err,
+    oe_done_sown_valid,
+    oe_done_sown,
+    sd_sent_valid,
+    sd_sent_trk,
+    sd_done_valid,
+    sd_done_trk,
+    an_rsp_valid,
+    an_rsp_trk,
+    an_rsp_op,
+    an_rsp_wmask,
+    an_dat_valid,
+    an_dat_trk,
+    an_dat_keeps,
+    pl_valid,
+    pl_trk,
+    pl_chunk,
+    pl_be,
+    pl_last,
+    pz_valid,
+    pz_trk,
+    pz_gran,
+    ax_valid,
+    ax_trk,
+    ax_words,
+    bt_valid,
+    bt_trk,
+    bt_chunk,
+    bt_poison,
+    bt_err,
+    bt_last,
+    ms_wpt_free,
+    ms_vb_free,
+    free_vec,
+    valid_vec,
+    hold_vec,
+    notiss_vec,
+    inst_now,
+    opv_vec,
+    replay_ok,
+    order_ok,
+    rsp_req,
+    drsp_req,
+    vpz_req,
+    vdone_req,
+    st_all,
+    op_all,
+    wmask_all,
+    laddr_all,
+    src_all,
+    txn_all,
+    amo_op_all,
+    amo_size_all,
+    be_all,
+    reported_all,
+    hold_all,
+    hpark_all,
+    hvic_all,
+    way_valid_all,
+    way_all,
+    rsp_op_all,
+    rsp_err_all,
+    fwd_all,
+    notown_all,
+    keeps_all,
+    sown_all,
+    wbmiss_all,
+    fill_err_all,
+    fpois_all,
+    dpois_all,
+    apois_all,
+    vact_all,
+    vladdr_all,
+    vowned_all,
+    vmiss_all,
+    vb_id_all,
+    vb_write_all,
+    ans_ok_all,
+    payld_all,
+    fmode_all
+);
+
+  `include "shn_msg.vh"
+  `include "shn_cfg.vh"
+  `include "shn_core.vh"
+
+  localparam NT = NUM_TRACKERS;
+  localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
+  localparam CNT_W = 7;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  input wire alloc;
+  input wire [TRK_W-1:0] alloc_idx;
+  input wire alloc_payload;
+  input wire [2:0] alloc_op;
+  input wire [WORDS-1:0] alloc_wmask;
+  input wire [LADDR_W-1:0] alloc_laddr;
+  input wire [CLIENT_W-1:0] alloc_src;
+  input wire [7:0] alloc_txn;
+  input wire [2:0] alloc_amo_op;
+  input wire alloc_amo_size;
+  input wire [NT-1:0] alloc_cwait;
+  input wire [NT-1:0] iss_sel;
+  input wire [NT-1:0] rsp_take;
+  input wire [NT-1:0] drsp_take;
+  input wire [NT-1:0] vdone_gnt;
+  input wire [NT-1:0] vpz_take;
+
+  input wire tp_up_valid;
+  input wire [TRK_W-1:0] tp_up_trk;
+  input wire [NX_W-1:0] tp_up_next;
+  input wire [AF_W-1:0] tp_up_after;
+  input wire [3:0] tp_up_rsp_op;
+  input wire [3:0] tp_up_rsp_err;
+  input wire [NT-1:0] tp_up_dep;
+  input wire tp_up_wpt;
+  input wire tp_up_retry_vb;
+  input wire tp_up_retry_rsc;
+  input wire [WORDS-1:0] tp_up_hold_words;
+  input wire tp_up_park_hold;
+  input wire tp_up_w_dp;
+  input wire tp_up_w_own;
+  input wire tp_up_w_inv;
+  input wire tp_up_w_fill;
+  input wire tp_up_w_vdp;
+  input wire tp_up_way_valid;
+  input wire [WAY_W-1:0] tp_up_way;
+  input wire [WORDS-1:0] tp_up_fwd_words;
+  input wire tp_up_vic_act;
+  input wire [LADDR_W-1:0] tp_up_vic_laddr;
+  input wire [WORDS-1:0] tp_up_vic_owned;
+  input wire tp_up_vb_valid;
+  input wire [VB_W-1:0] tp_up_vb_id;
+  input wire tp_up_vb_write;
+  input wire tp_up_report;
+
+  input wire dp_res_valid;
+  input wire [TRK_W-1:0] dp_res_trk;
+  input wire [DK_W-1:0] dp_res_kind;
+  input wire [GRANULES-1:0] dp_res_poison;
+  input wire [WORDS-1:0] dp_res_own_match;
+
+  input wire oe_sent_valid;
+  input wire [TRK_W-1:0] oe_sent_trk;
+  input wire oe_done_valid;
+  input wire [TRK_W-1:0] oe_done_trk;
+  input wire oe_done_err;
+  input wire oe_done_sown_valid;
+  input wire [CLIENT_W-1:0] oe_done_sown;
+  input wire sd_sent_valid;
+  input wire [TRK_W-1:0] sd_sent_trk;
+  input wire sd_done_valid;
+  input wire [TRK_W-1:0] sd_done_trk;
+
+  input wire an_rsp_valid;
+  input wire [TRK_W-1:0] an_rsp_trk;
+  input wire [3:0] an_rsp_op;
+  input wire [WORDS-1:0] an_rsp_wmask;
+  input wire an_dat_valid;
+  input wire [TRK_W-1:0] an_dat_trk;
+  input wire an_dat_keeps;
+  input wire pl_valid;
+  input wire [TRK_W-1:0] pl_trk;
+  input wire [CHUNK_IDX_W-1:0] pl_chunk;
+  input wire [31:0] pl_be;
+  input wire pl_last;
+  input wire pz_valid;
+  input wire [TRK_W-1:0] pz_trk;
+  input wire [GRANULES-1:0] pz_gran;
+  input wire ax_valid;
+  input wire [TRK_W-1:0] ax_trk;
+  input wire [WORDS-1:0] ax_words;
+  input wire bt_valid;
+  input wire [TRK_W-1:0] bt_trk;
+  input wire [CHUNK_IDX_W-1:0] bt_chunk;
+  input wire [3:0] bt_poison;
+  input wire bt_err;
+  input wire bt_last;
+  input wire ms_wpt_free;
+  input wire ms_vb_free;
+
+  output reg [NT-1:0] free_vec;
+  output reg [NT-1:0] valid_vec;
+  output reg [NT-1:0] hold_vec;
+  output reg [NT-1:0] notiss_vec;
+  output reg [NT-1:0] inst_now;
+  output reg [NT-1:0] opv_vec;
+  output reg [NT-1:0] replay_ok;
+  output reg [NT-1:0] order_ok;
+  output reg [NT-1:0] rsp_req;
+  output reg [NT-1:0] drsp_req;
+  output reg [NT-1:0] vpz_req;
+  output reg [NT-1:0] vdone_req;
+
+  output wire [NT*TS_W-1:0] st_all;
+  output wire [NT*3-1:0] op_all;
+  output wire [NT*WORDS-1:0] wmask_all;
+  output wire [NT*LADDR_W-1:0] laddr_all;
+  output wire [NT*CLIENT_W-1:0] src_all;
+  output wire [NT*8-1:0] txn_all;
+  output wire [NT*3-1:0] amo_op_all;
+  output wire [NT-1:0] amo_size_all;
+  output wire [NT*LINE_BYTES-1:0] be_all;
+  output wire [NT-1:0] reported_all;
+  output wire [NT*WORDS-1:0] hold_all;
+  output wire [NT-1:0] hpark_all;
+  output wire [NT-1:0] hvic_all;
+  output wire [NT-1:0] way_valid_all;
+  output wire [NT*WAY_W-1:0] way_all;
+  output wire [NT*4-1:0] rsp_op_all;
+  output wire [NT*4-1:0] rsp_err_all;
+  output wire [NT*WORDS-1:0] fwd_all;
+  output wire [NT*WORDS-1:0] notown_all;
+  output wire [NT-1:0] keeps_all;
+  output wire [NT*CLIENT_W-1:0] sown_all;
+  output wire [NT*WORDS-1:0] wbmiss_all;
+  output wire [NT-1:0] fill_err_all;
+  output wire [NT*GRANULES-1:0] fpois_all;
+  output wire [NT*GRANULES-1:0] dpois_all;
+  output wire [NT*GRANULES-1:0] apois_all;
+  output wire [NT-1:0] vact_all;
+  output wire [NT*LADDR_W-1:0] vladdr_all;
+  output wire [NT*WORDS-1:0] vowned_all;
+  output wire [NT*WORDS-1:0] vmiss_all;
+  output wire [NT*VB_W-1:0] vb_id_all;
+  output wire [NT-1:0] vb_write_all;
+  output wire [NT-1:0] ans_ok_all;
+  output wire [NT-1:0] payld_all;
+  output wire [NT-1:0] fmode_all;
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  reg [TS_W-1:0] st_q[0:NT-1];
+  reg [2:0] op_q[0:NT-1];
+  reg [WORDS-1:0] wmask_q[0:NT-1];
+  reg [LADDR_W-1:0] laddr_q[0:NT-1];
+  reg [CLIENT_W-1:0] src_q[0:NT-1];
+  reg [7:0] txn_q[0:NT-1];
+  reg [2:0] amo_op_q[0:NT-1];
+  reg amo_size_q[0:NT-1];
+  reg [LINE_BYTES-1:0] be_q[0:NT-1];
+  reg [NT-1:0] cwait_q[0:NT-1];
+  reg reported_q[0:NT-1];
+
+  // holds and parking
+  reg [WORDS-1:0] hold_q[0:NT-1];
+  reg hpark_q[0:NT-1];
+  reg hvic_q[0:NT-1];
+  reg way_valid_q[0:NT-1];
+  reg [WAY_W-1:0] way_q[0:NT-1];
+  reg [NT-1:0] dep_q[0:NT-1];
+  reg wpt_wait_q[0:NT-1];
+  reg retry_vb_q[0:NT-1];
+  reg retry_rsc_q[0:NT-1];
+
+  // waiting and answers
+  reg [AF_W-1:0] after_q[0:NT-1];
+  reg [3:0] rsp_op_q[0:NT-1];
+  reg [3:0] rsp_err_q[0:NT-1];
+  reg w_dp_q[0:NT-1];
+  reg w_own_q[0:NT-1];
+  reg w_inv_q[0:NT-1];
+  reg w_fill_q[0:NT-1];
+  reg w_vdp_q[0:NT-1];
+  reg [CNT_W-1:0] cnt_q[0:NT-1];
+  reg [WORDS-1:0] fwd_q[0:NT-1];
+  reg [WORDS-1:0] notown_q[0:NT-1];
+  reg [WORDS-1:0] rx_q[0:NT-1];
+  reg keeps_q[0:NT-1];
+  reg sown_valid_q[0:NT-1];
+  reg [CLIENT_W-1:0] sown_q[0:NT-1];
+  reg err_owned_q[0:NT-1];
+  reg [WORDS-1:0] wbmiss_q[0:NT-1];
+  reg fill_err_q[0:NT-1];
+  reg [GRANULES-1:0] fpois_q[0:NT-1];
+  reg [GRANULES-1:0] dpois_q[0:NT-1];
+  reg [GRANULES-1:0] apois_q[0:NT-1];
+
+  // victim
+  reg vact_q[0:NT-1];
+  reg [LADDR_W-1:0] vladdr_q[0:NT-1];
+  reg [WORDS-1:0] vowned_q[0:NT-1];
+  reg vb_valid_q[0:NT-1];
+  reg vb_write_q[0:NT-1];
+  reg [VB_W-1:0] vb_id_q[0:NT-1];
+
+  function automatic [GRANULES-1:0] word_gran;
+    input [WORDS-1:0] words;
+    integer g;
+    begin
+      for (g = 0; g < GRANULES; g = g + 1) begin
+        word_gran[g] = words[2*g] | words[2*g+1];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entry status vectors
+  // ---------------------------------------------------------------------------
+  reg [WORDS-1:0] vmiss[0:NT-1];
+  reg [WORDS-1:0] fwd_miss[0:NT-1];
+  reg [NT-1:0] vic_done;
+  reg [NT-1:0] main_done;
+  integer s;
+
+  always @(*) begin
+    for (s = 0; s < NT; s = s + 1) begin
+      free_vec[s] = (st_q[s] == TS_FREE);
+      valid_vec[s] = (st_q[s] != TS_FREE);
+      hold_vec[s] = (hold_q[s] != {WORDS{1'b0}}) || hvic_q[s];
+      notiss_vec[s] = (st_q[s] == TS_PULL) || (st_q[s] == TS_PAYLD) || (st_q[s] == TS_NEW);
+      rsp_req[s] = (st_q[s] == TS_PULL) || (st_q[s] == TS_RSP);
+      drsp_req[s] = (st_q[s] == TS_DRSP);
+      vic_done[s] = vact_q[s] && !w_vdp_q[s] && !w_own_q[s] && !w_inv_q[s] &&
+                    (cnt_q[s] == {CNT_W{1'b0}});
+      vmiss[s] = vowned_q[s] & ~rx_q[s];
+      vpz_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] != {WORDS{1'b0}});
+      vdone_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] == {WORDS{1'b0}});
+      main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
+                     !w_inv_q[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
+                     (!w_fill_q[s] || (bt_valid && bt_last && (bt_trk == s[TRK_W-1:0])));
+      opv_vec[s] = (op_q[s] == REQ_V);
+      fwd_miss[s] = vact_q[s] ? {WORDS{1'b0}} : (fwd_q[s] & ~rx_q[s] & ~notown_q[s]);
+      inst_now[s] = (st_q[s] == TS_INSTALL) ||
+                    (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
+      replay_ok[s] = ((dep_q[s] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[s] &&
+                     !retry_vb_q[s] && !retry_rsc_q[s];
+      order_ok[s] = (cwait_q[s] == {NT{1'b0}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resource events for parked requests
+  // ---------------------------------------------------------------------------
+  reg [NT-1:0] hold_vec_q;
+  reg wpt_free_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_vec_q <= {NT{1'b0}};
+      wpt_free_q <= 1'b0;
+    end else begin
+      hold_vec_q <= hold_vec;
+      wpt_free_q <= ms_wpt_free;
+    end
+  end
+
+  wire any_release = ((hold_vec_q & ~hold_vec) != {NT{1'b0}});
+  wire rsc_event = any_release || oe_done_valid || sd_done_valid;
+
+  // ---------------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------------
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NT; i = i + 1) begin
+        st_q[i]         <= TS_FREE;
+        op_q[i]         <= 3'd0;
+        wmask_q[i]      <= {WORDS{1'b0}};
+        laddr_q[i]      <= {LADDR_W{1'b0}};
+        src_q[i]        <= {CLIENT_W{1'b0}};
+        txn_q[i]        <= 8'd0;
+        amo_op_q[i]     <= 3'd0;
+        amo_size_q[i]   <= 1'b0;
+        be_q[i]         <= {LINE_BYTES{1'b0}};
+        cwait_q[i]      <= {NT{1'b0}};
+        reported_q[i]   <= 1'b0;
+        hold_q[i]       <= {WORDS{1'b0}};
+        hpark_q[i]      <= 1'b0;
+        hvic_q[i]       <= 1'b0;
+        way_valid_q[i]  <= 1'b0;
+        way_q[i]        <= {WAY_W{1'b0}};
+        dep_q[i]        <= {NT{1'b0}};
+        wpt_wait_q[i]   <= 1'b0;
+        retry_vb_q[i]   <= 1'b0;
+        retry_rsc_q[i]  <= 1'b0;
+        after_q[i]      <= AF_RSP;
+        rsp_op_q[i]     <= 4'd0;
+        rsp_err_q[i]    <= ERR_NONE;
+        w_dp_q[i]       <= 1'b0;
+        w_own_q[i]      <= 1'b0;
+        w_inv_q[i]      <= 1'b0;
+        w_fill_q[i]     <= 1'b0;
+        w_vdp_q[i]      <= 1'b0;
+        cnt_q[i]        <= {CNT_W{1'b0}};
+        fwd_q[i]        <= {WORDS{1'b0}};
+        notown_q[i]     <= {WORDS{1'b0}};
+        rx_q[i]         <= {WORDS{1'b0}};
+        keeps_q[i]      <= 1'b0;
+        sown_valid_q[i] <= 1'b0;
+        sown_q[i]       <= {CLIENT_W{1'b0}};
+        err_owned_q[i]  <= 1'b0;
+        wbmiss_q[i]     <= {WORDS{1'b0}};
+        fill_err_q[i]   <= 1'b0;
+        fpois_q[i]      <= {GRANULES{1'b0}};
+        dpois_q[i]      <= {GRANULES{1'b0}};
+        apois_q[i]      <= {GRANULES{1'b0}};
+        vb_write_q[i]   <= 1'b0;
+        vact_q[i]       <= 1'b0;
+        vladdr_q[i]     <= {LADDR_W{1'b0}};
+        vowned_q[i]     <= {WORDS{1'b0}};
+        vb_valid_q[i]   <= 1'b0;
+        vb_id_q[i]      <= {VB_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NT; i = i + 1) begin
+
+        // dependency and order vectors
+        dep_q[i]   <= dep_q[i] & hold_vec;
+        cwait_q[i] <= cwait_q[i] & ~iss_sel;
+        if (ms_wpt_free) begin
+          wpt_wait_q[i] <= 1'b0;
+        end
+        if (ms_vb_free) begin
+          retry_vb_q[i] <= 1'b0;
+        end
+        if (rsc_event) begin
+          retry_rsc_q[i] <= 1'b0;
+        end
+
+        // answer count
+        cnt_q[i] <= cnt_q[i] + {{(CNT_W - 1) {1'b0}}, (oe_sent_valid && (oe_sent_trk == i[TRK_W-1:0]))}
+                             + {{(CNT_W - 1) {1'b0}}, (sd_sent_valid && (sd_sent_trk == i[TRK_W-1:0]))}
+                             - {{(CNT_W - 1) {1'b0}}, (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0]))}
+                             - {{(CNT_W - 1) {1'b0}}, (an_dat_valid && (an_dat_trk == i[TRK_W-1:0]))};
+
+        if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0]) && (an_rsp_op == RSP_NOTOWNER)) begin
+          notown_q[i] <= notown_q[i] | an_rsp_wmask;
+          if ((after_q[i] == AF_DRSP) && !vact_q[i]) begin
+            after_q[i] <= AF_COMMIT;
+          end
+        end
+        if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0])) begin
+          rx_q[i] <= rx_q[i] | an_rsp_wmask | ((ax_valid && (ax_trk == i[TRK_W-1:0])) ?
+                                               ax_words : {WORDS{1'b0}});
+        end else if (ax_valid && (ax_trk == i[TRK_W-1:0])) begin
+          rx_q[i] <= rx_q[i] | ax_words;
+        end else if (vpz_take[i]) begin
+          rx_q[i] <= rx_q[i] | vmiss[i];
+        end
+        if (an_dat_valid && (an_dat_trk == i[TRK_W-1:0]) && an_dat_keeps) begin
+          keeps_q[i] <= 1'b1;
+        end
+
+        // owner engine and Inv fan-out
+        if (oe_done_valid && (oe_done_trk == i[TRK_W-1:0])) begin
+          w_own_q[i] <= 1'b0;
+          if (oe_done_err) begin
+            err_owned_q[i] <= 1'b1;
+          end
+          if (oe_done_sown_valid) begin
+            sown_valid_q[i] <= 1'b1;
+            sown_q[i]       <= oe_done_sown;
+          end
+        end
+        if (sd_done_valid && (sd_done_trk == i[TRK_W-1:0])) begin
+          w_inv_q[i] <= 1'b0;
+        end
+
+        // data results
+        if (dp_res_valid && (dp_res_trk == i[TRK_W-1:0])) begin
+          case (dp_res_kind)
+            DK_LBUF: begin
+              w_dp_q[i]  <= 1'b0;
+              dpois_q[i] <= dpois_q[i] | (dp_res_poison & word_gran(wmask_q[i] & ~fwd_q[i]));
+            end
+            DK_OWN:  w_dp_q[i] <= 1'b0;
+            DK_WB: begin
+              w_dp_q[i]   <= 1'b0;
+              wbmiss_q[i] <= hold_q[i] & ~dp_res_own_match;
+              if ((hold_q[i] & ~dp_res_own_match) != {WORDS{1'b0}}) begin
+                after_q[i] <= AF_COMMIT;
+              end
+            end
+            DK_VIC:  w_vdp_q[i] <= 1'b0;
+            DK_RESP: st_q[i] <= TS_FREE;
+            default: ;
+          endcase
+        end
+
+        // poisoned payload and owner data
+        if (pz_valid && (pz_trk == i[TRK_W-1:0])) begin
+          apois_q[i] <= apois_q[i] | pz_gran;
+        end
+
+        // fill beats
+        if (bt_valid && (bt_trk == i[TRK_W-1:0])) begin
+          fpois_q[i][bt_chunk*4+:4] <= fpois_q[i][bt_chunk*4+:4] | bt_poison | {4{bt_err}};
+          if (bt_err) begin
+            fill_err_q[i] <= 1'b1;
+          end
+          if (bt_last) begin
+            w_fill_q[i] <= 1'b0;
+          end
+        end
+
+        // payload flits
+        if (pl_valid && (pl_trk == i[TRK_W-1:0])) begin
+          be_q[i][pl_chunk*32+:32] <= be_q[i][pl_chunk*32+:32] | pl_be;
+          if (pl_last) begin
+            st_q[i] <= TS_NEW;
+          end
+        end
+
+        // victim done
+        if (vic_done[i] && (!vb_valid_q[i] || vdone_gnt[i])) begin
+          vact_q[i]     <= 1'b0;
+          hvic_q[i]     <= 1'b0;
+          vb_valid_q[i] <= 1'b0;
+        end
+
+        // waits complete
+        // A forwarded word that no answer carried is taken as given up
+        // without data, as for NotOwner.
+        if (main_done[i] && !err_owned_q[i] && (fwd_miss[i] != {WORDS{1'b0}})) begin
+          notown_q[i] <= notown_q[i] | fwd_miss[i];
+        end
+        if (main_done[i]) begin
+          if (err_owned_q[i]) begin
+            st_q[i]        <= TS_RSP;
+            rsp_op_q[i]    <= RSP_ERR;
+            rsp_err_q[i]   <= ERR_OWNED;
+            hold_q[i]      <= {WORDS{1'b0}};
+            way_valid_q[i] <= 1'b0;
+          end else begin
+            case (after_q[i])
+              AF_RSP: begin
+                st_q[i]        <= TS_RSP;
+                hold_q[i]      <= {WORDS{1'b0}};
+                way_valid_q[i] <= 1'b0;
+              end
+              AF_DRSP: begin
+                if (fwd_miss[i] != {WORDS{1'b0}}) begin
+                  st_q[i] <= TS_COMMIT;
+                end else begin
+                  st_q[i]        <= TS_DRSP;
+                  hold_q[i]      <= {WORDS{1'b0}};
+                  way_valid_q[i] <= 1'b0;
+                end
+              end
+              AF_COMMIT: st_q[i] <= TS_COMMIT;
+              default:   st_q[i] <= TS_INSTALL;
+            endcase
+          end
+        end
+
+        // response handshakes
+        if (rsp_take[i]) begin
+          st_q[i] <= (st_q[i] == TS_PULL) ? TS_PAYLD : TS_FREE;
+        end
+        if (drsp_take[i]) begin
+          st_q[i] <= TS_FREE;
+        end
+
+        // issue
+        // A ReqV miss was answered from its fill beats, so its install pass
+        // carries all it needs and the entry is freed as the pass issues.
+        // Passes of the set that follow see the install through S3 and B1.
+        if (iss_sel[i]) begin
+          if (inst_now[i] && (op_q[i] == REQ_V)) begin
+            st_q[i]        <= TS_FREE;
+            hold_q[i]      <= {WORDS{1'b0}};
+            way_valid_q[i] <= 1'b0;
+          end else begin
+            st_q[i] <= TS_PIPE;
+          end
+        end
+
+        // T3 outcome
+        if (tp_up_valid && (tp_up_trk == i[TRK_W-1:0])) begin
+          rsp_op_q[i]  <= tp_up_rsp_op;
+          rsp_err_q[i] <= tp_up_rsp_err;
+          if (tp_up_report) begin
+            reported_q[i] <= 1'b1;
+          end
+          case (tp_up_next)
+            NX_PARK: begin
+              st_q[i]        <= TS_PARK;
+              dep_q[i]       <= tp_up_dep & hold_vec;
+              // An event between the T2 lookup and this park already
+              // answers the wait, so it is not taken.
+              wpt_wait_q[i]  <= tp_up_wpt && !ms_wpt_free && !wpt_free_q;
+              retry_vb_q[i]  <= tp_up_retry_vb && !ms_vb_free;
+              retry_rsc_q[i] <= tp_up_retry_rsc && !rsc_event;
+              hold_q[i]      <= tp_up_hold_words;
+              hpark_q[i]     <= tp_up_park_hold;
+            end
+            NX_WAIT: begin
+              st_q[i]        <= TS_WAIT;
+              after_q[i]     <= tp_up_after;
+              hold_q[i]      <= tp_up_hold_words;
+              hpark_q[i]     <= 1'b0;
+              w_dp_q[i]      <= tp_up_w_dp;
+              w_own_q[i]     <= tp_up_w_own;
+              w_inv_q[i]     <= tp_up_w_inv;
+              w_fill_q[i]    <= tp_up_w_fill;
+              w_vdp_q[i]     <= tp_up_w_vdp;
+              way_valid_q[i] <= tp_up_way_valid;
+              way_q[i]       <= tp_up_way;
+              fwd_q[i]       <= tp_up_fwd_words;
+              notown_q[i]    <= {WORDS{1'b0}};
+              rx_q[i]        <= {WORDS{1'b0}};
+              if (tp_up_vic_act) begin
+                vact_q[i]     <= 1'b1;
+                hvic_q[i]     <= 1'b1;
+                vladdr_q[i]   <= tp_up_vic_laddr;
+                vowned_q[i]   <= tp_up_vic_owned;
+                vb_valid_q[i] <= tp_up_vb_valid;
+                vb_write_q[i] <= tp_up_vb_write;
+                vb_id_q[i]    <= tp_up_vb_id;
+              end
+            end
+            NX_RSP: begin
+              st_q[i]        <= TS_RSP;
+              hold_q[i]      <= {WORDS{1'b0}};
+              way_valid_q[i] <= 1'b0;
+            end
+            NX_DRSP: begin
+              st_q[i]        <= TS_DRSP;
+              hold_q[i]      <= {WORDS{1'b0}};
+              way_valid_q[i] <= 1'b0;
+            end
+            NX_DPRSP: begin
+              st_q[i]        <= TS_DPRSP;
+              hold_q[i]      <= {WORDS{1'b0}};
+              way_valid_q[i] <= 1'b0;
+            end
+            default: begin
+              st_q[i]        <= TS_FREE;
+              hold_q[i]      <= {WORDS{1'b0}};
+              way_valid_q[i] <= 1'b0;
+            end
+          endcase
+        end
+      end
+
+      // allocation
+      if (alloc) begin
+        st_q[alloc_idx]         <= alloc_payload ? TS_PULL : TS_NEW;
+        op_q[alloc_idx]         <= alloc_op;
+        wmask_q[alloc_idx]      <= alloc_wmask;
+        laddr_q[alloc_idx]      <= alloc_laddr;
+        src_q[alloc_idx]        <= alloc_src;
+        txn_q[alloc_idx]        <= alloc_txn;
+        amo_op_q[alloc_idx]     <= alloc_amo_op;
+        amo_size_q[alloc_idx]   <= alloc_amo_size;
+        be_q[alloc_idx]         <= {LINE_BYTES{1'b0}};
+        cwait_q[alloc_idx]      <= alloc_cwait;
+        reported_q[alloc_idx]   <= 1'b0;
+        hold_q[alloc_idx]       <= {WORDS{1'b0}};
+        hpark_q[alloc_idx]      <= 1'b0;
+        hvic_q[alloc_idx]       <= 1'b0;
+        way_valid_q[alloc_idx]  <= 1'b0;
+        dep_q[alloc_idx]        <= {NT{1'b0}};
+        wpt_wait_q[alloc_idx]   <= 1'b0;
+        retry_vb_q[alloc_idx]   <= 1'b0;
+        retry_rsc_q[alloc_idx]  <= 1'b0;
+        w_dp_q[alloc_idx]       <= 1'b0;
+        w_own_q[alloc_idx]      <= 1'b0;
+        w_inv_q[alloc_idx]      <= 1'b0;
+        w_fill_q[alloc_idx]     <= 1'b0;
+        w_vdp_q[alloc_idx]      <= 1'b0;
+        cnt_q[alloc_idx]        <= {CNT_W{1'b0}};
+        fwd_q[alloc_idx]        <= {WORDS{1'b0}};
+        notown_q[alloc_idx]     <= {WORDS{1'b0}};
+        rx_q[alloc_idx]         <= {WORDS{1'b0}};
+        keeps_q[alloc_idx]      <= 1'b0;
+        sown_valid_q[alloc_idx] <= 1'b0;
+        err_owned_q[alloc_idx]  <= 1'b0;
+        wbmiss_q[alloc_idx]     <= {WORDS{1'b0}};
+        fill_err_q[alloc_idx]   <= 1'b0;
+        fpois_q[alloc_idx]      <= {GRANULES{1'b0}};
+        dpois_q[alloc_idx]      <= {GRANULES{1'b0}};
+        apois_q[alloc_idx]      <= {GRANULES{1'b0}};
+        vact_q[alloc_idx]       <= 1'b0;
+        vb_valid_q[alloc_idx]   <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Field views
+  // ---------------------------------------------------------------------------
+  genvar e;
+  generate
+    for (e = 0; e < NT; e = e + 1) begin : g_view
+      assign st_all[e*TS_W+:TS_W] = st_q[e];
+      assign op_all[e*3+:3] = op_q[e];
+      assign wmask_all[e*WORDS+:WORDS] = wmask_q[e];
+      assign laddr_all[e*LADDR_W+:LADDR_W] = laddr_q[e];
+      assign src_all[e*CLIENT_W+:CLIENT_W] = src_q[e];
+      assign txn_all[e*8+:8] = txn_q[e];
+      assign amo_op_all[e*3+:3] = amo_op_q[e];
+      assign amo_size_all[e] = amo_size_q[e];
+      assign be_all[e*LINE_BYTES+:LINE_BYTES] = be_q[e];
+      assign reported_all[e] = reported_q[e];
+      assign hold_all[e*WORDS+:WORDS] = hold_q[e];
+      assign hpark_all[e] = hpark_q[e];
+      assign hvic_all[e] = hvic_q[e];
+      assign way_valid_all[e] = way_valid_q[e];
+      assign way_all[e*WAY_W+:WAY_W] = way_q[e];
+      assign rsp_op_all[e*4+:4] = rsp_op_q[e];
+      assign rsp_err_all[e*4+:4] = rsp_err_q[e];
+      assign fwd_all[e*WORDS+:WORDS] = fwd_q[e];
+      assign notown_all[e*WORDS+:WORDS] = notown_q[e];
+      assign keeps_all[e] = keeps_q[e] && sown_valid_q[e];
+      assign sown_all[e*CLIENT_W+:CLIENT_W] = sown_q[e];
+      assign wbmiss_all[e*WORDS+:WORDS] = wbmiss_q[e];
+      assign fill_err_all[e] = fill_err_q[e];
+      assign fpois_all[e*GRANULES+:GRANULES] = fpois_q[e];
+      assign dpois_all[e*GRANULES+:GRANULES] = dpois_q[e];
+      assign apois_all[e*GRANULES+:GRANULES] = apois_q[e];
+      assign vact_all[e] = vact_q[e];
+      assign vladdr_all[e*LADDR_W+:LADDR_W] = vladdr_q[e];
+      assign vowned_all[e*WORDS+:WORDS] = vowned_q[e];
+      assign vmiss_all[e*WORDS+:WORDS] = vmiss[e];
+      assign vb_id_all[e*VB_W+:VB_W] = vb_id_q[e];
+      assign vb_write_all[e] = vb_write_q[e];
+      assign ans_ok_all[e] = (cnt_q[e] != {CNT_W{1'b0}});
+      assign payld_all[e] = (st_q[e] == TS_PAYLD);
+      assign fmode_all[e] = vact_q[e] ? (vowned_q[e] != {WORDS{1'b0}}) :
+                                        (fwd_q[e] != {WORDS{1'b0}});
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,245 @@
+// ============================================================================
+// shn_llc_trk_iss.v : tracker issue selection into T1
+// ============================================================================
+
+module shn_llc_trk_iss #(
+    parameter NUM_SETS     = 512,
+    parameter NUM_WAYS     = 16,
+    parameter LINE_BYTES   = 64,
+    parameter NUM_CLIENTS  = 32,
+    parameter NUM_TRACKERS = 48,
+    parameter PADDR_WIDTH  = 48
+) (
+    clk,
+    rst_n,
+    enable,
+    rs_dat_room,
+    tp_t1_valid,
+    tp_t1_set,
+    alloc,
+    alloc_idx,
+    valid_vec,
+    inst_now,
+    replay_ok,
+    order_ok,
+    st_all,
+    op_all,
+    wmask_all,
+    laddr_all,
+    src_all,
+    amo_op_all,
+    amo_size_all,
+    be_all,
+    reported_all,
+    fwd_all,
+    notown_all,
+    keeps_all,
+    sown_all,
+    wbmiss_all,
+    fill_err_all,
+    fpois_all,
+    way_all,
+    apois_all,
+    bt_valid,
+    bt_trk,
+    bt_chunk,
+    bt_poison,
+    bt_err,
+    look_idx,
+    look_older,
+    iss_sel,
+    tk_iss_valid,
+    tk_iss_trk,
+    tk_iss_pass,
+    tk_iss_replay,
+    tk_iss_reported,
+    tk_iss_op,
+    tk_iss_wmask,
+    tk_iss_laddr,
+    tk_iss_src,
+    tk_iss_amo_op,
+    tk_iss_amo_size,
+    tk_iss_be,
+    tk_iss_fwd_words,
+    tk_iss_notown,
+    tk_iss_keeps,
+    tk_iss_sowner,
+    tk_iss_wbmiss,
+    tk_iss_fill_err,
+    tk_iss_fpois,
+    tk_iss_way,
+    tk_iss_apois
+);
+
+  `include "shn_msg.vh"
+  `include "shn_cfg.vh"
+  `include "shn_core.vh"
+
+  localparam NT = NUM_TRACKERS;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire enable;
+  input wire rs_dat_room;
+  input wire tp_t1_valid;
+  input wire [SET_W-1:0] tp_t1_set;
+  input wire alloc;
+  input wire [TRK_W-1:0] alloc_idx;
+  input wire [NT-1:0] valid_vec;
+  input wire [NT-1:0] inst_now;
+  input wire [NT-1:0] replay_ok;
+  input wire [NT-1:0] order_ok;
+  input wire [NT*TS_W-1:0] st_all;
+  input wire [NT*3-1:0] op_all;
+  input wire [NT*WORDS-1:0] wmask_all;
+  input wire [NT*LADDR_W-1:0] laddr_all;
+  input wire [NT*CLIENT_W-1:0] src_all;
+  input wire [NT*3-1:0] amo_op_all;
+  input wire [NT-1:0] amo_size_all;
+  input wire [NT*LINE_BYTES-1:0] be_all;
+  input wire [NT-1:0] reported_all;
+  input wire [NT*WORDS-1:0] fwd_all;
+  input wire [NT*WORDS-1:0] notown_all;
+  input wire [NT-1:0] keeps_all;
+  input wire [NT*CLIENT_W-1:0] sown_all;
+  input wire [NT*WORDS-1:0] wbmiss_all;
+  input wire [NT-1:0] fill_err_all;
+  input wire [NT*GRANULES-1:0] fpois_all;
+  input wire [NT*WAY_W-1:0] way_all;
+  input wire [NT*GRANULES-1:0] apois_all;
+  input wire bt_valid;
+  input wire [TRK_W-1:0] bt_trk;
+  input wire [CHUNK_IDX_W-1:0] bt_chunk;
+  input wire [3:0] bt_poison;
+  input wire bt_err;
+  input wire [TRK_W-1:0] look_idx;
+  output wire [NT-1:0] look_older;
+  output wire [NT-1:0] iss_sel;
+
+  output wire tk_iss_valid;
+  output reg [TRK_W-1:0] tk_iss_trk;
+  output reg [PASS_W-1:0] tk_iss_pass;
+  output reg tk_iss_replay;
+  output reg tk_iss_reported;
+  output reg [2:0] tk_iss_op;
+  output reg [WORDS-1:0] tk_iss_wmask;
+  output reg [LADDR_W-1:0] tk_iss_laddr;
+  output reg [CLIENT_W-1:0] tk_iss_src;
+  output reg [2:0] tk_iss_amo_op;
+  output reg tk_iss_amo_size;
+  output reg [LINE_BYTES-1:0] tk_iss_be;
+  output reg [WORDS-1:0] tk_iss_fwd_words;
+  output reg [WORDS-1:0] tk_iss_notown;
+  output reg tk_iss_keeps;
+  output reg [CLIENT_W-1:0] tk_iss_sowner;
+  output reg [WORDS-1:0] tk_iss_wbmiss;
+  output reg tk_iss_fill_err;
+  output reg [GRANULES-1:0] tk_iss_fpois;
+  output reg [WAY_W-1:0] tk_iss_way;
+  output reg [GRANULES-1:0] tk_iss_apois;
+
+  function automatic needs_dat;
+    input [2:0] op;
+    begin
+      needs_dat = (op == REQ_V) || (op == REQ_S) || (op == REQ_ODATA) || (op == REQ_WTDATA);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Candidates
+  // ---------------------------------------------------------------------------
+  // A request never follows one of its own set that issued in the previous
+  // cycle.
+
+  reg [NT-1:0] set_ok;
+  reg [NT-1:0] cand_pass;
+  reg [NT-1:0] cand_replay;
+  reg [NT-1:0] cand_new;
+  reg [TS_W-1:0] cand_st;
+  reg [2:0] cand_op;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < NT; c = c + 1) begin
+      cand_st = st_all[c*TS_W+:TS_W];
+      cand_op = op_all[c*3+:3];
+      set_ok[c] = !tp_t1_valid || (laddr_all[c*LADDR_W+:SET_W] != tp_t1_set);
+      cand_pass[c] = ((cand_st == TS_COMMIT) || inst_now[c]) && set_ok[c];
+      cand_replay[c] = (cand_st == TS_PARK) && replay_ok[c] && set_ok[c] &&
+                       (rs_dat_room || !needs_dat(cand_op));
+      cand_new[c] = (cand_st == TS_NEW) && order_ok[c] && set_ok[c] &&
+          (rs_dat_room || !needs_dat(cand_op));
+    end
+  end
+
+  shn_llc_trk_age #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_age (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (alloc),
+      .alloc_idx  (alloc_idx),
+      .valid_vec  (valid_vec),
+      .enable     (enable),
+      .cand_pass  (cand_pass),
+      .cand_replay(cand_replay),
+      .cand_new   (cand_new),
+      .iss_sel    (iss_sel),
+      .look_idx   (look_idx),
+      .look_older (look_older)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issue fields
+  // ---------------------------------------------------------------------------
+  assign tk_iss_valid = (iss_sel != {NT{1'b0}});
+
+  integer k;
+  always @(*) begin
+    tk_iss_trk = {TRK_W{1'b0}};
+    for (k = 0; k < NT; k = k + 1) begin
+      if (iss_sel[k]) begin
+        tk_iss_trk = tk_iss_trk | k[TRK_W-1:0];
+      end
+    end
+  end
+
+  wire [TS_W-1:0] iss_st = st_all[tk_iss_trk*TS_W+:TS_W];
+
+  always @(*) begin
+    if (iss_st == TS_COMMIT) begin
+      tk_iss_pass = PASS_COMMIT;
+    end else if (inst_now[tk_iss_trk]) begin
+      tk_iss_pass = PASS_INSTALL;
+    end else begin
+      tk_iss_pass = PASS_REQ;
+    end
+    tk_iss_replay    = (iss_st == TS_PARK);
+    tk_iss_reported  = reported_all[tk_iss_trk];
+    tk_iss_op        = op_all[tk_iss_trk*3+:3];
+    tk_iss_wmask     = wmask_all[tk_iss_trk*WORDS+:WORDS];
+    tk_iss_laddr     = laddr_all[tk_iss_trk*LADDR_W+:LADDR_W];
+    tk_iss_src       = src_all[tk_iss_trk*CLIENT_W+:CLIENT_W];
+    tk_iss_amo_op    = amo_op_all[tk_iss_trk*3+:3];
+    tk_iss_amo_size  = amo_size_all[tk_iss_trk];
+    tk_iss_be        = be_all[tk_iss_trk*LINE_BYTES+:LINE_BYTES];
+    tk_iss_fwd_words = fwd_all[tk_iss_trk*WORDS+:WORDS];
+    tk_iss_notown    = notown_all[tk_iss_trk*WORDS+:WORDS];
+    tk_iss_keeps     = keeps_all[tk_iss_trk];
+    tk_iss_sowner    = sown_all[tk_iss_trk*CLIENT_W+:CLIENT_W];
+    tk_iss_wbmiss    = wbmiss_all[tk_iss_trk*WORDS+:WORDS];
+    tk_iss_fill_err  = fill_err_all[tk_iss_trk];
+    tk_iss_fpois     = fpois_all[tk_iss_trk*GRANULES+:GRANULES];
+    // the last fill beat may land in the cycle its install pass issues
+    if (bt_valid && (bt_trk == tk_iss_trk)) begin
+      tk_iss_fill_err = tk_iss_fill_err || bt_err;
+      tk_iss_fpois[bt_chunk*4+:4] = tk_iss_fpois[bt_chunk*4+:4] | bt_poison | {4{bt_err}};
+    end
+    tk_iss_way   = way_all[tk_iss_trk*WAY_W+:WAY_W];
+    tk_iss_apois = apois_all[tk_iss_trk*GRANULES+:GRANULES];
+  end
+
+endmodule
