@@ -70,6 +70,7 @@ module shn_cov_points #(
   wire [2:0]         dati_op     = lnk_dati_flit[DAT_OP_LSB+:3];
   wire [5:0]         dati_trk    = lnk_dati_flit[DAT_TRK_LSB+:6];
   wire               dati_keeps  = lnk_dati_flit[DAT_KEEPS_LSB];
+  wire [CLIENT_W-1:0] dati_client = lnk_dati_flit[DAT_CLIENT_LSB+:CLIENT_W];
 
   wire [LADDR_W-1:0] ar_laddr = axi_araddr[PADDR_WIDTH-1:LINE_SHIFT];
 
@@ -340,6 +341,51 @@ module shn_cov_points #(
   c_victim_inv:         cover property (@(posedge clk) disable iff (!rst_n)
       row[REQ_V][ROW_VICTIM_INV] || row[REQ_S][ROW_VICTIM_INV] || row[REQ_WT][ROW_VICTIM_INV] ||
       row[REQ_O][ROW_VICTIM_INV] || row[REQ_WTDATA][ROW_VICTIM_INV] || row[REQ_ODATA][ROW_VICTIM_INV]);
+
+  // ==========================================================================
+  // Maintenance
+  // ==========================================================================
+  // Every request forward follows its report, so a forward from a tracker
+  // with no open record comes from a maintenance line operation. Its
+  // revocations are kept from the RvkO until the owner's FwdData.
+  wire fwd_maint = lnk_fwd_valid && !open_q[fwd_trk[TRK_W-1:0]];
+
+  logic [NUM_CLIENTS-1:0] mnt_dst_q   [NT];
+  logic [LADDR_W-1:0]     mnt_laddr_q [NT];
+  logic [WORDS-1:0]       mnt_wmask_q [NT];
+
+  logic mnt_crossed;
+  logic mnt_held;
+
+  always_comb begin
+    mnt_crossed = 1'b0;
+    mnt_held    = 1'b0;
+    for (int t = 0; t < NT; t++) begin
+      if (mnt_dst_q[t] != '0 && mnt_laddr_q[t] == req_laddr) begin
+        mnt_held = 1'b1;
+        if (req_op == REQ_WB && mnt_dst_q[t][req_src] && (mnt_wmask_q[t] & req_wmask) != '0) mnt_crossed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) mnt_dst_q[t] <= '0;
+    end else begin
+      if (fwd_maint && fwd_op == FWD_RVKO) begin
+        mnt_dst_q[fwd_trk[TRK_W-1:0]][fwd_dst] <= 1'b1;
+        mnt_laddr_q[fwd_trk[TRK_W-1:0]]        <= fwd_laddr;
+        mnt_wmask_q[fwd_trk[TRK_W-1:0]]        <= fwd_wmask;
+      end
+      if (lnk_dati_valid && dati_op == DAT_FWDDATA && lnk_dati_flit[DAT_LAST_LSB])
+        mnt_dst_q[dati_trk[TRK_W-1:0]][dati_client] <= 1'b0;
+    end
+  end
+
+  c_maint_rvko:         cover property (@(posedge clk) disable iff (!rst_n) fwd_maint && fwd_op == FWD_RVKO);
+  c_maint_inv:          cover property (@(posedge clk) disable iff (!rst_n) fwd_maint && fwd_op == FWD_INV);
+  c_maint_held:         cover property (@(posedge clk) disable iff (!rst_n) lnk_req_valid && mnt_held);
+  c_maint_crossed:      cover property (@(posedge clk) disable iff (!rst_n) lnk_req_valid && mnt_crossed);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -128,6 +128,7 @@ module shn_tb_axi_mem #(
       pend_wr.delete();
       rd_cur = -1;
       rd_out = 0;
+      axi_wr_open[SLICE] = 0;
     end else begin
 
       // read address
@@ -150,6 +151,7 @@ module shn_tb_axi_mem #(
         rd_q.push_back(r);
         if (cfg_verbose) $display("[%0d] axi%0d AR id %0d addr %0h", cycle, SLICE, arid, araddr);
         rd_bursts++;
+        axi_rd_count[line] = axi_rd_count.exists(line) ? axi_rd_count[line] + 1 : 1;
         rd_out++;
         if (rd_out > rd_out_max) rd_out_max = rd_out;
       end
@@ -203,6 +205,7 @@ module shn_tb_axi_mem #(
         aw_q.push_back(a);
         pend_wr[line] = pend_wr.exists(line) ? pend_wr[line] + 1 : 1;
         wr_bursts++;
+        axi_wr_open[SLICE]++;
       end
       if (wvalid && wready) begin
         wb_t x;
@@ -227,6 +230,7 @@ module shn_tb_axi_mem #(
             axi_pois[a.beat0 + i] = x.u;
           end
         end
+        axi_wr_count[line] = axi_wr_count.exists(line) ? axi_wr_count[line] + 1 : 1;
         bb.id = a.id;
         bb.resp = axi_werr.exists(line) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         bb.t = longint'(cycle) + longint'(wr_lat) + longint'($urandom_range(jitter));
@@ -235,7 +239,10 @@ module shn_tb_axi_mem #(
       end
 
       // write response, any ready one
-      if (bvalid && bready) bvalid <= 0;
+      if (bvalid && bready) begin
+        bvalid <= 0;
+        axi_wr_open[SLICE]--;
+      end
       if (!bvalid || bready) begin
         automatic int ready [$];
         foreach (b_q[i]) if (b_q[i].t <= longint'(cycle)) ready.push_back(i);

@@ -185,6 +185,12 @@ package shn_tb_pkg;
   bit [3:0]   axi_rerr [longint];
   bit         axi_werr [longint];
 
+  // per-line write and read bursts, and writes still waiting for their B
+  // handshake, kept by the AXI4 memories
+  int axi_wr_count [longint];
+  int axi_rd_count [longint];
+  int axi_wr_open  [16];
+
   function automatic int beat_shift();
     return (cfg_line_bytes == 128) ? 2 : 1;
   endfunction
@@ -354,6 +360,34 @@ package shn_tb_pkg;
   function automatic void gran_clear(bit [45:0] la, bit [31:0] full);
     for (int g = 0; g < 16; g++) if (full[2*g] && full[2*g+1]) pois_gran.delete(wkey(la, g));
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Maintenance command in progress, per slice
+  // ---------------------------------------------------------------------------
+  // A command is announced by the test before it writes MAINT_CMD and
+  // withdrawn once the test has seen it done. While it runs, an RvkO to the
+  // recorded owner of every owned word of a line in its scope, and with
+  // invalidate an Inv to a recorded sharer, are expected from any tracker.
+  localparam int MAINT_CLEAN = 1;
+  localparam int MAINT_INV   = 2;
+  localparam int SCOPE_ADDR   = 0;
+  localparam int SCOPE_SETWAY = 1;
+  localparam int SCOPE_ALL    = 2;
+
+  typedef struct {
+    bit        active;
+    int        action;
+    int        scope;
+    bit [45:0] laddr;
+    int        set;
+  } maint_t;
+  maint_t maint [16];
+
+  longint unsigned n_maint_fwd = 0;
+  int              maint_lines [longint];
+  int              inv_lines [longint];
+  longint unsigned n_rvk_s [16];
+  longint unsigned n_inv_s [16];
 
   // counters
   longint unsigned n_commit = 0;
@@ -654,6 +688,9 @@ package shn_tb_pkg;
       int older = 0;
       if (!reqs.exists(rk)) return;
       foreach (reqs[j]) if (j != rk && reqs[j].t_acc >= 0 && reqs[j].slice == reqs[rk].slice) older++;
+      // a maintenance line operation on the line counts as an older request
+      // with a bound below twice that of a request
+      if (maint[reqs[rk].slice].active) older += 2;
       reqs[rk].t_acc = longint'(cycle);
       reqs[rk].older = older;
     endfunction
@@ -946,8 +983,15 @@ package shn_tb_pkg;
       int        matched = 0;
       n_fwd++;
       checks++;
-      if (op == FWD_RVKO) n_rvk++;
-      if (op == FWD_INV) n_inv++;
+      if (op == FWD_RVKO) begin
+        n_rvk++;
+        n_rvk_s[slice]++;
+      end
+      if (op == FWD_INV) begin
+        n_inv++;
+        n_inv_s[slice]++;
+        inv_lines[longint'(la)] = inv_lines.exists(longint'(la)) ? inv_lines[longint'(la)] + 1 : 1;
+      end
       o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0;
       o.t = longint'(cycle);
 
@@ -982,14 +1026,48 @@ package shn_tb_pkg;
         if (matched == 2) n_evict_fwd++;
       end
 
+      if (!matched && maint_fwd_ok(slice, op, dst, la, mask)) begin
+        matched = 3;
+        n_maint_fwd++;
+        maint_lines[longint'(la)] = maint_lines.exists(longint'(la)) ? maint_lines[longint'(la)] + 1 : 1;
+      end
+
       if (!matched) begin
         fail($sformatf("slice %0d unexpected forward op%0d to client %0d line %0h mask %0h tracker %0d", slice, op,
                        dst, la, mask, trk));
         return;
       end
       note($sformatf("fwd s%0d trk%0d op%0d -> c%0d L%0h m%0h %s", slice, trk, op, dst, la, mask,
-                     matched == 2 ? "evict" : ""));
+                     matched == 2 ? "evict" : matched == 3 ? "maintenance" : ""));
       fout[dst].push_back(o);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Maintenance forwards
+    // -------------------------------------------------------------------------
+    static function automatic bit maint_in_scope(int slice, bit [45:0] la);
+      if (!maint[slice].active) return 0;
+      case (maint[slice].scope)
+        SCOPE_ADDR:   return la == maint[slice].laddr;
+        SCOPE_SETWAY: return set_of(la) == maint[slice].set;
+        default:      return 1;
+      endcase
+    endfunction
+
+    // RvkO names exactly the words dst owns in the line, Inv goes to a sharer
+    // and only for invalidate
+    static function automatic bit maint_fwd_ok(int slice, bit [2:0] op, int dst, bit [45:0] la, bit [31:0] mask);
+      bit [31:0] owned = 0;
+      if (!maint_in_scope(slice, la)) return 0;
+      if (op == FWD_RVKO) begin
+        for (int w = 0; w < int'(cfg_words); w++) if (own_get(la, w) == dst) owned[w] = 1'b1;
+        return owned != 0 && owned == mask;
+      end
+      if (op == FWD_INV && maint[slice].action == MAINT_INV && shr_get(la)[dst]) begin
+        shr_put(la, shr_get(la) & ~(32'd1 << dst));
+        return 1;
+      end
+      return 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1333,6 +1411,7 @@ package shn_tb_pkg;
       pull_req.delete();
       fexp.delete();
       for (int c = 0; c < 32; c++) fout[c] = {};
+      for (int s = 0; s < 16; s++) maint[s].active = 0;
     endfunction
 
   endclass
