@@ -1720,6 +1720,16 @@ is listed below.
      - The client holds the forward until the RspO or RspO+data arrives
    * - DataPulls to one client
      - The client sends the payloads in DataPull order
+   * - Maintenance operation and a request on one line
+     - Serialized in T3 order, which is free. The operation holds the whole
+       line until its write has had its B response (section 10.5.3).
+   * - Maintenance operation and a fill of its line
+     - The operation parks and acts after the install pass
+   * - Maintenance operation and victim choice
+     - The way of a line operation is held and is not chosen as a victim
+       until the operation completes
+   * - ReqWB crossing a maintenance RvkO
+     - As for any RvkO. The client answers from its writeback copy.
 
 6.6 Completion bound
 --------------------
@@ -1780,6 +1790,9 @@ for other requests that complete within their own bounds. The testbench
 watchdog therefore takes K as every request accepted earlier by the slice and
 not yet complete and uses T_PASS_L in place of T_PASS, which covers every
 wait.
+
+A maintenance line operation counts as an older request on its line, with
+the bound B_MNT of section 10.5.4 in place of B_MAX + T_PASS.
 
 An atomic to a word of an S line waits for one Inv round trip (a = 1). When a
 MESI client re-reads the word with ReqS between atomics, each atomic completes
@@ -2165,7 +2178,7 @@ The global registers are listed below.
      - MAINT_STATUS
      - RO
      - 0
-     - [0] busy
+     - [0] busy, [1] done, [2] error, [3] refused (10.5)
 
 The fields of the configuration and status registers are listed below. The
 values are those of the full-size configuration, for which CFG0 reads
@@ -2223,7 +2236,7 @@ values are those of the full-size configuration, for which CFG0 reads
    * - STATUS
      - [1]
      - maintenance busy
-     - 1 while a maintenance command runs, 0 in this version
+     - Same value as MAINT_STATUS[0]
 
 Unlisted bits read zero. Each slice s has the registers below at
 0x400 + 0x80 x s, for s below NUM_SLICES. Offsets at and above
@@ -2369,17 +2382,15 @@ IRQ_ENABLE is set.
      - An unexpected client answer (section 8.3)
    * - 6
      - IRQ_MAINT_DONE
-     - A maintenance command finished. Never set in this version.
+     - A maintenance command finished, with or without error (10.5). A
+       refused go write does not set it.
 
 10.5 Maintenance
 ----------------
 
-The maintenance command sequencer is not yet built. The registers exist and
-read back what was written, except that MAINT_CMD[31] reads zero, a write with
-MAINT_CMD[31] set has no effect, and MAINT_STATUS and STATUS[1] read zero.
-
-The command fields are listed below, as they will be used once the sequencer
-is built.
+A maintenance command cleans or invalidates lines of the cache. It is started
+by a write to MAINT_CMD with go set, and MAINT_STATUS reports its progress.
+One command runs at a time. The fields of MAINT_CMD are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2396,15 +2407,181 @@ is built.
      - 0 address (MAINT_ADDR), 1 set and way (MAINT_SETWAY), 2 all, 3 reserved
    * - [31]
      - go
-     - Write 1 to start
+     - Write 1 to start a command. Reads zero.
 
-Clean revokes the owned words of a line and writes it back if dirty, leaving
-it valid. Invalidate also back-invalidates the sharers and drops the line after
-writing it back, so no acknowledged write is lost. An address command goes to
-the home slice of the address, and an all command makes every slice walk its
-sets and ways. A set and way command applies to that set and way in every
-slice. A command runs in a slice as a tracker request and is not
-reported at T3.
+The scope selects the lines as follows.
+MAINT_ADDR and MAINT_SETWAY are sampled by the write that starts the command
+and may be changed while it runs.
+
+* Address. The line that holds byte address MAINT_ADDR, with the bits below
+  LINE_SHIFT ignored. Only the home slice of the address (section 5) runs the
+  command.
+* Set and way. Set MAINT_SETWAY[SET_W-1:0] and way
+  MAINT_SETWAY[16+WAY_W-1:16] in every slice. The other bits are ignored.
+* All. Every set and way of every slice.
+
+The command is done when every slice that runs it is done. A slice is done
+when every line of its share has been handled and every AXI write of the
+command has had its B response.
+
+10.5.1 Effect on a line
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A command acts on each selected line in the state it finds at the line's own
+tag-pipeline pass. The actions are listed below. A line that is fill pending
+is handled after its install pass, in the state the install leaves. A way that
+is invalid, and an address that is not present, need nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Line
+     - Clean
+     - Invalidate
+   * - V or S, clean
+     - Nothing. Sharers keep S.
+     - Inv to every sharer, line dropped to I. No write.
+   * - V or S, dirty
+     - Line written to memory, then clean. State and sharers unchanged.
+     - Inv to every sharer, line written to memory and dropped to I.
+   * - O
+     - RvkO to each owner for its words. The answers are written into the
+       array, every word becomes unowned, and the line is written to memory
+       and left V, clean.
+     - RvkO to each owner for its words. The array data and the answers
+       merge in a victim buffer, and the line is written to memory and
+       dropped to I.
+
+The Inv acks and RvkO answers are counted and merged exactly as for an
+eviction (sections 6.3 and 6.4). A NotOwner answer, or an owned word that no
+answer carries, leaves that word poisoned. A granule that reads as
+uncorrectable, stored poison included, is logged with address capture as in
+section 8.4 and written to memory with its WUSER bit set. No write that a
+client has had acknowledged, or that an owner holds, is lost. The accelerator
+build has no sharers, so invalidate there only revokes, writes back and drops.
+
+Each RvkO and Inv sent by a command counts in CNT_RVK and CNT_INV of its slice.
+Maintenance passes are not reported on the commit report and count in neither
+CNT_HIT nor CNT_MISS.
+
+10.5.2 Status, refusal and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The MAINT_STATUS bits are listed below. All reset to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - busy
+     - Set by an accepted go write. Cleared when the command is done.
+       STATUS[1] reads the same value.
+   * - 1
+     - done
+     - Cleared by an accepted go write. Set in the cycle busy clears.
+   * - 2
+     - error
+     - Cleared by an accepted go write. Set while busy by an AXI write of
+       the command whose BRESP is not OKAY, by an uncorrectable granule
+       (stored poison included) in an array read of the command, or by a
+       tag parity error on a line the command visits. A line with a tag
+       parity error is left as it is. The command still runs to its end.
+   * - 3
+     - refused
+     - Set by a refused go write. Cleared by the next accepted go write.
+
+A go write is accepted when busy is clear and the action and scope are not
+reserved. A go write that is not accepted is refused. A refused write changes
+nothing but the refused bit, so a running command and the MAINT_CMD fields it
+was started with are kept. While busy is set, a write to MAINT_CMD without go
+is ignored as well. While busy is clear, a write without go updates the
+action and scope fields and starts nothing.
+
+Busy reads 1 from the APB transfer after the accepted go write. IRQ_MAINT_DONE
+is set in the cycle done is set, whether error is set or not.
+
+A reset during a command abandons it. MAINT_STATUS and STATUS[1] return to
+zero, IRQ_MAINT_DONE is not set, and the command is not resumed. The lines
+that the command had not yet reached are lost with the rest of the cache
+contents (section 11), and a write the reset cut leaves its line undefined in
+memory.
+
+10.5.3 Ordering
+~~~~~~~~~~~~~~~
+
+Within a slice each line operation is a tracker request whose footprint is
+the whole line. It parks behind any hold on the line like any request, holds
+the whole line from its acting pass until its AXI write has had its B
+response, or until its pass if it writes nothing, and its way is never chosen
+as a victim while it holds. Requests that meet its hold park. The order
+between a line operation and a request to the line is their T3 order and is
+free. A request that passes after an invalidate finds the line I and misses,
+and its fill waits for the write-pending table, so it reads the written data.
+A write that passes after a clean can make the line dirty again.
+
+A write acknowledged before the go write is therefore in memory when done is
+set, for every line that the command covers. An all command covers every line
+present when the go write completes, except a line evicted before the walk
+reaches its way, which its eviction has written back. A line installed while
+the walk runs may or may not be covered.
+
+10.5.4 Bounds
+~~~~~~~~~~~~~
+
+The constants of the sequencer are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Symbol
+     - Meaning
+     - Value
+   * - MAINT_INFLIGHT
+     - Line operations of one slice in trackers at once
+     - 2 if NUM_TRACKERS < 16, else 4
+   * - MAINT_STARVE
+     - Cycles an eligible maintenance pass waits before it issues ahead of
+       other passes
+     - 16
+
+Maintenance passes have the lowest issue priority, below new requests. A
+maintenance pass therefore issues only in a cycle in which no other pass is
+eligible, except that after MAINT_STARVE consecutive cycles in which one was
+eligible and none issued, one maintenance pass issues ahead of every other.
+A command takes at most one issue slot in MAINT_STARVE + 1 while other passes
+are eligible, and any number of slots that no other pass wants.
+
+A request is delayed by a command in three ways only: by at most one issue
+slot in each MAINT_STARVE + 1 cycles, by the set spacing of rule S3 after a
+maintenance pass to its set, and by a line operation's hold on its line,
+which counts as one older request in the bound of section 6.6 with the
+operation's own bound below in place of B_MAX + T_PASS.
+
+A line operation is given a tracker ahead of any waiting general request,
+under the same rule that keeps the last free tracker for ReqWB. Under a full
+stream of general requests it is therefore allocated within 2 cycles of the
+first completion of a tracker that no ReqWB takes. Each tracker completes
+within its bound of section 6.6.
+
+After allocation a line operation completes within
+
+    B_MNT = B_MAX + 3(T_PASS_L + MAINT_STARVE + 1)
+
+plus B_MNT for each older incomplete request on the line, counted as in
+section 6.6. The three extra passes cover the set-and-way lookup, the replay
+after a clean's revocation and the writeback pass.
+
+A slice runs its line operations MAINT_INFLIGHT at a time, so an all command
+completes within (NUM_SETS x NUM_WAYS / MAINT_INFLIGHT + 1) times the
+allocation wait plus B_MNT. With no other traffic, and lines that need no
+revocation, Inv or write, a walk visits at least one way every 4 cycles per
+slice on average when MAINT_INFLIGHT is 4, and every 8 cycles when it is 2.
 
 11 Reset and initialization
 ===========================
