@@ -1973,8 +1973,9 @@ A tag parity error is handled as follows. The request is answered RspErr
 ERR_TAG_PAR, takes no hold, writes nothing and is not reported at T3. The
 erroring way is not treated as invalid, because dropping it could lose owned
 words or dirty data or create a second copy of a line. The set stays in error,
-and every later request to it is refused the same way, until reset or, once
-built, a maintenance invalidate by set and way rewrites the entry. Only
+and every later request to it is refused the same way, until reset or until a
+maintenance invalidate by set and way, or of all, rewrites the erroring way
+invalid (section 10.5.2). Only
 request passes check parity. Commit and install passes of trackers already in
 flight in the set ignore it and rewrite their own way with good parity. Each
 refused request is counted in TPAR_CNT, captured in TPAR_INFO (the lowest
@@ -2489,8 +2490,8 @@ The MAINT_STATUS bits are listed below. All reset to zero.
      - Cleared by an accepted go write. Set while busy by an AXI write of
        the command whose BRESP is not OKAY, by an uncorrectable granule
        (stored poison included) in an array read of the command, or by a
-       tag parity error on a line the command visits. A line with a tag
-       parity error is left as it is. The command still runs to its end.
+       tag parity error in a set the command visits. The command still
+       runs to its end.
    * - 3
      - refused
      - Set by a refused go write. Cleared by the next accepted go write.
@@ -2501,6 +2502,12 @@ nothing but the refused bit, so a running command and the MAINT_CMD fields it
 was started with are kept. While busy is set, a write to MAINT_CMD without go
 is ignored as well. While busy is clear, a write without go updates the
 action and scope fields and starts nothing.
+
+A line operation that finds a tag parity error in its set leaves the set as it
+is, with one exception. An invalidate by set and way, or of all, whose named
+way itself fails parity rewrites that way invalid with good parity and drops
+what it held, so software can clear a set that refuses every request. A clean
+never rewrites such a way. Each parity error found is logged as in section 8.2.
 
 Busy reads 1 from the APB transfer after the accepted go write. IRQ_MAINT_DONE
 is set in the cycle done is set, whether error is set or not.
