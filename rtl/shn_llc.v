@@ -210,8 +210,9 @@ module shn_llc #(
   genvar s;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_slice
+      localparam integer SLICE_NUM = s;
+
       shn_llc_slice #(
-          .SLICE_ID     (s),
           .NUM_SLICES   (NUM_SLICES),
           .NUM_SETS     (NUM_SETS),
           .NUM_WAYS     (NUM_WAYS),
@@ -228,6 +229,7 @@ module shn_llc #(
       ) u_slice (
           .clk             (clk),
           .rst_n           (sync_rst_n),
+          .slice_id        (SLICE_NUM[MSG_SLICE_W-1:0]),
           .lnk_rdy_o       (lnk_rdy_o[s]),
           .lnk_rdy_i       (lnk_rdy_i[s]),
           .lnk_req_valid   (lnk_req_valid[s]),

@@ -13,12 +13,12 @@ PLATFORM   := $(FLOW_HOME)/platforms/asap7
 export FLOW_HOME
 export TMPDIR := /tmp
 
-# Full build, one slice of which is synthesized (the eight slices differ
-# only in SLICE_ID). The netlist check uses the real top level with one
+# Full build, one slice of which is synthesized (the eight slices are one
+# module, told their number by a port). The netlist check uses the real top level with one
 # reduced slice, so that synthesis and simulation take minutes.
 FULL_PARAMS  := NUM_SETS 512 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
                 NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
-SLICE_PARAMS := SLICE_ID 0 NUM_SLICES 8 $(FULL_PARAMS)
+SLICE_PARAMS := NUM_SLICES 8 $(FULL_PARAMS)
 REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
                 NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1

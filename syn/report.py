@@ -70,7 +70,7 @@ def synth_report(build):
     print("Standard cells and macros (slow corner libraries, RVT)")
     print(f"{'block':<28}{'instances':>10}{'cells':>12}{'flops':>10}{'cell area um2':>16}")
     rows = [
-        ("shn_llc_slice (SLICE_ID 0)", SLICES, slice_cells, slice_flops, slice_area),
+        ("shn_llc_slice", SLICES, slice_cells, slice_flops, slice_area),
         ("shn_llc_regs", 1, regs_cells, regs_flops, regs_area),
         ("shn_llc top level", 1, top_cells, top_flops, top_area),
     ]

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_tb_commit_mon #(
-    parameter int SLICE_ID = 0,
     parameter int LADDR_W  = 42,
     parameter int TRK_W    = 6,
     parameter int CLIENT_W = 5,
@@ -11,6 +10,7 @@ module shn_tb_commit_mon #(
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic [3:0]          slice_id,
     input logic                cm_valid_t3,
     input logic [TRK_W-1:0]    cm_trk_t3,
     input logic [CLIENT_W-1:0] cm_src_t3,
@@ -22,7 +22,7 @@ module shn_tb_commit_mon #(
 
   always @(posedge clk) begin
     if (rst_n && cm_valid_t3) begin
-      shn_tb_pkg::commit(SLICE_ID, int'(cm_trk_t3), int'(cm_src_t3), int'(cm_txn_t3), cm_op_t3,
+      shn_tb_pkg::commit(int'(slice_id), int'(cm_trk_t3), int'(cm_src_t3), int'(cm_txn_t3), cm_op_t3,
                          46'(cm_laddr_t3), 32'(cm_wmask_t3));
     end
   end
@@ -35,7 +35,6 @@ module shn_tb_commit_mon #(
 endmodule
 
 bind shn_llc_slice shn_tb_commit_mon #(
-    .SLICE_ID (SLICE_ID),
     .LADDR_W  (LADDR_W),
     .TRK_W    (TRK_W),
     .CLIENT_W (CLIENT_W),
@@ -43,6 +42,7 @@ bind shn_llc_slice shn_tb_commit_mon #(
 ) u_tb_commit_mon (
     .clk         (clk),
     .rst_n       (rst_n),
+    .slice_id    (slice_id),
     .cm_valid_t3 (cm_valid_t3),
     .cm_trk_t3   (cm_trk_t3),
     .cm_src_t3   (cm_src_t3),

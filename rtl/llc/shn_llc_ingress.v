@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_llc_ingress #(
-    parameter SLICE_ID     = 0,
     parameter NUM_SLICES   = 8,
     parameter NUM_SETS     = 512,
     parameter NUM_WAYS     = 16,
@@ -15,6 +14,7 @@ module shn_llc_ingress #(
 ) (
     clk,
     rst_n,
+    slice_id,
     np_reqg_valid,
     np_reqg_flit,
     np_reqg_pop,
@@ -53,6 +53,7 @@ module shn_llc_ingress #(
 
   input wire clk;
   input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] slice_id;
 
   input wire np_reqg_valid;
   input wire [REQ_W-1:0] np_reqg_flit;
@@ -88,9 +89,7 @@ module shn_llc_ingress #(
   // Check constants
   // ---------------------------------------------------------------------------
 
-  localparam integer SLICE_ID_I = SLICE_ID;
   localparam integer NUM_CLIENTS_I = NUM_CLIENTS;
-  localparam [MSG_SLICE_W-1:0] SLICE_CODE = SLICE_ID_I[MSG_SLICE_W-1:0];
   localparam [MSG_CLIENT_W:0] CLIENT_LIMIT = NUM_CLIENTS_I[MSG_CLIENT_W:0];
   localparam [REQ_OP_W-1:0] OP_RESERVED = 3'd7;
   localparam [MSG_AMO_OP_W-1:0] AMO_RESERVED = 3'd7;
@@ -116,6 +115,7 @@ module shn_llc_ingress #(
 
   function automatic [MSG_ERR_W-1:0] check_code;
     input [REQ_W-1:0] flit;
+    input [MSG_SLICE_W-1:0] slice;
     reg [REQ_OP_W-1:0] op;
     reg gran;
     reg [MSG_WMASK_W-1:0] wmask;
@@ -154,7 +154,7 @@ module shn_llc_ingress #(
         check_code = ERR_SRC;
       end else if ((laddr & LADDR_HIGH) != {MSG_LADDR_W{1'b0}}) begin
         check_code = ERR_ADDR;
-      end else if (shn_home_slice(laddr) != SLICE_CODE) begin
+      end else if (shn_home_slice(laddr) != slice) begin
         check_code = ERR_SLICE;
       end else if (wmask == {MSG_WMASK_W{1'b0}}) begin
         check_code = ERR_ZERO_MASK;
@@ -176,8 +176,8 @@ module shn_llc_ingress #(
     end
   endfunction
 
-  wire [   MSG_ERR_W-1:0] gen_code_s0 = check_code(np_reqg_flit);
-  wire [   MSG_ERR_W-1:0] wb_code_s0 = check_code(np_reqw_flit);
+  wire [   MSG_ERR_W-1:0] gen_code_s0 = check_code(np_reqg_flit, slice_id);
+  wire [   MSG_ERR_W-1:0] wb_code_s0 = check_code(np_reqw_flit, slice_id);
 
   // ---------------------------------------------------------------------------
   // Decode stage, general queue
@@ -304,7 +304,7 @@ module shn_llc_ingress #(
 
   assign np_erro_flit[RSP_OP_LSB+:RSP_OP_W]         = RSP_ERR;
   assign np_erro_flit[RSP_CLIENT_LSB+:MSG_CLIENT_W] = err_src;
-  assign np_erro_flit[RSP_SLICE_LSB+:MSG_SLICE_W]   = SLICE_CODE;
+  assign np_erro_flit[RSP_SLICE_LSB+:MSG_SLICE_W]   = slice_id;
   assign np_erro_flit[RSP_TXN_LSB+:MSG_TXN_W]       = err_txn;
   assign np_erro_flit[RSP_TRK_LSB+:MSG_TRK_W]       = {MSG_TRK_W{1'b0}};
   assign np_erro_flit[RSP_WMASK_LSB+:MSG_WMASK_W]   = err_wmask;

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_llc_owner #(
-    parameter SLICE_ID     = 0,
     parameter NUM_SETS     = 512,
     parameter NUM_WAYS     = 16,
     parameter LINE_BYTES   = 64,
@@ -14,6 +13,7 @@ module shn_llc_owner #(
 ) (
     clk,
     rst_n,
+    slice_id,
     rg_s_capable,
     dp_res_valid,
     dp_res_trk,
@@ -111,6 +111,7 @@ module shn_llc_owner #(
   // ---------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] slice_id;
   input wire [NUM_CLIENTS-1:0] rg_s_capable;
 
   input wire dp_res_valid;
@@ -347,7 +348,7 @@ module shn_llc_owner #(
     {{(MSG_TRK_W - TRK_W) {1'b0}}, h_trk},
     {{(MSG_WMASK_W - WORDS) {1'b0}}, fwd_mask},
     {{(MSG_LADDR_W - LADDR_W) {1'b0}}, h_laddr},
-    SLICE_ID[MSG_SLICE_W-1:0],
+    slice_id,
     {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, cur_owner},
     fop
   };

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_llc_resp #(
-    parameter SLICE_ID     = 0,
     parameter NUM_SETS     = 512,
     parameter NUM_WAYS     = 16,
     parameter LINE_BYTES   = 64,
@@ -13,6 +12,7 @@ module shn_llc_resp #(
 ) (
     clk,
     rst_n,
+    slice_id,
     dp_res_valid,
     dp_res_trk,
     dp_res_kind,
@@ -94,6 +94,7 @@ module shn_llc_resp #(
   // ---------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] slice_id;
 
   input wire dp_res_valid;
   input wire [TRK_W-1:0] dp_res_trk;
@@ -213,7 +214,7 @@ module shn_llc_resp #(
     {{(MSG_WMASK_W - WORDS) {1'b0}}, tk_rsp_wmask},
     {{(MSG_TRK_W - TRK_W) {1'b0}}, tk_rsp_trk},
     tk_rsp_txn,
-    SLICE_ID[MSG_SLICE_W-1:0],
+    slice_id,
     {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, tk_rsp_src},
     tk_rsp_op
   };
@@ -363,7 +364,7 @@ module shn_llc_resp #(
     {{(MSG_CHUNK_W - CHUNK_IDX_W) {1'b0}}, cur_idx},
     {{(MSG_TRK_W - TRK_W) {1'b0}}, h_trk},
     h_txn,
-    SLICE_ID[MSG_SLICE_W-1:0],
+    slice_id,
     {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, h_src},
     h_op
   };
@@ -419,7 +420,7 @@ module shn_llc_resp #(
     {{(MSG_CHUNK_W - CHUNK_IDX_W) {1'b0}}, ms_beat_chunk},
     {{(MSG_TRK_W - TRK_W) {1'b0}}, ms_beat_trk},
     tk_txn_all[ms_beat_trk*8+:8],
-    SLICE_ID[MSG_SLICE_W-1:0],
+    slice_id,
     {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, tk_src_all[ms_beat_trk*CLIENT_W+:CLIENT_W]},
     DAT_RSPV
   };

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_llc_shr #(
-    parameter SLICE_ID     = 0,
     parameter NUM_SETS     = 512,
     parameter NUM_WAYS     = 16,
     parameter LINE_BYTES   = 64,
@@ -14,6 +13,7 @@ module shn_llc_shr #(
 ) (
     clk,
     rst_n,
+    slice_id,
     sd_rd_en,
     sd_rd_set,
     sd_rd_row,
@@ -47,6 +47,7 @@ module shn_llc_shr #(
   // ---------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] slice_id;
   input wire sd_rd_en;
   input wire [SET_W-1:0] sd_rd_set;
   output wire [SHR_ROW_W-1:0] sd_rd_row;
@@ -147,7 +148,7 @@ module shn_llc_shr #(
 
       wire [MSG_LADDR_W-1:0] flit_laddr = {{(MSG_LADDR_W - LADDR_W) {1'b0}}, head_laddr};
       wire [MSG_WMASK_W-1:0] flit_wmask = {{(MSG_WMASK_W - WORDS) {1'b0}}, {WORDS{1'b1}}};
-      wire [MSG_SLICE_W-1:0] flit_slice = SLICE_ID;
+      wire [MSG_SLICE_W-1:0] flit_slice = slice_id;
       wire [MSG_TRK_W-1:0] flit_trk = {{(MSG_TRK_W - TRK_W) {1'b0}}, head_trk};
       wire [MSG_CLIENT_W-1:0] flit_dst = {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, dst};
 
@@ -173,7 +174,7 @@ module shn_llc_shr #(
       assign sd_done_trk   = {TRK_W{1'b0}};
       assign ev_inv        = 1'b0;
       wire unused_inputs = ^{sd_rd_en, sd_rd_set, sd_wr_en, sd_wr_set, sd_wr_row, sd_job_valid,
-                             sd_job_trk, sd_job_laddr, sd_job_vec, sd_fwd_ready, clk, rst_n};
+                             sd_job_trk, sd_job_laddr, sd_job_vec, sd_fwd_ready, clk, rst_n, slice_id};
     end
   endgenerate
 

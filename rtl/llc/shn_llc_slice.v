@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_llc_slice #(
-    parameter SLICE_ID      = 0,
     parameter NUM_SLICES    = 8,
     parameter NUM_SETS      = 512,
     parameter NUM_WAYS      = 16,
@@ -20,6 +19,7 @@ module shn_llc_slice #(
 ) (
     clk,
     rst_n,
+    slice_id,
     lnk_rdy_o,
     lnk_rdy_i,
     lnk_req_valid,
@@ -112,6 +112,7 @@ module shn_llc_slice #(
   // ---------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] slice_id;
 
   output wire lnk_rdy_o;
   input wire lnk_rdy_i;
@@ -575,7 +576,6 @@ module shn_llc_slice #(
   // Ingress
   // ---------------------------------------------------------------------------
   shn_llc_ingress #(
-      .SLICE_ID    (SLICE_ID),
       .NUM_SLICES  (NUM_SLICES),
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
@@ -587,6 +587,7 @@ module shn_llc_slice #(
   ) u_ingress (
       .clk            (clk),
       .rst_n          (rst_n),
+      .slice_id       (slice_id),
       .np_reqg_valid  (np_reqg_valid),
       .np_reqg_flit   (np_reqg_flit),
       .np_reqg_pop    (np_reqg_pop),
@@ -934,7 +935,6 @@ module shn_llc_slice #(
   // Sharer directory
   // ---------------------------------------------------------------------------
   shn_llc_shr #(
-      .SLICE_ID    (SLICE_ID),
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
       .LINE_BYTES  (LINE_BYTES),
@@ -945,6 +945,7 @@ module shn_llc_slice #(
   ) u_shr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .slice_id     (slice_id),
       .sd_rd_en     (sd_rd_en),
       .sd_rd_set    (sd_rd_set),
       .sd_rd_row    (sd_rd_row),
@@ -970,7 +971,6 @@ module shn_llc_slice #(
   // Owner engine
   // ---------------------------------------------------------------------------
   shn_llc_owner #(
-      .SLICE_ID    (SLICE_ID),
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
       .LINE_BYTES  (LINE_BYTES),
@@ -981,6 +981,7 @@ module shn_llc_slice #(
   ) u_owner (
       .clk               (clk),
       .rst_n             (rst_n),
+      .slice_id          (slice_id),
       .rg_s_capable      (rg_s_capable),
       .dp_res_valid      (dp_res_valid),
       .dp_res_trk        (dp_res_trk),
@@ -1103,7 +1104,6 @@ module shn_llc_slice #(
   // Response builder
   // ---------------------------------------------------------------------------
   shn_llc_resp #(
-      .SLICE_ID    (SLICE_ID),
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
       .LINE_BYTES  (LINE_BYTES),
@@ -1113,6 +1113,7 @@ module shn_llc_slice #(
   ) u_resp (
       .clk           (clk),
       .rst_n         (rst_n),
+      .slice_id      (slice_id),
       .dp_res_valid  (dp_res_valid),
       .dp_res_trk    (dp_res_trk),
       .dp_res_kind   (dp_res_kind),

@@ -72,7 +72,6 @@ bind shn_llc_netport shn_llc_netport_chk #(
 );
 
 bind shn_llc_ingress shn_llc_ingress_chk #(
-    .SLICE_ID    (SLICE_ID),
     .NUM_SLICES  (NUM_SLICES),
     .NUM_SETS    (NUM_SETS),
     .NUM_WAYS    (NUM_WAYS),
@@ -84,6 +83,7 @@ bind shn_llc_ingress shn_llc_ingress_chk #(
 ) u_ingress_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .slice_id       (slice_id),
     .np_reqg_valid  (np_reqg_valid),
     .np_reqg_op     (np_reqg_flit[REQ_OP_LSB+:REQ_OP_W]),
     .np_reqg_pop    (np_reqg_pop),

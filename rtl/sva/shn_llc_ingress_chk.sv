@@ -3,7 +3,6 @@
 // ============================================================================
 
 module shn_llc_ingress_chk #(
-    parameter SLICE_ID     = 0,
     parameter NUM_SLICES   = 8,
     parameter NUM_SETS     = 512,
     parameter NUM_WAYS     = 16,
@@ -15,6 +14,7 @@ module shn_llc_ingress_chk #(
 ) (
     clk,
     rst_n,
+    slice_id,
     np_reqg_valid,
     np_reqg_op,
     np_reqg_pop,
@@ -56,6 +56,7 @@ module shn_llc_ingress_chk #(
 
   input wire clk;
   input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] slice_id;
   input wire np_reqg_valid;
   input wire [REQ_OP_W-1:0] np_reqg_op;
   input wire np_reqg_pop;
@@ -195,7 +196,7 @@ module shn_llc_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       np_erro_valid |-> np_erro_flit[RSP_OP_LSB+:RSP_OP_W] == RSP_ERR &&
       np_erro_flit[RSP_ERR_LSB+:MSG_ERR_W] != ERR_NONE &&
-      32'(np_erro_flit[RSP_SLICE_LSB+:MSG_SLICE_W]) == SLICE_ID &&
+      np_erro_flit[RSP_SLICE_LSB+:MSG_SLICE_W] == slice_id &&
       np_erro_flit[RSP_TRK_LSB+:MSG_TRK_W] == 0)
   else $error("ingress: malformed error response");
 

@@ -86,7 +86,6 @@ module tb_ingress;
   wire ig_rej_pulse;
 
   shn_llc_ingress #(
-      .SLICE_ID    (SLICE_ID),
       .NUM_SLICES  (NUM_SLICES),
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
@@ -98,6 +97,7 @@ module tb_ingress;
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .slice_id       (4'(SLICE_ID)),
       .np_reqg_valid  (gen_head_valid),
       .np_reqg_flit   (gen_head_flit),
       .np_reqg_pop    (gen_pop),

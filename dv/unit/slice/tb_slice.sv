@@ -109,7 +109,6 @@ module tb_slice;
   wire [TRK_W-1:0] log_proto_trk;
 
   shn_llc_slice #(
-      .SLICE_ID    (0),
       .NUM_SLICES  (NUM_SLICES),
       .NUM_SETS    (NUM_SETS),
       .NUM_WAYS    (NUM_WAYS),
@@ -122,6 +121,7 @@ module tb_slice;
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .slice_id        (4'd0),
       .lnk_rdy_o       (lnk_rdy_o),
       .lnk_rdy_i       (lnk_rdy_i),
       .lnk_req_valid   (lnk_req_valid),
