@@ -18,7 +18,7 @@ LINT_G_FULL  := -GNUM_SLICES=2 -GNUM_SETS=16 -GSHARERS_EN=1
 LINT_G_ACCEL := -GNUM_SLICES=2 -GNUM_SETS=16 -GSHARERS_EN=0
 UNITS      := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top test-top-lines \
         formal coverage model mutants synth pnr clean
 
 all: lint elab test
@@ -58,13 +58,39 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-unit test-top
+# Unit testbenches and top-level lines share one pool of JOBS jobs. The
+# Verilator runtime and unchanged model files are compiled once and then
+# taken from the compiler cache, when ccache is installed.
+export OBJCACHE          ?= $(shell command -v ccache)
+export CCACHE_DIR        ?= $(BUILD)/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-test-unit:
-	@set -e; for u in $(UNITS); do $(MAKE) --no-print-directory -C $$u run BUILD=$(BUILD)/unit/$$(basename $$u); done
+UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNITS)))
+
+test:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) test-top-lines $(addprefix test-unit-,$(UNIT_NAMES)); \
+	  status=0; \
+	  for u in $(UNIT_NAMES); do \
+	    if [ -f $(BUILD)/unit/$$u.pass ]; then echo "PASS unit $$u"; else echo "FAIL unit $$u, see $(BUILD)/unit/$$u.log"; status=1; fi; \
+	  done; \
+	  $(MAKE) --no-print-directory -C dv sum BUILD=$(BUILD)/dv || status=1; \
+	  exit $$status
+
+test-unit: $(addprefix test-unit-,$(UNIT_NAMES))
+
+test-unit-%:
+	@mkdir -p $(BUILD)/unit
+	@rm -f $(BUILD)/unit/$*.pass
+	@echo "unit $*"
+	@$(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(BUILD)/unit/$* JOBS=$(JOBS) > $(BUILD)/unit/$*.log 2>&1 \
+	  && touch $(BUILD)/unit/$*.pass || { tail -20 $(BUILD)/unit/$*.log; echo "FAIL unit $*"; exit 1; }
 
 test-top:
-	$(MAKE) --no-print-directory -C dv test BUILD=$(BUILD)/dv
+	$(MAKE) --no-print-directory -C dv test BUILD=$(BUILD)/dv JOBS=$(JOBS)
+
+test-top-lines:
+	+@$(MAKE) --no-print-directory -C dv lines BUILD=$(BUILD)/dv JOBS=$(JOBS)
 
 # ----------------------------------------------------------------------------
 # Proofs and coverage

@@ -5,7 +5,7 @@
 REPO      := $(abspath ..)
 BUILD     ?= $(REPO)/build/dv
 VERILATOR ?= verilator
-JOBS      ?= 2
+JOBS      ?= $(shell nproc)
 TEST      ?=
 SEED      ?=
 
@@ -36,18 +36,19 @@ SVA_big    := $(SVA_CORE) $(SVA_TU)
 PARAM_big  := -GNUM_SLICES=3 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=32 \
               -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4
 
-# Verilator makes one copy of the slice code per SLICE_ID, so sixteen slices
-# are about 250 MB of C++ and cannot be built within the ten minutes of make
-# test. That corner is built and run by make corner.
-FLIST_corner := rtl/shn_llc_full.f
-SVA_corner   := $(SVA_CORE) $(SVA_TU)
-PARAM_corner := -GNUM_SLICES=16 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=32 \
-                -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4
+# parameter corners: sixteen slices, and one full slice with 64 trackers
+FLIST_slices16 := rtl/shn_llc_full.f
+SVA_slices16   := $(SVA_CORE) $(SVA_TU)
+PARAM_slices16 := -GNUM_SLICES=16 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=32 \
+                  -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4
 
-OPT_main   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-OPT_acc    := $(OPT_main)
-OPT_big    := $(OPT_main)
-OPT_corner := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+FLIST_trackers64 := rtl/shn_llc_full.f
+SVA_trackers64   := $(SVA_CORE) $(SVA_TU)
+PARAM_trackers64 := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=16 -GLINE_BYTES=64 -GNUM_CLIENTS=8 \
+                    -GNUM_TRACKERS=64 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
+
+# C++ optimization of the models, chosen for the shortest build plus run
+OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_net.sv \
            dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv dv/tb/shn_tb_mesi.sv \
@@ -61,7 +62,14 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all build test run corner lint clean
+# Every list line is a target that depends on its build, so the runs of a
+# finished build go on while the other builds compile.
+LIST   := $(REPO)/dv/tests/tests.list
+RUNSH  := BUILD=$(BUILD) ONLY=$(TEST) SEED=$(SEED) bash $(REPO)/dv/tests/run.sh
+LINES   = $(shell $(RUNSH) select $(LIST) | awk '{print "line." $$1 "." $$2}')
+SPLIT   = $(subst ., ,$*)
+
+.PHONY: all build test run lines sum lint clean
 .SECONDEXPANSION:
 
 all: test
@@ -73,20 +81,24 @@ RTL_DEPS = $(REPO)/$(1) $(addprefix $(REPO)/,$(shell grep -v '^+' $(REPO)/$(1)) 
 
 $(BUILD)/%/Vshn_tb_top: $(TB_DEPS) $$(call RTL_DEPS,$$(FLIST_$$*),$$(SVA_$$*))
 	@mkdir -p $(BUILD)/$*
-	cd $(REPO) && $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(OPT_$*)" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
+	@echo "build $*"
+	@cd $(REPO) && /usr/bin/time -o $(BUILD)/$*/build.time -f "%e %U %S" \
+	  $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(OPT)" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
 	  -Mdir $(BUILD)/$* -j $(JOBS) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 
-test: build
-	@BUILD=$(BUILD) JOBS=$(JOBS) bash $(REPO)/dv/tests/run.sh $(REPO)/dv/tests/tests.list
+lines: $$(LINES)
 
-# one test of the list, optionally with another seed: make run TEST=test_random SEED=7
-run: build
-	@BUILD=$(BUILD) JOBS=1 ONLY=$(TEST) SEED=$(SEED) bash $(REPO)/dv/tests/run.sh $(REPO)/dv/tests/tests.list
+line.%: $(BUILD)/$$(word 2,$$(SPLIT))/Vshn_tb_top
+	@$(RUNSH) one $(word 1,$(SPLIT)) $(LIST)
 
-# sixteen slices, outside the ten-minute run
-corner: $(BUILD)/corner/Vshn_tb_top
-	@BUILD=$(BUILD) JOBS=$(JOBS) bash $(REPO)/dv/tests/run.sh $(REPO)/dv/tests/corner.list
+# every line of the list, or of one test with TEST=name, optionally with
+# another seed: make run TEST=test_random SEED=7
+test run:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) lines LIST=$(LIST); $(RUNSH) sum $(LIST)
+
+sum:
+	@$(RUNSH) sum $(LIST)
 
 lint:
 	cd $(REPO) && $(VERILATOR) --lint-only --timing -Wall --top-module shn_tb_top -Irtl/include -Idv/tests -Idv/tb \

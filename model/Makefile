@@ -47,8 +47,9 @@ $(BUILD)/%.bin: $(BUILD)/%.c
 # The verifier exits non-zero on any invariant, assertion, deadlock or liveness failure.
 $(RUNS): %: $(BUILD)/%.bin
 	@echo "== $@"
-	@$< > $(BUILD)/$@.log 2>&1; status=$$?; \
+	@/usr/bin/time -o $(BUILD)/$@.time -f "%e %U %S" $< > $(BUILD)/$@.log 2>&1; status=$$?; \
 	  grep -E 'error\(s\) found|No error found|states, .* rules fired' $(BUILD)/$@.log | sort -u; \
+	  tail -1 $(BUILD)/$@.time | awk '{printf "\twall %.0f s, cpu %.0f s\n", $$1, $$2 + $$3}'; \
 	  if [ $$status -ne 0 ]; then echo "$@ failed, trace in $(BUILD)/$@.log"; exit 1; fi
 
 clean:

@@ -13,9 +13,11 @@ const
   NUM_TRK   : 2;
 
 type
-  lid    : 0..NUM_LINES-1;
+  -- Lines and words are only compared for equality. As scalarsets they let
+  -- rumur keep one state per renaming of them.
+  lid    : scalarset(NUM_LINES);
   way_t  : 0..NUM_WAYS-1;
-  wid    : 0..NUM_WORDS-1;
+  wid    : scalarset(NUM_WORDS);
   tid    : 0..NUM_TRK-1;
   qpos   : 0..NUM_TRK-1;
   qcnt   : 0..NUM_TRK;

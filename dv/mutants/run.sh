@@ -12,6 +12,11 @@ out=${1:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
 
+# Unchanged model files of every copy come from one compiler cache.
+export OBJCACHE=${OBJCACHE-$(command -v ccache)}
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 test=$5 old=$6 new=$7
   local copy=$out/m$id
@@ -25,11 +30,11 @@ run_one() {
   local target=${test%%:*} name=${test#*:}
   local cmd
   if [ "$target" = unit ]; then
-    cmd=(make -C "$copy/dv/unit/$name" run BUILD="$copy/build")
+    cmd=(make -C "$copy/dv/unit/$name" run BUILD="$copy/build" JOBS=1)
   else
-    cmd=(make -C "$copy/dv" run TEST="$name" BUILD="$copy/build")
+    cmd=(make -C "$copy/dv" run TEST="$name" BUILD="$copy/build" JOBS=1)
   fi
-  timeout 1800 "${cmd[@]}" >"$copy/run.log" 2>&1
+  CCACHE_BASEDIR=$copy timeout 1800 "${cmd[@]}" >"$copy/run.log" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "timeout $id $unit wall-clock time-out, not a kill"

@@ -1,45 +1,63 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : run the top-level test list and summarize
+# run.sh : run top-level test list lines and summarize
 # ============================================================================
+# run.sh select LIST   numbered lines of LIST, longest first, to stdout
+# run.sh one N LIST    run line N of LIST
+# run.sh sum LIST      print the results and fail on an unlisted failure
 set -u
-list=$1
+mode=$1
+list=${*: -1}
 known="$(dirname "$list")/known_failures.txt"
 out="$BUILD/results"
 mkdir -p "$out"
-rm -f "$out"/*.res "$out"/*.log
 
-# one line of the list: index, build, test, plusargs
-run_one() {
-  local n=$1 build=$2 test=$3
-  shift 3
-  local args="$*"
-  [ -n "${SEED:-}" ] && args="$args +seed=$SEED"
-  local log="$out/$n.$build.$test.log"
-  (cd "$BUILD/$build" && ./Vshn_tb_top +test="$test" $args > "$log" 2>&1)
-  local line
-  line=$(grep -m1 "^TEST $test " "$log")
-  if [ -z "$line" ]; then
-    echo "FAIL $build $test $args (no result line, see $log)" > "$out/$n.res"
-  else
-    echo "$line" | awk -v b="$build" -v t="$test" -v a="$args" \
-      '{r=$3; $1=$2=$3=""; sub(/^ +/,""); print r, b, t, a, $0}' > "$out/$n.res"
-  fi
+lines() {
+  grep -n . "$list" | grep -vE '^[0-9]+:\s*(#|$)' | sed 's/:/ /' |
+    awk -v only="${ONLY:-}" 'only == "" || $3 == only'
 }
-export -f run_one
-export out BUILD SEED
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v only="${ONLY:-}" \
-  'only == "" || $2 == only {print NR, $0}' > "$out/selected"
-xargs -P "${JOBS:-2}" -L1 bash -c 'run_one "$@"' _ < "$out/selected"
+case "$mode" in
 
-fail=0
-while read -r n b t rest; do
-  res=$(cat "$out/$n.res")
-  reason=$(grep -E "^$b +$t( |$)" "$known" 2>/dev/null | head -1 | sed -E "s/^$b +$t +//")
-  case "$res" in
-    PASS*) echo "$res" ;;
-    *) if [ -n "$reason" ]; then echo "$res [known: $reason]"; else echo "$res"; fail=1; fi ;;
-  esac
-done < "$out/selected"
-exit $fail
+  # Random and target tests run for minutes and the others for seconds. They
+  # start first, so no long run is left alone at the end.
+  select)
+    lines | awk '{w = ($3 ~ /^test_(random|target_)/) ? 0 : 1; print w, $0}' |
+      sort -s -k1,1n | cut -d' ' -f2-
+    ;;
+
+  one)
+    n=$2
+    read -r _ build test args < <(lines | awk -v n="$n" '$1 == n')
+    [ -n "${SEED:-}" ] && args="$args +seed=$SEED"
+    log="$out/$n.$build.$test.log"
+    rm -f "$out/$n.res" "$log"
+    (cd "$BUILD/$build" && /usr/bin/time -o "$out/$n.time" -f "%e %U %S" \
+      ./Vshn_tb_top +test="$test" $args > "$log" 2>&1)
+    line=$(grep -m1 "^TEST $test " "$log")
+    if [ -z "$line" ]; then
+      echo "FAIL $build $test $args (no result line, see $log)" > "$out/$n.res"
+    else
+      echo "$line" | awk -v b="$build" -v t="$test" -v a="$args" \
+        '{r=$3; $1=$2=$3=""; sub(/^ +/,""); print r, b, t, a, $0}' > "$out/$n.res"
+    fi
+    ;;
+
+  sum)
+    fail=0
+    while read -r n b t rest; do
+      res=$(cat "$out/$n.res" 2>/dev/null || echo "FAIL $b $t $rest (not run)")
+      reason=$(grep -E "^$b +$t( |$)" "$known" 2>/dev/null | head -1 | sed -E "s/^$b +$t +//")
+      case "$res" in
+        PASS*) echo "$res" ;;
+        *) if [ -n "$reason" ]; then echo "$res [known: $reason]"; else echo "$res"; fail=1; fi ;;
+      esac
+    done < <(lines)
+    exit $fail
+    ;;
+
+  *)
+    echo "run.sh: unknown mode $mode" >&2
+    exit 2
+    ;;
+esac

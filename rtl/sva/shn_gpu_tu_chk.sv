@@ -21,7 +21,6 @@ module shn_gpu_tu_chk #(
     input wire [  WORDS-1:0] l1_acc_wmask,
     input wire               l1_inv_valid,
     input wire               l1_inv_ready,
-    input wire               l1_rsp_valid,
     input wire               l1_rsp_install,
     input wire               gtu_proto_err,
 
@@ -58,10 +57,8 @@ module shn_gpu_tu_chk #(
 );
 
   localparam [2:0] OP_ACQUIRE = 3'd3;
-  localparam [2:0] OP_RELEASE = 3'd4;
   localparam [1:0] FN_NONE = 2'd0;
   localparam [1:0] FN_INV = 2'd2;
-  localparam [1:0] FN_RSP = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -16,7 +16,6 @@ module shn_llc_core_chk #(
 
     // tracker
     input logic [3:0] st_q[NUM_TRACKERS],
-    input logic [2:0] op_q[NUM_TRACKERS],
     input logic [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] laddr_q[NUM_TRACKERS],
     input logic [LINE_BYTES/4-1:0] hold_q[NUM_TRACKERS],
     input logic hpark_q[NUM_TRACKERS],
@@ -79,19 +78,8 @@ NUM_SETS
     input logic ig_wb_valid,
     input logic ig_wb_ready,
     input logic ms_beat_valid,
-    input logic ms_beat_ready,
-    input logic np_fwdo_valid,
-    input logic np_fwdo_ready,
-    input logic np_rspo_valid,
-    input logic np_rspo_ready,
-    input logic np_dato_valid,
-    input logic np_dato_ready,
+    input logic ms_beat_ready
 
-    // commit report
-    input logic cm_valid_t3,
-    input logic [$clog2(NUM_TRACKERS)-1:0] cm_trk_t3,
-    input logic reported_q[NUM_TRACKERS],
-    input logic log_tpar_valid
 );
 
   `include "shn_cfg.vh"

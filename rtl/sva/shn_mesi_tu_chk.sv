@@ -25,13 +25,6 @@ module shn_mesi_tu_chk #(
 
     input wire mtu_up,
     input wire mtu_up_q,
-    input wire lnk_req_valid,
-    input wire [98:0] lnk_req_flit,
-    input wire lnk_rspo_valid,
-    input wire lnk_dato_valid,
-    input wire lnk_fwd_valid,
-    input wire lnk_rspi_valid,
-    input wire lnk_dati_valid,
     input wire lnk_fwd_crd,
     input wire lnk_rspi_crd,
     input wire lnk_dati_crd,
@@ -69,7 +62,6 @@ module shn_mesi_tu_chk #(
 );
 
   localparam [2:0] FWD_INV = 3'd5;
-  localparam [2:0] FE_CLASS = 3'd1;
   localparam [2:0] FE_SNOOP = 3'd2;
 
   default clocking cb @(posedge clk);

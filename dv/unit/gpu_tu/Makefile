@@ -5,6 +5,7 @@
 ROOT      := ../../..
 BUILD     ?= $(ROOT)/build/tu/gpu_tu
 VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
 SEEDS     ?= 1 2 3
 LINES     ?= 64 128
 
@@ -16,8 +17,10 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
        $(ROOT)/rtl/sva/shn_gpu_tu_chk.sv \
        $(ROOT)/rtl/sva/shn_bind_tu.sv
 
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_gpu_tu -j 0
+# the simulations are short, so the C++ is built without optimization
+OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
+          -I$(ROOT)/rtl/include --top-module tb_gpu_tu -j $(JOBS)
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=

@@ -5,7 +5,7 @@
 ROOT      ?= ../../..
 BUILD     ?= $(ROOT)/build/miss
 VERILATOR ?= verilator
-JOBS      ?= 4
+JOBS      ?= $(shell nproc)
 
 RTL := $(ROOT)/rtl/common/shn_fifo.v \
        $(ROOT)/rtl/common/shn_ram_1r1w.v \
@@ -37,7 +37,9 @@ RUNS := full:basic:1 full:random:1 full:random:2 full:random:3 full:errors:1 ful
         small:basic:1 small:random:5 small:errors:3 small:reset:3 small:wpt_full:3 \
         onebuf:basic:1 onebuf:random:6 onebuf:errors:4 onebuf:reset:4 onebuf:wpt_full:4
 
-VFLAGS := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
+# the simulations are short, so the C++ is built without optimization
+OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -O2 --x-assign unique --x-initial unique \
           -I$(ROOT)/rtl/include -Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME \
           --top-module shn_tb_miss --timescale 1ns/1ps
 

@@ -5,6 +5,7 @@
 ROOT      := $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/unit/regs
 VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
 SEED      ?= 1
 
 EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
@@ -18,7 +19,8 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
              $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
              $(ROOT)/rtl/sva/shn_bind_edge.sv
 # the simulations are short, so the C++ is built without optimization
-VFLAGS    := --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
              -I$(ROOT)/rtl/include --top-module tb_regs
 
 # coverage data, one file per run, written only when COVERAGE names a folder

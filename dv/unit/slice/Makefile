@@ -5,12 +5,15 @@
 ROOT      ?= ../../..
 BUILD     ?= $(ROOT)/build/unit_slice
 VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
 
 RTL_FILES := $(wildcard $(ROOT)/rtl/common/*.v) $(wildcard $(ROOT)/rtl/llc/*.v)
 SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv
 TB_FILES  := tb_slice.sv
 
-VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+# the simulations are short, so the C++ is built without optimization
+OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice
 
 # coverage data, one file per run, written only when COVERAGE names a folder
