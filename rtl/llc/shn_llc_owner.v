@@ -308,8 +308,7 @@ module shn_llc_owner #(
   // A request naming a word that its own sender owns is refused before any
   // forward leaves.
   wire h_err = !empty && !h_vic && (sent_q == {WORDS{1'b0}}) && (is_src != {WORDS{1'b0}});
-  wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single &&
-                 rg_s_capable[lead_owner];
+  wire h_s_fwd = !h_vic && (h_op == REQ_S) && single && rg_s_capable[lead_owner];
 
   reg [2:0] fop;
   always @(*) begin
@@ -366,8 +365,11 @@ module shn_llc_owner #(
   // ---------------------------------------------------------------------------
   // FWD output, forwards and Inv alternate
   // ---------------------------------------------------------------------------
+  // A flit left waiting for a FWD credit stays chosen until it is taken.
   reg  inv_first_q;
-  wire pick_inv = sd_fwd_valid && (inv_first_q || !oe_fwd_valid);
+  reg  wait_q;
+  reg  wait_inv_q;
+  wire pick_inv = wait_q ? wait_inv_q : (sd_fwd_valid && (inv_first_q || !oe_fwd_valid));
 
   assign np_fwdo_valid = oe_fwd_valid || sd_fwd_valid;
   assign np_fwdo_flit  = pick_inv ? sd_fwd_flit : oe_flit;
@@ -379,6 +381,16 @@ module shn_llc_owner #(
       inv_first_q <= 1'b0;
     end else if (np_fwdo_valid && np_fwdo_ready) begin
       inv_first_q <= !pick_inv;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q     <= 1'b0;
+      wait_inv_q <= 1'b0;
+    end else begin
+      wait_q     <= np_fwdo_valid && !np_fwdo_ready;
+      wait_inv_q <= pick_inv;
     end
   end
 
