@@ -1489,7 +1489,7 @@ requester.
      - Requester added to the sharers, line S. RspS.
      - in pipeline
    * - ReqS
-     - O, every owned word owned by one S-capable client X
+     - O, every word of the line owned by one S-capable client X
      - Forwarded ReqS to X. Its FwdData is written to the array. Line S with
        the requester as sharer, and X too if keep_shared was set. RspS.
      - line
@@ -1642,9 +1642,9 @@ home holds the current data of every word it revoked. A client can have
 several FWDs for one line outstanding at once, from different trackers and
 for disjoint words.
 
-A forwarded ReqS is sent only when every owned word of the line belongs to
-one client whose S_CAPABLE bit is set, and it names those words. In every
-other case of ReqS to an O line
+A forwarded ReqS is sent only when every word of the line is owned by one
+client whose S_CAPABLE bit is set, and it names every word. In every other
+case of ReqS to an O line, a line partly owned by one client included,
 the home revokes every owned word with RvkO before it grants S, as for a line
 whose words are owned by two different accelerators.
 
@@ -1708,8 +1708,10 @@ is listed below.
        outstanding ReqWB until RspWB arrives
    * - ReqS to a line owned by two accelerators
      - RvkO to every owner, then the line is granted in S
-   * - ReqS to a line whose owned words all belong to one S-capable client
-     - Forwarded ReqS. The owner may keep S if it owned every word.
+   * - ReqS to a line whose words are all owned by one S-capable client
+     - Forwarded ReqS. The owner may keep S.
+   * - ReqS to a line partly owned by one client
+     - RvkO to the owner, then the line is granted in S
    * - Atomic on a word owned elsewhere
      - RvkO to the owner, then the atomic at the home. The word is unowned
        afterwards.

@@ -158,9 +158,7 @@ class acc_model;
       rsp_q.push_back(make_rsp(RSP_NOTOWNER, CLIENT, slice, 0, trk, m, 0));
       return;
     end
-    // S may be kept only by an owner of every word of the line
-    keeps = (op == FWD_REQS) && ($urandom_range(99) < keep_s_pct) && (have == m) &&
-            (m == ((WORDS == 32) ? 32'hFFFF_FFFF : ((32'd1 << WORDS) - 1)));
+    keeps = (op == FWD_REQS) && ($urandom_range(99) < keep_s_pct) && (have == m);
     if (op != FWD_REQV) begin
       for (int w = 0; w < WORDS; w++) if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
       bel_clr_own(CLIENT, la, have);

@@ -761,7 +761,7 @@ package shn_tb_pkg;
         REQ_S: begin
           if (own_by.num() == 0) begin
             // plain share, performed at once
-          end else if (own_by.num() == 1 && cfg_s_capable[only_owner(own_by)]) begin
+          end else if (own_by.num() == 1 && own_by[only_owner(own_by)] == lm && cfg_s_capable[only_owner(own_by)]) begin
             add_fexp(rk, only_owner(own_by), FWD_REQS, la, own_by[only_owner(own_by)]);
           end else begin
             foreach (own_by[o]) add_fexp(rk, o, FWD_RVKO, la, own_by[o]);

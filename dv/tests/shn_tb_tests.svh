@@ -297,7 +297,7 @@
       share(a, la);                              expect_msgs("ReqS O two owners", 2, 2, 0);
       la = line_at(0, 7, n++);
       ownd(b, la, 32'h0000_000F);               expect_msgs("setup", 0, 0, 0);
-      share(a, la);                              expect_msgs("ReqS O partly owned", 1, 0, 0);
+      share(a, la);                              expect_msgs("ReqS O partly owned", 1, 1, 0);
     end
 
     // ReqWT rows

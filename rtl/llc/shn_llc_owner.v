@@ -308,7 +308,8 @@ module shn_llc_owner #(
   // A request naming a word that its own sender owns is refused before any
   // forward leaves.
   wire h_err = !empty && !h_vic && (sent_q == {WORDS{1'b0}}) && (is_src != {WORDS{1'b0}});
-  wire h_s_fwd = !h_vic && (h_op == REQ_S) && single && rg_s_capable[lead_owner];
+  wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single &&
+                 rg_s_capable[lead_owner];
 
   reg [2:0] fop;
   always @(*) begin
