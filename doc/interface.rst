@@ -1030,7 +1030,7 @@ data. Its fields and opcodes are listed below.
      - A ReqO+data names words that dst owns. Ownership and data move.
    * - 3
      - ReqS
-     - A ReqS finds every owned word of the line owned by dst, which is
+     - A ReqS finds every word of the line owned by dst, which is
        S-capable
    * - 4
      - RvkO
