@@ -285,6 +285,12 @@ The core sends one command per cycle while dp_room is high. The data unit
 never refuses a command and returns one result per command, in command order
 per granule, within DP_LATENCY + 1 cycles when unloaded.
 
+Results are put back in command order by a result buffer of DP_ROB_DEPTH
+slots. Each bank writes its chunk results into a store of its own, one row per
+slot, so every store has one write port and 4,096 bits. The head slot takes
+each chunk from the store of the bank that held it, or straight from the bank
+when the chunk arrives in the same cycle.
+
 8 Miss unit
 ===========
 

@@ -47,11 +47,8 @@ export SYNTH_HIERARCHICAL   = 1
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 export ADDER_MAP_FILE       =
 
-# The data unit's reorder buffer (8,192 bits) and the response data queue
-# (4,464 bits) are multi-port flop arrays outside the RAM wrappers, so the
-# refusal limit is raised above them. Every RAM wrapper above 4,096 bits
-# still maps to macros.
-export SYNTH_MEMORY_MAX_BITS = 8192
+# Every array above this size is behind a RAM wrapper that maps to macros.
+export SYNTH_MEMORY_MAX_BITS = 4096
 
 # ----------------------------------------------------------------------------
 # Corners

@@ -89,7 +89,7 @@ synth -top $top -flatten -noabc -run :fine \
 
 # Flop arrays up to the flow's limit are accepted, and anything larger must
 # have been mapped to macros by the RAM wrappers.
-set memory_max_bits 8192
+set memory_max_bits 4096
 set fh [open $out/memories.txt w]
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$path eq ""} {

@@ -79,8 +79,8 @@ module shn_llc_data #(
   reg     [          1:0] bank_chunk                                 [0:NUM_BANKS-1];
   reg     [   CHUNKS-1:0] chunk_touched;
   reg     [NUM_BANKS-1:0] bank_push;
-  integer                 bank;
-  integer                 chunk;
+  integer                 map_bank;
+  integer                 map_chunk;
 
   generate
     if (LINE_BYTES == 128) begin : g_row128
@@ -91,26 +91,26 @@ module shn_llc_data #(
   endgenerate
 
   always @(*) begin
-    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+    for (map_chunk = 0; map_chunk < CHUNKS; map_chunk = map_chunk + 1) begin
       case (dp_cmd_op)
-        DOP_READ: chunk_touched[chunk] = |dp_cmd_wmask[8*chunk+:8];
+        DOP_READ: chunk_touched[map_chunk] = |dp_cmd_wmask[8*map_chunk+:8];
         DOP_WRITE:
-        chunk_touched[chunk] = (|dp_cmd_wmask[8*chunk+:8]) | (|dp_cmd_own_mask[8*chunk+:8]) |
-            (|dp_cmd_wpoison[4*chunk+:4]);
-        DOP_AMO: chunk_touched[chunk] = |dp_cmd_wmask[8*chunk+:8];
-        default: chunk_touched[chunk] = 1'b0;
+        chunk_touched[map_chunk] = (|dp_cmd_wmask[8*map_chunk+:8]) | (|dp_cmd_own_mask[8*map_chunk+:8]) |
+            (|dp_cmd_wpoison[4*map_chunk+:4]);
+        DOP_AMO: chunk_touched[map_chunk] = |dp_cmd_wmask[8*map_chunk+:8];
+        default: chunk_touched[map_chunk] = 1'b0;
       endcase
     end
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+    for (map_bank = 0; map_bank < NUM_BANKS; map_bank = map_bank + 1) begin
       if (LINE_BYTES == 128) begin
-        bank_holds[bank] = 1'b1;
-        bank_chunk[bank] = bank[1:0] ^ rotate;
+        bank_holds[map_bank] = 1'b1;
+        bank_chunk[map_bank] = map_bank[1:0] ^ rotate;
       end else begin
-        bank_holds[bank] = (bank[1] == rotate[0]);
-        bank_chunk[bank] = {1'b0, bank[0] ^ rotate[1]};
+        bank_holds[map_bank] = (map_bank[1] == rotate[0]);
+        bank_chunk[map_bank] = {1'b0, map_bank[0] ^ rotate[1]};
       end
-      bank_push[bank] = dp_cmd_valid & bank_holds[bank] &
-          chunk_touched[bank_chunk[bank][CHUNK_IDX_W-1:0]];
+      bank_push[map_bank] = dp_cmd_valid & bank_holds[map_bank] &
+          chunk_touched[bank_chunk[map_bank][CHUNK_IDX_W-1:0]];
     end
   end
 
@@ -183,119 +183,129 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Result buffer
   // ---------------------------------------------------------------------------
-  // One entry per command in command order. Each bank fills its chunk when the
-  // operation leaves S2, and the head retires once every chunk it named has
-  // arrived, taking chunks that arrive in that same cycle straight from the
-  // banks.
-  reg     [          CHUNKS-1:0] rob_pending_q[       0:ROB_DEPTH-1];
-  reg     [        DP_TAG_W-1:0] rob_tag_q    [       0:ROB_DEPTH-1];
-  reg     [               255:0] rob_data_q   [0:ROB_DEPTH*CHUNKS-1];
-  reg     [                 3:0] rob_poison_q [0:ROB_DEPTH*CHUNKS-1];
-  reg     [   CHUNK_OWNER_W-1:0] rob_owner_q  [0:ROB_DEPTH*CHUNKS-1];
-  reg     [                 7:0] rob_match_q  [0:ROB_DEPTH*CHUNKS-1];
-  reg                            rob_ce_q     [0:ROB_DEPTH*CHUNKS-1];
-  reg                            rob_ue_q     [0:ROB_DEPTH*CHUNKS-1];
-  reg     [                 1:0] rob_errg_q   [0:ROB_DEPTH*CHUNKS-1];
-  reg     [                 7:0] rob_syn_q    [0:ROB_DEPTH*CHUNKS-1];
+  // One entry per command in command order. Each bank keeps its own store,
+  // indexed by slot, with its own write port, and fills it when the operation
+  // leaves S2. The head retires once every chunk it named has arrived, taking
+  // chunks that arrive in that same cycle straight from the banks.
+  localparam INFO_W = 4 + CHUNK_OWNER_W + 8 + 1 + 1 + 2 + 8;
+
+  reg     [          CHUNKS-1:0] rob_pending_q [0:ROB_DEPTH-1];
+  reg     [          CHUNKS-1:0] rob_need_q    [0:ROB_DEPTH-1];
+  reg     [                 1:0] rob_rotate_q  [0:ROB_DEPTH-1];
+  reg     [        DP_TAG_W-1:0] rob_tag_q     [0:ROB_DEPTH-1];
 
   reg     [ROB_DEPTH*CHUNKS-1:0] arrive;
-  reg     [         INDEX_W-1:0] res_index    [       0:NUM_BANKS-1];
-  integer                        entry;
+  reg     [         INDEX_W-1:0] res_index     [0:NUM_BANKS-1];
+  wire    [               255:0] bank_head_data[0:NUM_BANKS-1];
+  wire    [          INFO_W-1:0] bank_head_info[0:NUM_BANKS-1];
+  integer                        arrive_bank;
 
   always @(*) begin
     arrive = {ROB_DEPTH * CHUNKS{1'b0}};
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      res_index[bank] = {res_slot[bank], res_chunk[bank][CHUNK_IDX_W-1:0]};
-      if (res_valid[bank]) begin
-        arrive[res_index[bank]] = 1'b1;
+    for (arrive_bank = 0; arrive_bank < NUM_BANKS; arrive_bank = arrive_bank + 1) begin
+      res_index[arrive_bank] = {res_slot[arrive_bank], res_chunk[arrive_bank][CHUNK_IDX_W-1:0]};
+      if (res_valid[arrive_bank]) begin
+        arrive[res_index[arrive_bank]] = 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (dp_cmd_valid) begin
-      rob_tag_q[rob_tail_q] <= dp_cmd_tag;
-      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-        rob_poison_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}] <= 4'd0;
-        rob_match_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}]  <= 8'd0;
-        rob_ce_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}]     <= 1'b0;
-        rob_ue_q[{rob_tail_q, chunk[CHUNK_IDX_W-1:0]}]     <= 1'b0;
-      end
-    end
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      if (res_valid[bank]) begin
-        rob_data_q[res_index[bank]]   <= res_data[bank];
-        rob_poison_q[res_index[bank]] <= res_poison[bank];
-        rob_owner_q[res_index[bank]]  <= res_owner[bank];
-        rob_match_q[res_index[bank]]  <= res_own_match[bank];
-        rob_ce_q[res_index[bank]]     <= res_ce[bank];
-        rob_ue_q[res_index[bank]]     <= res_ue[bank];
-        rob_errg_q[res_index[bank]]   <= res_err_granule[bank];
-        rob_syn_q[res_index[bank]]    <= res_syndrome[bank];
-      end
+      rob_tag_q[rob_tail_q]    <= dp_cmd_tag;
+      rob_need_q[rob_tail_q]   <= chunk_touched;
+      rob_rotate_q[rob_tail_q] <= rotate;
     end
   end
+
+  generate
+    for (bank_gen = 0; bank_gen < NUM_BANKS; bank_gen = bank_gen + 1) begin : g_store
+      reg [255:0] store_data_q[0:ROB_DEPTH-1];
+      reg [INFO_W-1:0] store_info_q[0:ROB_DEPTH-1];
+      wire [INFO_W-1:0] res_info = {
+        res_poison[bank_gen],
+        res_owner[bank_gen],
+        res_own_match[bank_gen],
+        res_ce[bank_gen],
+        res_ue[bank_gen],
+        res_err_granule[bank_gen],
+        res_syndrome[bank_gen]
+      };
+      wire head_live = res_valid[bank_gen] & (res_slot[bank_gen] == rob_head_q);
+
+      always @(posedge clk) begin
+        if (res_valid[bank_gen]) begin
+          store_data_q[res_slot[bank_gen]] <= res_data[bank_gen];
+          store_info_q[res_slot[bank_gen]] <= res_info;
+        end
+      end
+
+      assign bank_head_data[bank_gen] = head_live ? res_data[bank_gen] : store_data_q[rob_head_q];
+      assign bank_head_info[bank_gen] = head_live ? res_info : store_info_q[rob_head_q];
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Head entry
   // ---------------------------------------------------------------------------
-  reg  [        LINE_W-1:0] head_data;
-  reg  [      GRANULES-1:0] head_poison;
-  reg  [WORDS*CLIENT_W-1:0] head_owner;
-  reg  [         WORDS-1:0] head_match;
-  reg  [        CHUNKS-1:0] head_ce;
-  reg  [        CHUNKS-1:0] head_ue;
-  reg  [      2*CHUNKS-1:0] head_errg;
-  reg  [      8*CHUNKS-1:0] head_syn;
-  reg  [        CHUNKS-1:0] head_arrive;
-  reg  [    GRAN_IDX_W-1:0] head_err_granule;
-  reg  [               7:0] head_err_syndrome;
-  reg                       head_from_bank;
-  wire                      rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
-  wire                      retire;
+  // A chunk the head command did not touch reports no poison, match or error.
+  reg     [        LINE_W-1:0] head_data;
+  reg     [      GRANULES-1:0] head_poison;
+  reg     [WORDS*CLIENT_W-1:0] head_owner;
+  reg     [         WORDS-1:0] head_match;
+  reg     [        CHUNKS-1:0] head_ce;
+  reg     [        CHUNKS-1:0] head_ue;
+  reg     [      2*CHUNKS-1:0] head_errg;
+  reg     [      8*CHUNKS-1:0] head_syn;
+  reg     [        CHUNKS-1:0] head_arrive;
+  reg     [    GRAN_IDX_W-1:0] head_err_granule;
+  reg     [               7:0] head_err_syndrome;
+  reg     [               1:0] head_bank;
+  reg     [        INFO_W-1:0] head_info;
+  reg                          head_need;
+  wire    [               1:0] head_rotate = rob_rotate_q[rob_head_q];
+  wire                         rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
+  wire                         retire;
+  integer                      head_chunk;
+  integer                      error_chunk;
 
   always @(*) begin
-    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-      head_arrive[chunk] = arrive[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_data[256*chunk+:256] = rob_data_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_poison[4*chunk+:4] = rob_poison_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_owner[CHUNK_OWNER_W*chunk+:CHUNK_OWNER_W] = rob_owner_q[{
-        rob_head_q, chunk[CHUNK_IDX_W-1:0]
-      }];
-      head_match[8*chunk+:8] = rob_match_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_ce[chunk] = rob_ce_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_ue[chunk] = rob_ue_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_errg[2*chunk+:2] = rob_errg_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      head_syn[8*chunk+:8] = rob_syn_q[{rob_head_q, chunk[CHUNK_IDX_W-1:0]}];
-      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        head_from_bank = res_valid[bank] & (res_slot[bank] == rob_head_q) &
-            (res_chunk[bank][CHUNK_IDX_W-1:0] == chunk[CHUNK_IDX_W-1:0]);
-        if (head_from_bank) begin
-          head_data[256*chunk+:256] = res_data[bank];
-          head_poison[4*chunk+:4] = res_poison[bank];
-          head_owner[CHUNK_OWNER_W*chunk+:CHUNK_OWNER_W] = res_owner[bank];
-          head_match[8*chunk+:8] = res_own_match[bank];
-          head_ce[chunk] = res_ce[bank];
-          head_ue[chunk] = res_ue[bank];
-          head_errg[2*chunk+:2] = res_err_granule[bank];
-          head_syn[8*chunk+:8] = res_syndrome[bank];
-        end
+    for (head_chunk = 0; head_chunk < CHUNKS; head_chunk = head_chunk + 1) begin
+      if (LINE_BYTES == 128) begin
+        head_bank = head_chunk[1:0] ^ head_rotate;
+      end else begin
+        head_bank = {head_rotate[0], head_chunk[0] ^ head_rotate[1]};
+      end
+      head_need = rob_need_q[rob_head_q][head_chunk];
+      head_info = bank_head_info[head_bank];
+      head_arrive[head_chunk] = arrive[{rob_head_q, head_chunk[CHUNK_IDX_W-1:0]}];
+      head_data[256*head_chunk+:256] = bank_head_data[head_bank];
+      {head_poison[4*head_chunk+:4], head_owner[CHUNK_OWNER_W*head_chunk+:CHUNK_OWNER_W],
+       head_match[8*head_chunk+:8], head_ce[head_chunk], head_ue[head_chunk],
+       head_errg[2*head_chunk+:2], head_syn[8*head_chunk+:8]} = head_info;
+      if (!head_need) begin
+        head_poison[4*head_chunk+:4] = 4'd0;
+        head_match[8*head_chunk+:8]  = 8'd0;
+        head_ce[head_chunk]          = 1'b0;
+        head_ue[head_chunk]          = 1'b0;
       end
     end
+  end
 
-    // first uncorrectable chunk, else first corrected chunk
+  // first uncorrectable chunk, else first corrected chunk
+  always @(*) begin
     head_err_granule  = {GRAN_IDX_W{1'b0}};
     head_err_syndrome = 8'd0;
-    for (chunk = CHUNKS - 1; chunk >= 0; chunk = chunk - 1) begin
-      if (head_ce[chunk]) begin
-        head_err_granule  = {chunk[CHUNK_IDX_W-1:0], head_errg[2*chunk+:2]};
-        head_err_syndrome = head_syn[8*chunk+:8];
+    for (error_chunk = CHUNKS - 1; error_chunk >= 0; error_chunk = error_chunk - 1) begin
+      if (head_ce[error_chunk]) begin
+        head_err_granule  = {error_chunk[CHUNK_IDX_W-1:0], head_errg[2*error_chunk+:2]};
+        head_err_syndrome = head_syn[8*error_chunk+:8];
       end
     end
-    for (chunk = CHUNKS - 1; chunk >= 0; chunk = chunk - 1) begin
-      if (head_ue[chunk]) begin
-        head_err_granule  = {chunk[CHUNK_IDX_W-1:0], head_errg[2*chunk+:2]};
-        head_err_syndrome = head_syn[8*chunk+:8];
+    for (error_chunk = CHUNKS - 1; error_chunk >= 0; error_chunk = error_chunk - 1) begin
+      if (head_ue[error_chunk]) begin
+        head_err_granule  = {error_chunk[CHUNK_IDX_W-1:0], head_errg[2*error_chunk+:2]};
+        head_err_syndrome = head_syn[8*error_chunk+:8];
       end
     end
   end
@@ -307,6 +317,7 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   wire [ROB_COUNT_W-1:0] rob_count_next = rob_count_q +
       {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} - {{(ROB_COUNT_W - 1) {1'b0}}, retire};
+  integer entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

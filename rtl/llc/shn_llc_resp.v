@@ -307,20 +307,54 @@ module shn_llc_resp #(
     end
   end
 
+  // The line data is held in one FIFO per chunk beside the entry fields, so
+  // no storage array exceeds the flop-array limit of synthesis. All of them
+  // push and pop together.
+  wire [ENT_W-LINE_W-1:0] q_head_info;
+  wire [LINE_W-1:0] q_head_data;
+
   shn_fifo #(
       .DEPTH(RS_DAT_DEPTH),
-      .WIDTH(ENT_W)
+      .WIDTH(ENT_W - LINE_W)
   ) u_datq (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (q_push),
-      .push_data(q_in),
+      .push_data(q_in[ENT_W-1:LINE_W]),
       .pop      (q_pop),
-      .pop_data (q_head),
+      .pop_data (q_head_info),
       .full     (q_full),
       .empty    (q_empty),
       .count    (count)
   );
+
+  genvar chunk_gen;
+  generate
+    for (chunk_gen = 0; chunk_gen < CHUNKS; chunk_gen = chunk_gen + 1) begin : g_datq_chunk
+      wire chunk_full;
+      wire chunk_empty;
+      wire [CNT_W-1:0] chunk_count;
+
+      shn_fifo #(
+          .DEPTH(RS_DAT_DEPTH),
+          .WIDTH(256)
+      ) u_chunkq (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (q_push),
+          .push_data(q_in[256*chunk_gen+:256]),
+          .pop      (q_pop),
+          .pop_data (q_head_data[256*chunk_gen+:256]),
+          .full     (chunk_full),
+          .empty    (chunk_empty),
+          .count    (chunk_count)
+      );
+
+      wire unused_chunk = ^{chunk_full, chunk_empty, chunk_count};
+    end
+  endgenerate
+
+  assign q_head = {q_head_info, q_head_data};
 
   wire [LINE_W-1:0] h_data = q_head[0+:LINE_W];
   wire [WORDS-1:0] h_words = q_head[LINE_W+:WORDS];
@@ -333,21 +367,22 @@ module shn_llc_resp #(
   // chunk walk of the head entry
   reg [CHUNKS-1:0] sent_q;
   reg [CHUNKS-1:0] has;
-  integer c;
+  integer has_chunk;
   always @(*) begin
-    for (c = 0; c < CHUNKS; c = c + 1) begin
-      has[c] = (h_words[c*8+:8] != 8'd0);
+    for (has_chunk = 0; has_chunk < CHUNKS; has_chunk = has_chunk + 1) begin
+      has[has_chunk] = (h_words[has_chunk*8+:8] != 8'd0);
     end
   end
 
   wire [CHUNKS-1:0] left = has & ~sent_q;
   wire [CHUNKS-1:0] cur = left & (~left + 1'b1);
   reg [CHUNK_IDX_W-1:0] cur_idx;
+  integer cur_chunk;
   always @(*) begin
     cur_idx = {CHUNK_IDX_W{1'b0}};
-    for (c = 0; c < CHUNKS; c = c + 1) begin
-      if (cur[c]) begin
-        cur_idx = c[CHUNK_IDX_W-1:0];
+    for (cur_chunk = 0; cur_chunk < CHUNKS; cur_chunk = cur_chunk + 1) begin
+      if (cur[cur_chunk]) begin
+        cur_idx = cur_chunk[CHUNK_IDX_W-1:0];
       end
     end
   end
@@ -383,9 +418,11 @@ module shn_llc_resp #(
                                              32'd0;
 
   reg [CHUNKS-1:0] b_has_above;
+  integer above_chunk;
   always @(*) begin
-    for (c = 0; c < CHUNKS; c = c + 1) begin
-      b_has_above[c] = (c > ms_beat_chunk) && (b_wmask[c*8+:8] != 8'd0);
+    for (above_chunk = 0; above_chunk < CHUNKS; above_chunk = above_chunk + 1) begin
+      b_has_above[above_chunk] = (above_chunk > ms_beat_chunk) &&
+          (b_wmask[above_chunk*8+:8] != 8'd0);
     end
   end
   wire b_resp_last = (b_has_above == {CHUNKS{1'b0}});

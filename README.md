@@ -138,12 +138,8 @@ found by a probe, with its reason.
   tree synthesis on hold repair of macro inputs driven straight from unit
   inputs. The other units have not been laid out, and no netlist-level top
   test has run (the gate-level reset check ran on a reduced configuration).
-- Two flop arrays exceed 4,096 bits outside the RAM wrappers: the result
-  buffer of the data unit (8,192 bits) and the DAT queue of the response
-  builder (4,464 bits). Synthesis admits them by raising its memory limit.
-- Loop variables shared between always blocks in the tracker, the data unit
-  and the response builder appear as multiply driven nets in the synthesis
-  flow, although `make elab` passes.
+- Loop variables shared between always blocks in the tracker appear as
+  multiply driven nets in the synthesis flow, although `make elab` passes.
 - The 16-slice corner is not in `make test`, because Verilator copies the slice
   per instance and the build does not fit the run time. `make -C dv corner`
   has not completed. The 3-slice build with 32 clients and 8 trackers runs
