@@ -23,6 +23,12 @@ REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
                 NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1
 
+# Slice units, largest first so that two jobs finish close together
+SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
+                shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress
+SYNTH_JOBS   ?= 2
+MEMORY_MAX   := $(shell sed -n 's/^export SYNTH_MEMORY_MAX_BITS *= *\([0-9]*\).*/\1/p' $(CURDIR)/config.mk)
+
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
 # its units one by one, each from config.mk and constraints.sdc.
 PNR_TOPS     ?= shn_llc_ingress shn_llc_netport shn_llc_lbuf shn_llc_shr
@@ -48,33 +54,60 @@ snapshot:
 # ----------------------------------------------------------------------------
 # make synth
 # ----------------------------------------------------------------------------
+# The slice is elaborated once and split into its units, each unit and the
+# slice glue are mapped in their own Yosys run, and the unit netlists are
+# joined under shn_llc_slice, so OpenSTA times paths between units. The
+# register block and the top level are mapped alone, and the full build is
+# timed with eight copies of the slice's boundary timing model.
 define yosys_run
 	mkdir -p $(BUILD)/$(1)
-	SYN_FAST=$(5) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_BLACKBOX="$(4)" SYN_FLIST=$(SRC)/$(FLIST) \
-	  SYN_SRC=$(SRC) SYN_OUT=$(BUILD)/$(1) \
+	SYN_STEP=$(6) SYN_FAST=$(5) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_BLACKBOX="$(4)" \
+	  SYN_FLIST=$(SRC)/$(FLIST) SYN_SRC=$(SRC) SYN_OUT=$(BUILD)/$(1) \
+	  SYN_RTLIL=$(BUILD)/split/design.il SYN_MEMORY_MAX_BITS=$(MEMORY_MAX) \
+	  /usr/bin/time -f "%e s %M kB" -o $(BUILD)/$(1)/usage.txt \
 	  yosys -q -l $(BUILD)/$(1)/yosys.log -c $(CURDIR)/synth.tcl > /dev/null
 endef
 
 define sta_run
-	STA_NETLIST=$(BUILD)/$(1)/netlist.v STA_TOP=$(2) STA_OUT=$(BUILD)/$(1) \
+	STA_NETLIST="$(3)" STA_TOP=$(2) STA_OUT=$(BUILD)/$(1) STA_LIBS="$(4)" STA_MODEL="$(5)" \
+	  /usr/bin/time -f "%e s %M kB" -o $(BUILD)/$(1)/usage.txt \
 	  sta -no_init -no_splash -exit $(CURDIR)/sta.tcl > $(BUILD)/$(1)/sta.log
+	test -s $(BUILD)/$(1)/summary.txt
 endef
 
+UNIT_NETLISTS := $(foreach unit,$(SLICE_UNITS),$(BUILD)/unit/$(unit)/netlist.v)
+SLICE_NETLIST := $(BUILD)/unit/shn_llc_slice/netlist.v $(UNIT_NETLISTS)
+
 synth: snapshot
-	rm -rf $(BUILD)/slice $(BUILD)/regs $(BUILD)/top
-	$(MAKE) -j3 $(BUILD)/slice/summary.txt $(BUILD)/regs/summary.txt $(BUILD)/top/stat.txt
-	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) | tee $(BUILD)/report.txt
+	test -n "$(MEMORY_MAX)"
+	rm -rf $(BUILD)/split $(BUILD)/unit $(BUILD)/slice $(BUILD)/regs $(BUILD)/top $(BUILD)/llc
+	$(MAKE) -j$(SYNTH_JOBS) $(BUILD)/slice/summary.txt $(BUILD)/llc/summary.txt
+	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) $(SLICE_UNITS) | tee $(BUILD)/report.txt
 
-$(BUILD)/slice/summary.txt:
-	$(call yosys_run,slice,shn_llc_slice,$(SLICE_PARAMS),)
-	$(call sta_run,slice,shn_llc_slice)
+$(BUILD)/split/design.il:
+	$(call yosys_run,split,shn_llc_slice,$(SLICE_PARAMS),,,split)
+	test "$$(sort $(BUILD)/split/units.txt)" = "$$(printf '%s\n' $(SLICE_UNITS) | sort)"
 
-$(BUILD)/regs/summary.txt:
-	$(call yosys_run,regs,shn_llc_regs,$(REGS_PARAMS),)
-	$(call sta_run,regs,shn_llc_regs)
+$(BUILD)/unit/shn_llc_slice/netlist.v: $(BUILD)/split/design.il
+	$(call yosys_run,unit/shn_llc_slice,shn_llc_slice,,$(SLICE_UNITS),,map)
 
-$(BUILD)/top/stat.txt:
-	$(call yosys_run,top,shn_llc,NUM_SLICES 8 $(FULL_PARAMS),shn_llc_slice shn_llc_regs)
+$(BUILD)/unit/%/netlist.v: $(BUILD)/split/design.il
+	$(call yosys_run,unit/$*,$*,,,,map)
+
+$(BUILD)/regs/netlist.v:
+	$(call yosys_run,regs,shn_llc_regs,$(REGS_PARAMS),,,full)
+
+$(BUILD)/top/netlist.v:
+	$(call yosys_run,top,shn_llc,NUM_SLICES 8 $(FULL_PARAMS),shn_llc_slice shn_llc_regs,,full)
+
+$(BUILD)/slice/summary.txt: $(SLICE_NETLIST)
+	mkdir -p $(BUILD)/slice
+	$(call sta_run,slice,shn_llc_slice,$(SLICE_NETLIST),,$(BUILD)/slice/shn_llc_slice.lib)
+	test -s $(BUILD)/slice/shn_llc_slice.lib
+
+$(BUILD)/llc/summary.txt: $(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v $(BUILD)/slice/summary.txt
+	mkdir -p $(BUILD)/llc
+	$(call sta_run,llc,shn_llc,$(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v,$(BUILD)/slice/shn_llc_slice.lib)
 
 # ----------------------------------------------------------------------------
 # make pnr
@@ -113,7 +146,7 @@ tilers: snapshot
 	done
 
 gls: tilers
-	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1)
+	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
 	iverilog -g2005 -o $(BUILD)/gls/gls.vvp -I $(SRC)/rtl/include -P shn_llc_gls_tb.NUM_SETS=64 \
 	  $(CURDIR)/tb/shn_llc_gls_tb.v $(BUILD)/gls/netlist.v $(MACRO_MODELS) $(CELL_MODELS) \
 	  2> $(BUILD)/gls/iverilog.log

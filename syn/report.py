@@ -48,6 +48,13 @@ def split_types(types):
     return cells, flops, area, macros
 
 
+def chip_area(stat_path, fallback):
+    """Cell area of a run in um2, without macros, at full precision."""
+    found = re.findall(r"Chip area for (?:top )?module .*: ([\d.]+)", stat_path.read_text()) \
+        if stat_path.exists() else []
+    return float(found[-1]) if found else fallback
+
+
 def read_keys(path):
     values = {}
     if path.exists():
@@ -58,71 +65,102 @@ def read_keys(path):
     return values
 
 
-def synth_report(build):
-    slice_modules, slice_types = read_hierarchy(build / "slice" / "stat.txt")
-    _, regs_types = read_hierarchy(build / "regs" / "stat.txt")
-    _, top_types = read_hierarchy(build / "top" / "stat.txt")
+def check_problems(path):
+    found = re.search(r"Found and reported (\d+) problems", path.read_text()) \
+        if path.exists() else None
+    return int(found.group(1)) if found else -1
 
-    slice_cells, slice_flops, slice_area, slice_macros = split_types(slice_types)
-    regs_cells, regs_flops, regs_area, _ = split_types(regs_types)
-    top_cells, top_flops, top_area, _ = split_types(top_types)
 
-    print("Standard cells and macros (slow corner libraries, RVT)")
-    print(f"{'block':<28}{'instances':>10}{'cells':>12}{'flops':>10}{'cell area um2':>16}")
-    rows = [
-        ("shn_llc_slice", SLICES, slice_cells, slice_flops, slice_area),
-        ("shn_llc_regs", 1, regs_cells, regs_flops, regs_area),
-        ("shn_llc top level", 1, top_cells, top_flops, top_area),
-    ]
-    total_cells = total_flops = 0
-    total_area = 0.0
-    for name, count, cells, flops, area in rows:
-        print(f"{name:<28}{count:>10}{cells:>12}{flops:>10}{area:>16.1f}")
-        total_cells += count * cells
-        total_flops += count * flops
-        total_area += count * area
-    print(f"{'shn_llc total':<28}{'':>10}{total_cells:>12}{total_flops:>10}{total_area:>16.1f}")
+def usage(path):
+    """Return (seconds, GB) of a run from its /usr/bin/time line."""
+    found = re.match(r"([\d.]+) s (\d+) kB", path.read_text()) if path.exists() else None
+    return (float(found.group(1)), int(found.group(2)) / 1e6) if found else (None, None)
+
+
+def unit_of(pin):
+    """Slice unit (or top-level block) holding a path pin."""
+    parts = pin.split("/")
+    units = [part for part in parts[:-1] if re.match(r"u_\w+$|g_slice\[\d+\]\.u_\w+$", part)]
+    return "/".join(units) if units else "(ports)" if len(parts) == 1 else "(glue)"
+
+
+def synth_report(build, units):
+    failed = False
+    runs = [(unit, build / "unit" / unit) for unit in units]
+    runs.append(("shn_llc_slice glue", build / "unit" / "shn_llc_slice"))
+    blocks = [("shn_llc_regs", build / "regs"), ("shn_llc top level", build / "top")]
+
+    print("Cells, flops, macros and area per unit of slice 0 (slow corner RVT cells, "
+          "area without macros)")
+    print(f"{'block':<22}{'cells':>10}{'flops':>10}{'macros':>8}{'area um2':>12}"
+          f"{'map s':>9}{'peak GB':>9}{'check':>7}")
+    slice_sum = [0, 0, 0, 0.0]
+    macro_types = {}
+
+    def row(name, path):
+        nonlocal failed
+        _, types = read_hierarchy(path / "stat.txt")
+        cells, flops, area, macros = split_types(types)
+        area = chip_area(path / "stat.txt", area)
+        seconds, peak = usage(path / "usage.txt")
+        problems = check_problems(path / "check.txt")
+        failed |= not types or problems != 0
+        print(f"{name:<22}{cells:>10}{flops:>10}{sum(macros.values()):>8}{area:>12.1f}"
+              f"{seconds if seconds is not None else 'n/a':>9}"
+              f"{f'{peak:.2f}' if peak is not None else 'n/a':>9}"
+              f"{problems if problems >= 0 else 'n/a':>7}")
+        return cells, flops, macros, area
+
+    for name, path in runs:
+        cells, flops, macros, area = row(name, path)
+        slice_sum[0] += cells
+        slice_sum[1] += flops
+        slice_sum[2] += sum(macros.values())
+        slice_sum[3] += area
+        for macro, count in macros.items():
+            macro_types[macro] = macro_types.get(macro, 0) + count
+    print(f"{'shn_llc_slice':<22}{slice_sum[0]:>10}{slice_sum[1]:>10}{slice_sum[2]:>8}"
+          f"{slice_sum[3]:>12.1f}")
+    total = [SLICES * value for value in slice_sum]
+    for name, path in blocks:
+        cells, flops, macros, area = row(name, path)
+        total[0] += cells
+        total[1] += flops
+        total[2] += sum(macros.values())
+        total[3] += area
+    print(f"{'shn_llc (8 slices)':<22}{total[0]:>10}{total[1]:>10}{total[2]:>8}"
+          f"{total[3]:>12.1f}")
     print()
 
     print("Macros per slice and in the full build")
-    for name, count in sorted(slice_macros.items()):
-        print(f"{name:<28}{count:>10}{count * SLICES:>12}")
-    print(f"{'all macros':<28}{sum(slice_macros.values()):>10}"
-          f"{sum(slice_macros.values()) * SLICES:>12}")
-    print()
-
-    print("Slice cells by unit (including macros)")
-    for name, (count, area) in sorted(slice_modules.items()):
-        match = re.search(r"\$shn_llc_slice\.(u_\w+)$", name)
-        if match:
-            print(f"{match.group(1):<28}{count:>12}{area:>16.1f}")
-    print()
-
-    failed = not (slice_types and regs_types and top_types)
-    print("Netlist check (undriven, multiply driven, unmapped)")
-    for block in ("slice", "regs", "top"):
-        check = build / block / "check.txt"
-        found = re.search(r"Found and reported (\d+) problems", check.read_text()) \
-            if check.exists() else None
-        problems = int(found.group(1)) if found else -1
-        failed |= problems != 0
-        print(f"{block:<10} {'not run' if problems < 0 else f'{problems} problems'}")
+    for name, count in sorted(macro_types.items()):
+        print(f"{name:<22}{count:>10}{count * SLICES:>10}")
     print()
 
     print("Setup timing at 400 MHz, slow corner, data pins (ps)")
-    for block in ("slice", "regs"):
+    for block, title in (("slice", "shn_llc_slice"), ("llc", "shn_llc")):
         keys = read_keys(build / block / "summary.txt")
-        failed |= float(keys.get("worst_slack_ps", "-1")) < 0
-        print(f"{block:<10} worst slack {keys.get('worst_slack_ps', 'n/a'):>10}"
-              f"   TNS {keys.get('tns_ps', 'n/a'):>12}"
-              f"   failing endpoints {keys.get('failing_endpoints_in_top_1000', 'n/a')}")
+        seconds, peak = usage(build / block / "usage.txt")
+        failed |= not keys or float(keys.get("worst_slack_ps", "-1")) < 0
+        print(f"{title:<16} worst slack {keys.get('worst_slack_ps', 'n/a'):>10}"
+              f"   TNS {keys.get('tns_ps', 'n/a'):>14}"
+              f"   failing endpoints {keys.get('failing_endpoints', 'n/a'):>7}"
+              f"   endpoints {keys.get('endpoints', 'n/a'):>8}"
+              f"   STA {seconds if seconds is not None else 'n/a'} s"
+              f" {f'{peak:.2f}' if peak is not None else 'n/a'} GB")
     print()
-    for block in ("slice", "regs"):
+
+    for block, title in (("slice", "shn_llc_slice"), ("llc", "shn_llc")):
         paths = build / block / "paths.txt"
-        if paths.exists():
-            print(f"Worst endpoints of {block}")
-            print("\n".join(paths.read_text().splitlines()[:16]))
-            print()
+        lines = paths.read_text().splitlines()[1:] if paths.exists() else []
+        failed |= not lines
+        print(f"Ten worst endpoints of {title} (slack ps, stages, start unit, end unit)")
+        for line in lines[:10]:
+            slack, stages, start, end = line.split()[:4]
+            print(f"{float(slack):>9.1f} {int(stages):>4}  {unit_of(start):<22} {unit_of(end):<22}"
+                  f" {start} -> {end}")
+        print()
+
     print("make synth: " + ("FAIL" if failed else "pass"))
     return 1 if failed else 0
 
@@ -158,7 +196,9 @@ def main():
     args = parser.parse_args()
     if args.pnr:
         return pnr_report(args.build, args.tops)
-    return synth_report(args.build)
+    if not args.tops:
+        parser.error("make synth needs the slice units")
+    return synth_report(args.build, args.tops)
 
 
 if __name__ == "__main__":

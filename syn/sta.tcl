@@ -1,8 +1,10 @@
 # ============================================================================
 # sta.tcl : OpenSTA setup timing of a synthesized netlist, slow corner
 # ============================================================================
-# Run as: sta -exit sta.tcl, with STA_NETLIST, STA_TOP and STA_OUT set in the
-# environment.
+# Run as: sta -exit sta.tcl, with STA_NETLIST (a list of netlist files),
+# STA_TOP and STA_OUT set in the environment. STA_LIBS adds timing models
+# of black-box blocks, and STA_MODEL names a timing model to write of the
+# design.
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set out      $::env(STA_OUT)
@@ -24,8 +26,15 @@ foreach lib {
 } {
   read_liberty $platform/lib/NLDM/$lib
 }
+if {[info exists ::env(STA_LIBS)]} {
+  foreach lib $::env(STA_LIBS) {
+    read_liberty $lib
+  }
+}
 
-read_verilog $::env(STA_NETLIST)
+foreach netlist $::env(STA_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(STA_TOP)
 read_sdc [file join [file dirname [info script]] constraints.sdc]
 
@@ -42,13 +51,9 @@ set tns   [sta::total_negative_slack -max]
 
 set fh [open $out/paths.txt w]
 puts $fh [format "%-10s %-8s %-70s %s" slack stages startpoint endpoint]
-set failing 0
 foreach path_end [find_timing_paths -path_delay max -group_path_count 1000 \
                     -endpoint_path_count 1 -sort_by_slack] {
   set slack [sta::format_time [$path_end slack] 1]
-  if {$slack < 0} {
-    incr failing
-  }
   # The pins run from the endpoint back to the clock source. The launching
   # flop's clock pin names a register startpoint, and every cell output
   # pin is one stage.
@@ -72,8 +77,16 @@ close $fh
 set fh [open $out/summary.txt w]
 puts $fh [format "worst_slack_ps %.1f" $worst]
 puts $fh [format "tns_ps %.1f" $tns]
-puts $fh "failing_endpoints_in_top_1000 $failing"
+puts $fh "failing_endpoints [sta::endpoint_violation_count max]"
+puts $fh "endpoints [sta::endpoint_count]"
 close $fh
 
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/worst_paths.txt
+
+# The slice is timed whole from its netlist. The full build holds eight
+# copies of it, which together do not fit in memory, so the top level is
+# timed against a model of the slice boundary written here.
+if {[info exists ::env(STA_MODEL)] && $::env(STA_MODEL) ne ""} {
+  write_timing_model -library_name $::env(STA_TOP) $::env(STA_MODEL)
+}

@@ -1,15 +1,21 @@
 # ============================================================================
-# synth.tcl : Yosys synthesis of one module to ASAP7 cells
+# synth.tcl : Yosys synthesis to ASAP7 cells
 # ============================================================================
-# Run as: yosys -c synth.tcl, with SYN_TOP, SYN_PARAMS, SYN_FLIST, SYN_SRC,
-# SYN_OUT and SYN_BLACKBOX set in the environment.
+# Run as: yosys -c synth.tcl, with SYN_STEP, SYN_TOP, SYN_OUT and, by step,
+# SYN_PARAMS, SYN_FLIST, SYN_SRC, SYN_RTLIL, SYN_BLACKBOX and
+# SYN_MEMORY_MAX_BITS set in the environment.
+#
+#   split  elaborate SYN_TOP, flatten each unit below it, write design.il
+#   map    map one module of SYN_RTLIL, the modules of SYN_BLACKBOX empty
+#   full   elaborate and map SYN_TOP, the modules of SYN_BLACKBOX empty
 
 yosys -import
 
+set step      $::env(SYN_STEP)
 set top       $::env(SYN_TOP)
-set src       $::env(SYN_SRC)
 set out       $::env(SYN_OUT)
 set platform  $::env(FLOW_HOME)/platforms/asap7
+set blackbox  [expr {[info exists ::env(SYN_BLACKBOX)] ? $::env(SYN_BLACKBOX) : ""}]
 
 # ----------------------------------------------------------------------------
 # Libraries
@@ -45,39 +51,65 @@ foreach macro $macros {
 # ----------------------------------------------------------------------------
 # Read
 # ----------------------------------------------------------------------------
-set slang_args [list -D SYNTHESIS -D SHN_ASAP7 --keep-hierarchy --ignore-assertions \
-  -I $src/rtl/include --top $top]
-foreach {name value} $::env(SYN_PARAMS) {
-  lappend slang_args -G $name=$value
-}
-foreach macro $macros {
-  lappend slang_args --blackboxed-module $macro
-}
-foreach module $::env(SYN_BLACKBOX) {
-  lappend slang_args --blackboxed-module $module
-}
-set fh [open $::env(SYN_FLIST) r]
-foreach line [split [read $fh] "\n"] {
-  if {[string match rtl/*.v $line]} {
-    lappend slang_args $src/$line
+if {$step eq "map"} {
+  read_rtlil $::env(SYN_RTLIL)
+} else {
+  set src $::env(SYN_SRC)
+  set slang_args [list -D SYNTHESIS -D SHN_ASAP7 --keep-hierarchy --ignore-assertions \
+    -I $src/rtl/include --top $top]
+  foreach {name value} $::env(SYN_PARAMS) {
+    lappend slang_args -G $name=$value
   }
+  foreach macro $macros {
+    lappend slang_args --blackboxed-module $macro
+  }
+  foreach module $blackbox {
+    lappend slang_args --blackboxed-module $module
+  }
+  set fh [open $::env(SYN_FLIST) r]
+  foreach line [split [read $fh] "\n"] {
+    if {[string match rtl/*.v $line]} {
+      lappend slang_args $src/$line
+    }
+  }
+  close $fh
+  lappend slang_args $src/rtl/common/shn_ram_1rw_asap7.v $src/rtl/common/shn_ram_1r1w_asap7.v
+  read_slang {*}$slang_args
+  setattr -unset init
 }
-close $fh
-lappend slang_args $src/rtl/common/shn_ram_1rw_asap7.v $src/rtl/common/shn_ram_1r1w_asap7.v
-
-read_slang {*}$slang_args
-setattr -unset init
 hierarchy -check -top $top
 
 # ----------------------------------------------------------------------------
-# Hierarchy
+# Split into units
 # ----------------------------------------------------------------------------
-# The units directly below the top keep their boundaries for the per-unit
-# count, and everything below a unit is flattened into it.
+# Every unit directly below the top is flattened into one module named after
+# its own RTL module, and the units are then mapped one by one.
 
-foreach module [tee -q -s result.string select -list-mod *] {
-  if {[regexp {\$[A-Za-z0-9_]+\.u_[A-Za-z0-9_]+$} $module]} {
-    setattr -mod -set keep_hierarchy 1 $module
+if {$step eq "split"} {
+  set units {}
+  foreach module [tee -q -s result.string select -list-mod *] {
+    if {[regexp "^(\[A-Za-z0-9_\]+)\\\$$top\\.u_\[A-Za-z0-9_\]+\$" $module -> name]} {
+      setattr -mod -set keep_hierarchy 1 $module
+      lappend units [list $module $name]
+    }
+  }
+  flatten
+  opt_clean
+  set fh [open $out/units.txt w]
+  foreach unit $units {
+    lassign $unit module name
+    yosys rename $module $name
+    chtype -map $module $name $top
+    puts $fh $name
+  }
+  close $fh
+  write_rtlil $out/design.il
+  return
+}
+
+foreach module $blackbox {
+  if {$step eq "map"} {
+    blackbox $module
   }
 }
 
@@ -89,7 +121,7 @@ synth -top $top -flatten -noabc -run :fine \
 
 # Flop arrays up to the flow's limit are accepted, and anything larger must
 # have been mapped to macros by the RAM wrappers.
-set memory_max_bits 8192
+set memory_max_bits $::env(SYN_MEMORY_MAX_BITS)
 set fh [open $out/memories.txt w]
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$path eq ""} {
@@ -112,6 +144,7 @@ chformal -remove
 delete t:\$print
 opt -purge
 yosys rename -wire
+tee -o $out/generic.txt stat
 
 # ----------------------------------------------------------------------------
 # Technology mapping
@@ -124,13 +157,21 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-# The netlist check needs function only, so SYN_FAST maps with ABC's
-# default script, which takes minutes where the delay script takes hours.
-if {[info exists ::env(SYN_FAST)] && $::env(SYN_FAST)} {
+# The mapping is ABC's delay-oriented mapper (&nf) with the buffering and
+# gate sizing of the flow's delay script, but without its structural choice
+# rounds (&dch, &synch2). One &synch2 round alone made the tracker's run
+# take 42 minutes, where &nf, buffering and sizing take under 3 minutes. The
+# netlist check needs function only, so SYN_FAST maps with ABC's default
+# script.
+set script [open $out/abc.script w]
+puts $script [join {
+  "&get -n" "&st" "&nf" "&put"
+  "buffer -c" "topo" "stime -c" "upsize -c" "dnsize -c"} "\n"]
+close $script
+if {[info exists ::env(SYN_FAST)] && $::env(SYN_FAST) eq "1"} {
   abc {*}$lib_args {*}$dont_use
 } else {
-  abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use \
-    -constr $out/abc.constr -D 2500
+  abc -script $out/abc.script {*}$lib_args {*}$dont_use -constr $out/abc.constr
 }
 
 splitnets
@@ -145,4 +186,31 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 # check problems can still be timed. report.py counts the problems.
 tee -o $out/stat.txt stat {*}$lib_args
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+
+# OpenSTA reads no parameter list on an instance, so the parameters of the
+# black-box instances are dropped from the netlist.
+if {$blackbox ne ""} {
+  set fh [open $out/netlist.v r]
+  set lines [split [read $fh] "\n"]
+  close $fh
+  set kept {}
+  set in_params 0
+  foreach line $lines {
+    if {[regexp {^(\s*\S+) #\($} $line -> head]} {
+      set in_params 1
+      continue
+    }
+    if {$in_params && [regexp {^\s*\) (.*)$} $line -> tail]} {
+      set in_params 0
+      lappend kept "$head $tail"
+      continue
+    }
+    if {!$in_params} {
+      lappend kept $line
+    }
+  }
+  set fh [open $out/netlist.v w]
+  puts -nonewline $fh [join $kept "\n"]
+  close $fh
+}
 tee -o $out/check.txt check -mapped
