@@ -27,7 +27,6 @@ GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 
 SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
                 shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress
 SYNTH_JOBS   ?= 2
-MEMORY_MAX   := $(shell sed -n 's/^export SYNTH_MEMORY_MAX_BITS *= *\([0-9]*\).*/\1/p' $(CURDIR)/config.mk)
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
 # its units one by one, each from config.mk and constraints.sdc.
@@ -63,7 +62,7 @@ define yosys_run
 	mkdir -p $(BUILD)/$(1)
 	SYN_STEP=$(6) SYN_FAST=$(5) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_BLACKBOX="$(4)" \
 	  SYN_FLIST=$(SRC)/$(FLIST) SYN_SRC=$(SRC) SYN_OUT=$(BUILD)/$(1) \
-	  SYN_RTLIL=$(BUILD)/split/design.il SYN_MEMORY_MAX_BITS=$(MEMORY_MAX) \
+	  SYN_RTLIL=$(BUILD)/split/design.il \
 	  /usr/bin/time -f "%e s %M kB" -o $(BUILD)/$(1)/usage.txt \
 	  yosys -q -l $(BUILD)/$(1)/yosys.log -c $(CURDIR)/synth.tcl > /dev/null
 endef
@@ -79,7 +78,6 @@ UNIT_NETLISTS := $(foreach unit,$(SLICE_UNITS),$(BUILD)/unit/$(unit)/netlist.v)
 SLICE_NETLIST := $(BUILD)/unit/shn_llc_slice/netlist.v $(UNIT_NETLISTS)
 
 synth: snapshot
-	test -n "$(MEMORY_MAX)"
 	rm -rf $(BUILD)/split $(BUILD)/unit $(BUILD)/slice $(BUILD)/regs $(BUILD)/top $(BUILD)/llc
 	$(MAKE) -j$(SYNTH_JOBS) $(BUILD)/slice/summary.txt $(BUILD)/llc/summary.txt
 	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) $(SLICE_UNITS) | tee $(BUILD)/report.txt

@@ -2,8 +2,8 @@
 # synth.tcl : Yosys synthesis to ASAP7 cells
 # ============================================================================
 # Run as: yosys -c synth.tcl, with SYN_STEP, SYN_TOP, SYN_OUT and, by step,
-# SYN_PARAMS, SYN_FLIST, SYN_SRC, SYN_RTLIL, SYN_BLACKBOX and
-# SYN_MEMORY_MAX_BITS set in the environment.
+# SYN_PARAMS, SYN_FLIST, SYN_SRC, SYN_RTLIL and SYN_BLACKBOX set in the
+# environment.
 #
 #   split  elaborate SYN_TOP, flatten each unit below it, write design.il
 #   map    map one module of SYN_RTLIL, the modules of SYN_BLACKBOX empty
@@ -121,7 +121,7 @@ synth -top $top -flatten -noabc -run :fine \
 
 # Flop arrays up to the flow's limit are accepted, and anything larger must
 # have been mapped to macros by the RAM wrappers.
-set memory_max_bits $::env(SYN_MEMORY_MAX_BITS)
+set memory_max_bits 8192
 set fh [open $out/memories.txt w]
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$path eq ""} {
