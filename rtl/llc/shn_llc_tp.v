@@ -393,6 +393,35 @@ module shn_llc_tp #(
   assign tp_t1_valid = t1_valid_q;
   assign tp_t1_set   = t1_set;
 
+  // The set index is registered once more for each group of eight tag ways,
+  // for the PLRU RAM and for the sharer RAM. One flop for all of them would
+  // drive the read address pins of every tag, PLRU and sharer macro. The
+  // copies are kept apart in synthesis, which would otherwise merge them.
+  localparam TAG_GROUPS = (NUM_WAYS > 8) ? NUM_WAYS / 8 : 1;
+  localparam GROUP_W = TAG_ROW_W / TAG_GROUPS;
+  wire [SET_W-1:0] iss_set = tk_iss_laddr[SET_W-1:0];
+
+  reg  [SET_W-1:0] plru_rset_q;
+  reg  [SET_W-1:0] shr_rset_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_rset_q <= {SET_W{1'b0}};
+    end else if (tk_iss_valid) begin
+      plru_rset_q <= iss_set;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shr_rset_q <= {SET_W{1'b0}};
+    end else if (tk_iss_valid) begin
+      shr_rset_q <= iss_set;
+    end
+  end
+
   wire tag_we;
   wire [SET_W-1:0] tag_wset;
   wire [TAG_ROW_W-1:0] tag_wrow;
@@ -400,20 +429,36 @@ module shn_llc_tp #(
   wire [TAG_ROW_W-1:0] tag_rrow;
   wire [PLRU_W-1:0] plru_rrow;
 
-  shn_ram_1r1w #(
-      .DEPTH  (NUM_SETS),
-      .WIDTH  (TAG_ROW_W),
-      .WMASK_W(1)
-  ) u_tag_ram (
-      .clk  (clk),
-      .re   (t1_valid_q),
-      .raddr(t1_set),
-      .rdata(tag_rrow),
-      .we   (tag_we),
-      .waddr(tag_wset),
-      .wdata(tag_wrow),
-      .wmask(1'b1)
-  );
+  genvar group;
+  generate
+    for (group = 0; group < TAG_GROUPS; group = group + 1) begin : g_tag
+      reg [SET_W-1:0] rset_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rset_q <= {SET_W{1'b0}};
+        end else if (tk_iss_valid) begin
+          rset_q <= iss_set;
+        end
+      end
+
+      shn_ram_1r1w #(
+          .DEPTH  (NUM_SETS),
+          .WIDTH  (GROUP_W),
+          .WMASK_W(1)
+      ) u_tag_ram (
+          .clk  (clk),
+          .re   (t1_valid_q),
+          .raddr(rset_q),
+          .rdata(tag_rrow[group*GROUP_W+:GROUP_W]),
+          .we   (tag_we),
+          .waddr(tag_wset),
+          .wdata(tag_wrow[group*GROUP_W+:GROUP_W]),
+          .wmask(1'b1)
+      );
+    end
+  endgenerate
 
   shn_ram_1r1w #(
       .DEPTH  (NUM_SETS),
@@ -422,7 +467,7 @@ module shn_llc_tp #(
   ) u_plru_ram (
       .clk  (clk),
       .re   (t1_valid_q),
-      .raddr(t1_set),
+      .raddr(plru_rset_q),
       .rdata(plru_rrow),
       .we   (tag_we),
       .waddr(tag_wset),
@@ -431,7 +476,7 @@ module shn_llc_tp #(
   );
 
   assign sd_rd_en  = t1_valid_q;
-  assign sd_rd_set = t1_set;
+  assign sd_rd_set = shr_rset_q;
 
   // ---------------------------------------------------------------------------
   // T2
