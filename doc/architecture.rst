@@ -242,6 +242,10 @@ invalid way first, then tree-PLRU among the unheld ways with no owned words,
 then tree-PLRU among the unheld ways. A miss with no unheld way, or with a
 valid victim and no free victim buffer, parks.
 
+A line is in S exactly when its sharer vector is not empty. T3 keeps the two
+consistent on every write, and the eviction decides the back-invalidation from
+the victim's state alone, so the sharer row only supplies the Inv targets.
+
 5 Holds, parking and replay
 ===========================
 

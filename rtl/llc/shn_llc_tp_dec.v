@@ -257,7 +257,10 @@ module shn_llc_tp_dec #(
   wire vic_need_vb = vic_valid;
   wire vic_need_read = vic_valid && (vic_dirty || (vic_owned != {WORDS{1'b0}}));
   wire vic_need_own = vic_valid && (vic_owned != {WORDS{1'b0}});
-  wire vic_need_inv = vic_valid && (vic_shr != {NUM_CLIENTS{1'b0}});
+  // A line is in S exactly when its sharer vector is not empty, so the state
+  // alone decides the back-invalidation and the sharer row mux only feeds the
+  // job vector.
+  wire vic_need_inv = (vic_state == LS_S);
 
   reg [LS_W-1:0] n_state;
   reg [WORDS-1:0] n_owned;

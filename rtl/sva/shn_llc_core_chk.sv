@@ -110,18 +110,25 @@ NUM_SETS
   // ---------------------------------------------------------------------------
   // Line state written by T3
   // ---------------------------------------------------------------------------
-  // Owned words and sharers never coexist, and no tag sits in two ways.
+  // Owned words and sharers never coexist, a line is in S exactly when it
+  // has sharers, and no tag sits in two ways.
 
   logic row_own_shr_bad;
+  logic row_s_shr_bad;
   logic row_dup_tag;
   always_comb begin
     row_own_shr_bad = 1'b0;
+    row_s_shr_bad = 1'b0;
     row_dup_tag = 1'b0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if ((tag_wrow[w*TE_W+TE_ST_LSB+:LS_W] != LS_I) &&
           (tag_wrow[w*TE_W+TE_OWN_LSB+:WORDS] != '0) &&
           (shr_wrow[w*NUM_CLIENTS+:NUM_CLIENTS] != '0)) begin
         row_own_shr_bad = 1'b1;
+      end
+      if ((tag_wrow[w*TE_W+TE_ST_LSB+:LS_W] == LS_S) !=
+          (shr_wrow[w*NUM_CLIENTS+:NUM_CLIENTS] != '0)) begin
+        row_s_shr_bad = 1'b1;
       end
       for (int v = w + 1; v < NUM_WAYS; v++) begin
         if ((tag_wrow[w*TE_W+TE_ST_LSB+:LS_W] != LS_I) &&
@@ -136,6 +143,10 @@ NUM_SETS
   a_own_xor_shr :
   assert property (tag_we && init_done |-> !row_own_shr_bad)
   else $error("line written with owned words and sharers");
+
+  a_s_iff_sharers :
+  assert property (tag_we && init_done |-> !row_s_shr_bad)
+  else $error("line written in S without sharers, or with sharers outside S");
 
   a_no_dup_tag :
   assert property (tag_we && init_done |-> !row_dup_tag)

@@ -205,6 +205,7 @@ module tb_slice;
   int errors = 0;
   int cycle = 0;
   int fwd_count[8];
+  int inv_lines[logic [LADDR_W-1:0]];
   int proto_logs = 0;
   int ce_logs = 0;
   int ue_logs = 0;
@@ -519,6 +520,7 @@ module tb_slice;
       automatic logic [5:0] trk = lnk_fwd_flit[FWD_TRK_LSB+:6];
       automatic bit any_owned = 1'b0;
       fwd_count[op]++;
+      if (op == FWD_INV) inv_lines[la] = inv_lines.exists(la) ? inv_lines[la] + 1 : 1;
       for (int w = 0; w < WORDS; w++) if (words[w] && owns(c, la, w)) any_owned = 1'b1;
       case (op)
         FWD_INV: send_rsp(c, RSP_INVACK, trk, words);
@@ -1186,7 +1188,7 @@ module tb_slice;
       int c0;
       int t0;
       t0 = tpar_logs;
-      dut.u_tp.u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
+      dut.u_tp.g_tag[0].u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
       c0 = commits;
       do_req(0, REQ_V, lp, wbit(0), '0, '0, r);
       repeat (5) @(posedge clk);
@@ -1196,7 +1198,7 @@ module tb_slice;
         fail($sformatf("tag parity: %0d logs, set %0d", tpar_logs - t0, tpar_set));
       else if (commits != c0) fail("tag parity: refused request reported at T3");
       else $display("[%0d] ok   tag parity error refused and logged", cycle);
-      dut.u_tp.u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
+      dut.u_tp.g_tag[0].u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
       expect_word(0, lp, 0, mem_line(lp) [31:0], "ReqV after the parity repair");
     end
 
@@ -1343,6 +1345,64 @@ module tb_slice;
                        word_of(rs.data, 1)));
       else if (proto_logs != logs0) fail("ReqS behind a word hold: unexpected owner answer");
       else $display("[%0d] ok   ReqS waits for a word hold on its line", cycle);
+    end
+
+    // 33: a miss parks on the park hold of an older request to another word
+    // of its line. No victim buffer is free while the older miss passes T3,
+    // and one is free again when the younger one does.
+    begin
+      logic [LADDR_W-1:0] lm = 'h505;
+      logic [31:0] v;
+      int t_a;
+      int t_b;
+      int parks0;
+      result_t ra;
+      result_t rb;
+      for (int k = 1; k <= NUM_WAYS; k++) read_word(0, LADDR_W'(lm + k * NUM_SETS), 0, v);
+      repeat (20) @(posedge clk);
+      parks0 = vb_parks;
+      force dut.ms_vb_free = 1'b0;
+      send_req(1, REQ_V, lm, wbit(0), '0, '0, 3'd0, 1'b0, t_a);
+      send_req(2, REQ_V, lm, wbit(5), '0, '0, 3'd0, 1'b0, t_b);
+      for (int t = 0; t < 100 && vb_parks == parks0; t++) @(posedge clk);
+      release dut.ms_vb_free;
+      wait_result(1, t_a, ra);
+      wait_result(2, t_b, rb);
+      if (word_of(
+              ra.data, 0
+          ) !== mem_line(
+              lm
+          ) [31:0] || word_of(
+              rb.data, 5
+          ) !== mem_line(
+              lm
+          ) [5*32+:32])
+        fail($sformatf("line park: RspV %08h %08h", word_of(ra.data, 0), word_of(rb.data, 5)));
+      else if (vb_parks != parks0 + 1)
+        fail($sformatf("line park: %0d victim buffer parks", vb_parks - parks0));
+      else if (first_dat_cycle[key(2, t_b)] <= first_dat_cycle[key(1, t_a)])
+        fail("line park: younger miss completed before the older parked one");
+      else $display("[%0d] ok   miss parks on an older park hold of its line", cycle);
+    end
+
+    // 34: an evicted S line is back-invalidated and a written V line is not
+    if (SHARERS != 0) begin
+      logic [LADDR_W-1:0] ls = 'h506;
+      logic [LADDR_W-1:0] lv = 'h516;
+      logic [31:0] v;
+      do_req(3, REQ_S, ls, '1, '0, '0, r);
+      if (!r.is_dat || r.dat_op != DAT_RSPS) fail("S eviction: no RspS");
+      read_word(0, lv, 0, v);
+      write_word(1, lv, 2, 32'h5160_0002, 4'hF);
+      inv_lines.delete(ls);
+      inv_lines.delete(lv);
+      for (int k = 2; k < 2 + 2 * NUM_WAYS; k++) read_word(0, LADDR_W'(ls + k * NUM_SETS), 0, v);
+      if (!inv_lines.exists(ls) || inv_lines[ls] != 1)
+        fail($sformatf(
+             "S eviction: %0d Inv for the S line", inv_lines.exists(ls) ? inv_lines[ls] : 0));
+      else if (inv_lines.exists(lv)) fail("V eviction: Inv sent for a line without sharers");
+      else $display("[%0d] ok   evicted S line back-invalidated, V line not", cycle);
+      expect_word(2, lv, 2, 32'h5160_0002, "written line after eviction");
     end
 
     // every commit report counts once as a hit or a miss
