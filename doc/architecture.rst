@@ -139,7 +139,7 @@ to the first DAT flit, within the 16 that the interface specification allows.
      - Arbitration (S2), set spacing (S3), data-unit room (S1)
    * - 4
      - T1
-     - Tag, sharer and PLRU RAM reads
+     - Tag, sharer and PLRU RAM reads, issue fields read from the tracker
    * - 5
      - T2
      - Way compare, parity, hit, victim choice, hold lookup, B1
@@ -167,6 +167,13 @@ to the first DAT flit, within the 16 that the interface specification allows.
 
 Stages may be added for timing as long as the bypasses cover every stage
 between a read and its write.
+
+Issue registers only the pick, the pass kind, the opcode and the line
+address, which the response reservation and the RAM read addresses need in
+that cycle. The other fields of the pass are read from the tracker entry in
+T1 through the registered pick, so the wide field mux does not follow the age
+order in one cycle. The entry cannot change in between, because a freed entry
+is written again no earlier than the end of T1.
 
 4 Tag pipeline
 ==============

@@ -326,7 +326,25 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // Issue to T1
   // ---------------------------------------------------------------------------
-  wire [RB_W-1:0] iss_bundle = {
+  // The tracker presents the pass kind, opcode and line address in the issue
+  // cycle and the other fields in T1, where they join the registered head.
+  localparam HEAD_W = TRK_W + PASS_W + 1 + 3 + LADDR_W;
+
+  reg t1_valid_q;
+  reg t2_valid_q;
+  reg t3_valid_q;
+  reg [HEAD_W-1:0] t1_head_q;
+  reg [RB_W-1:0] t2_rb_q;
+  reg [RB_W-1:0] t3_rb_q;
+
+  wire [TRK_W-1:0] t1_trk;
+  wire [PASS_W-1:0] t1_pass;
+  wire t1_replay;
+  wire [2:0] t1_op;
+  wire [LADDR_W-1:0] t1_laddr;
+  assign {t1_laddr, t1_op, t1_replay, t1_pass, t1_trk} = t1_head_q;
+
+  wire [RB_W-1:0] t1_bundle = {
     tk_iss_apois,
     tk_iss_way,
     tk_iss_fpois,
@@ -340,28 +358,21 @@ module shn_llc_tp #(
     tk_iss_amo_size,
     tk_iss_amo_op,
     tk_iss_src,
-    tk_iss_laddr,
+    t1_laddr,
     tk_iss_wmask,
-    tk_iss_op,
+    t1_op,
     tk_iss_reported,
-    tk_iss_replay,
-    tk_iss_pass,
-    tk_iss_trk
+    t1_replay,
+    t1_pass,
+    t1_trk
   };
-
-  reg t1_valid_q;
-  reg t2_valid_q;
-  reg t3_valid_q;
-  reg [RB_W-1:0] t1_rb_q;
-  reg [RB_W-1:0] t2_rb_q;
-  reg [RB_W-1:0] t3_rb_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t1_valid_q <= 1'b0;
       t2_valid_q <= 1'b0;
       t3_valid_q <= 1'b0;
-      t1_rb_q    <= {RB_W{1'b0}};
+      t1_head_q  <= {HEAD_W{1'b0}};
       t2_rb_q    <= {RB_W{1'b0}};
       t3_rb_q    <= {RB_W{1'b0}};
     end else begin
@@ -369,10 +380,10 @@ module shn_llc_tp #(
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
       if (tk_iss_valid) begin
-        t1_rb_q <= iss_bundle;
+        t1_head_q <= {tk_iss_laddr, tk_iss_op, tk_iss_replay, tk_iss_pass, tk_iss_trk};
       end
       if (t1_valid_q) begin
-        t2_rb_q <= t1_rb_q;
+        t2_rb_q <= t1_bundle;
       end
       if (t2_valid_q) begin
         t3_rb_q <= t2_rb_q;
@@ -388,7 +399,7 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // T1: RAM reads
   // ---------------------------------------------------------------------------
-  wire [SET_W-1:0] t1_set = t1_rb_q[RB_LADDR+:SET_W];
+  wire [SET_W-1:0] t1_set = t1_laddr[SET_W-1:0];
 
   assign tp_t1_valid = t1_valid_q;
   assign tp_t1_set   = t1_set;

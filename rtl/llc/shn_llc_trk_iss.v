@@ -40,11 +40,6 @@ module shn_llc_trk_iss #(
     fpois_all,
     way_all,
     apois_all,
-    bt_valid,
-    bt_trk,
-    bt_chunk,
-    bt_poison,
-    bt_err,
     look_idx,
     look_older,
     iss_sel,
@@ -110,11 +105,6 @@ module shn_llc_trk_iss #(
   input wire [NT*GRANULES-1:0] fpois_all;
   input wire [NT*WAY_W-1:0] way_all;
   input wire [NT*GRANULES-1:0] apois_all;
-  input wire bt_valid;
-  input wire [TRK_W-1:0] bt_trk;
-  input wire [CHUNK_IDX_W-1:0] bt_chunk;
-  input wire [3:0] bt_poison;
-  input wire bt_err;
   input wire [TRK_W-1:0] look_idx;
   output wire [NT-1:0] look_older;
   output wire [NT-1:0] iss_sel;
@@ -193,53 +183,94 @@ module shn_llc_trk_iss #(
   );
 
   // ---------------------------------------------------------------------------
-  // Issue fields
+  // Issue head
   // ---------------------------------------------------------------------------
+  // The pass kind, opcode and line address leave in the issue cycle, because
+  // the response reservation and the RAM read addresses need them then.
   assign tk_iss_valid = (iss_sel != {NT{1'b0}});
 
+  reg head_commit;
+  reg head_install;
   integer k;
   always @(*) begin
-    tk_iss_trk = {TRK_W{1'b0}};
+    tk_iss_trk    = {TRK_W{1'b0}};
+    tk_iss_op     = 3'd0;
+    tk_iss_laddr  = {LADDR_W{1'b0}};
+    tk_iss_replay = 1'b0;
+    head_commit   = 1'b0;
+    head_install  = 1'b0;
     for (k = 0; k < NT; k = k + 1) begin
       if (iss_sel[k]) begin
-        tk_iss_trk = tk_iss_trk | k[TRK_W-1:0];
+        tk_iss_trk    = tk_iss_trk | k[TRK_W-1:0];
+        tk_iss_op     = tk_iss_op | op_all[k*3+:3];
+        tk_iss_laddr  = tk_iss_laddr | laddr_all[k*LADDR_W+:LADDR_W];
+        tk_iss_replay = tk_iss_replay || (st_all[k*TS_W+:TS_W] == TS_PARK);
+        head_commit   = head_commit || (st_all[k*TS_W+:TS_W] == TS_COMMIT);
+        head_install  = head_install || inst_now[k];
       end
     end
-  end
-
-  wire [TS_W-1:0] iss_st = st_all[tk_iss_trk*TS_W+:TS_W];
-
-  always @(*) begin
-    if (iss_st == TS_COMMIT) begin
+    if (head_commit) begin
       tk_iss_pass = PASS_COMMIT;
-    end else if (inst_now[tk_iss_trk]) begin
+    end else if (head_install) begin
       tk_iss_pass = PASS_INSTALL;
     end else begin
       tk_iss_pass = PASS_REQ;
     end
-    tk_iss_replay    = (iss_st == TS_PARK);
-    tk_iss_reported  = reported_all[tk_iss_trk];
-    tk_iss_op        = op_all[tk_iss_trk*3+:3];
-    tk_iss_wmask     = wmask_all[tk_iss_trk*WORDS+:WORDS];
-    tk_iss_laddr     = laddr_all[tk_iss_trk*LADDR_W+:LADDR_W];
-    tk_iss_src       = src_all[tk_iss_trk*CLIENT_W+:CLIENT_W];
-    tk_iss_amo_op    = amo_op_all[tk_iss_trk*3+:3];
-    tk_iss_amo_size  = amo_size_all[tk_iss_trk];
-    tk_iss_be        = be_all[tk_iss_trk*LINE_BYTES+:LINE_BYTES];
-    tk_iss_fwd_words = fwd_all[tk_iss_trk*WORDS+:WORDS];
-    tk_iss_notown    = notown_all[tk_iss_trk*WORDS+:WORDS];
-    tk_iss_keeps     = keeps_all[tk_iss_trk];
-    tk_iss_sowner    = sown_all[tk_iss_trk*CLIENT_W+:CLIENT_W];
-    tk_iss_wbmiss    = wbmiss_all[tk_iss_trk*WORDS+:WORDS];
-    tk_iss_fill_err  = fill_err_all[tk_iss_trk];
-    tk_iss_fpois     = fpois_all[tk_iss_trk*GRANULES+:GRANULES];
-    // the last fill beat may land in the cycle its install pass issues
-    if (bt_valid && (bt_trk == tk_iss_trk)) begin
-      tk_iss_fill_err = tk_iss_fill_err || bt_err;
-      tk_iss_fpois[bt_chunk*4+:4] = tk_iss_fpois[bt_chunk*4+:4] | bt_poison | {4{bt_err}};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue body
+  // ---------------------------------------------------------------------------
+  // The other fields follow in the next cycle (T1), read through the
+  // registered pick, so the wide field mux is not behind the age order. An
+  // entry keeps them until then: a ReqV install pass frees its entry as it
+  // issues, but a new request can be written into it no earlier than the end
+  // of T1, and the last fill beat of an install pass has been written by then.
+  reg [NT-1:0] sel_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q <= {NT{1'b0}};
+    end else begin
+      sel_q <= iss_sel;
     end
-    tk_iss_way   = way_all[tk_iss_trk*WAY_W+:WAY_W];
-    tk_iss_apois = apois_all[tk_iss_trk*GRANULES+:GRANULES];
+  end
+
+  integer b;
+  always @(*) begin
+    tk_iss_reported  = 1'b0;
+    tk_iss_wmask     = {WORDS{1'b0}};
+    tk_iss_src       = {CLIENT_W{1'b0}};
+    tk_iss_amo_op    = 3'd0;
+    tk_iss_amo_size  = 1'b0;
+    tk_iss_be        = {LINE_BYTES{1'b0}};
+    tk_iss_fwd_words = {WORDS{1'b0}};
+    tk_iss_notown    = {WORDS{1'b0}};
+    tk_iss_keeps     = 1'b0;
+    tk_iss_sowner    = {CLIENT_W{1'b0}};
+    tk_iss_wbmiss    = {WORDS{1'b0}};
+    tk_iss_fill_err  = 1'b0;
+    tk_iss_fpois     = {GRANULES{1'b0}};
+    tk_iss_way       = {WAY_W{1'b0}};
+    tk_iss_apois     = {GRANULES{1'b0}};
+    for (b = 0; b < NT; b = b + 1) begin
+      if (sel_q[b]) begin
+        tk_iss_reported  = tk_iss_reported || reported_all[b];
+        tk_iss_wmask     = tk_iss_wmask | wmask_all[b*WORDS+:WORDS];
+        tk_iss_src       = tk_iss_src | src_all[b*CLIENT_W+:CLIENT_W];
+        tk_iss_amo_op    = tk_iss_amo_op | amo_op_all[b*3+:3];
+        tk_iss_amo_size  = tk_iss_amo_size || amo_size_all[b];
+        tk_iss_be        = tk_iss_be | be_all[b*LINE_BYTES+:LINE_BYTES];
+        tk_iss_fwd_words = tk_iss_fwd_words | fwd_all[b*WORDS+:WORDS];
+        tk_iss_notown    = tk_iss_notown | notown_all[b*WORDS+:WORDS];
+        tk_iss_keeps     = tk_iss_keeps || keeps_all[b];
+        tk_iss_sowner    = tk_iss_sowner | sown_all[b*CLIENT_W+:CLIENT_W];
+        tk_iss_wbmiss    = tk_iss_wbmiss | wbmiss_all[b*WORDS+:WORDS];
+        tk_iss_fill_err  = tk_iss_fill_err || fill_err_all[b];
+        tk_iss_fpois     = tk_iss_fpois | fpois_all[b*GRANULES+:GRANULES];
+        tk_iss_way       = tk_iss_way | way_all[b*WAY_W+:WAY_W];
+        tk_iss_apois     = tk_iss_apois | apois_all[b*GRANULES+:GRANULES];
+      end
+    end
   end
 
 endmodule
