@@ -98,7 +98,8 @@ and connects the others.
    * - shn_llc_trk_rsp
      - RSP and DAT response arbitration, victim buffer release
    * - shn_llc_tp
-     - Tag walk after reset, issue to T1, stage registers, tag and PLRU RAMs
+     - Tag walk after reset, issue to T1, stage registers, one set-index
+       register per RAM group, tag and PLRU RAMs
    * - shn_llc_tp_t2
      - B1 bypass, way compare, parity, victim choice, T2 to T3 registers
    * - shn_llc_tp_t3
