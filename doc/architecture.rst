@@ -98,7 +98,8 @@ and connects the others.
    * - shn_llc_trk_rsp
      - RSP and DAT response arbitration, victim buffer release
    * - shn_llc_tp
-     - Tag walk after reset, issue to T1, stage registers, tag and PLRU RAMs
+     - Tag walk after reset, issue to T1, stage registers, one set-index
+       register per RAM group, tag and PLRU RAMs
    * - shn_llc_tp_t2
      - B1 bypass, way compare, parity, victim choice, T2 to T3 registers
    * - shn_llc_tp_t3
@@ -139,7 +140,7 @@ to the first DAT flit, within the 16 that the interface specification allows.
      - Arbitration (S2), set spacing (S3), data-unit room (S1)
    * - 4
      - T1
-     - Tag, sharer and PLRU RAM reads
+     - Tag, sharer and PLRU RAM reads, issue fields read from the tracker
    * - 5
      - T2
      - Way compare, parity, hit, victim choice, hold lookup, B1
@@ -167,6 +168,13 @@ to the first DAT flit, within the 16 that the interface specification allows.
 
 Stages may be added for timing as long as the bypasses cover every stage
 between a read and its write.
+
+Issue registers only the pick, the pass kind, the opcode and the line
+address, which the response reservation and the RAM read addresses need in
+that cycle. The other fields of the pass are read from the tracker entry in
+T1 through the registered pick, so the wide field mux does not follow the age
+order in one cycle. The entry cannot change in between, because a freed entry
+is written again no earlier than the end of T1.
 
 4 Tag pipeline
 ==============
@@ -241,6 +249,10 @@ miss to the set therefore never picks the same way. Victim choice takes an
 invalid way first, then tree-PLRU among the unheld ways with no owned words,
 then tree-PLRU among the unheld ways. A miss with no unheld way, or with a
 valid victim and no free victim buffer, parks.
+
+A line is in S exactly when its sharer vector is not empty. T3 keeps the two
+consistent on every write, and the eviction decides the back-invalidation from
+the victim's state alone, so the sharer row only supplies the Inv targets.
 
 5 Holds, parking and replay
 ===========================
