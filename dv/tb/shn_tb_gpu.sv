@@ -143,6 +143,20 @@ module shn_tb_gpu #(
   // statistics for the atomic-rate target
   longint unsigned n_amo_rsp = 0;
 
+  // test hook: a log of the responses the L1 sees
+  typedef struct {
+    longint          t;
+    bit [2:0]        op;
+    bit [7:0]        id;
+    bit [45:0]       laddr;
+    bit              err;
+    bit              poison;
+    bit              install;
+    bit [LINE_W-1:0] data;
+  } seen_t;
+  seen_t seen_q [$];
+  bit    log_en = 0;
+
   function automatic bit [2:0] op_of(int kind);
     case (kind)
       CMD_READ:    return OP_LOAD;
@@ -190,6 +204,18 @@ module shn_tb_gpu #(
     end
     a = acc[id];
     key = longint'(a.c.laddr);
+    if (log_en) begin
+      seen_t e;
+      e.t = longint'(cycle);
+      e.op = l1_rsp_op;
+      e.id = l1_rsp_id;
+      e.laddr = a.c.laddr;
+      e.err = l1_rsp_err;
+      e.poison = l1_rsp_poison;
+      e.install = l1_rsp_install;
+      e.data = l1_rsp_data;
+      seen_q.push_back(e);
+    end
     acc[id].valid = 0;
     n_out--;
     busy[CLIENT]--;

@@ -143,6 +143,25 @@ module shn_tb_mesi #(
   int unsigned snp_ready_pct = 80;
   int unsigned max_out = 4;
 
+  // test hooks: a log of what the L1 sees, and a longer snoop answer time
+  typedef struct {
+    longint          t;
+    int              kind;
+    bit [1:0]        op;
+    bit [7:0]        id;
+    bit [45:0]       laddr;
+    bit              err;
+    bit              poison;
+    bit              install;
+    bit [LINE_W-1:0] data;
+  } seen_t;
+  localparam int SEEN_RSP = 0, SEEN_SNP = 1, SEEN_REQ = 2, SEEN_OFFER = 3;
+  seen_t       seen_q [$];
+  bit          log_en = 0;
+  int unsigned sna_extra = 0;
+  // present the next request of a line while its PutM is outstanding
+  bit          reissue_early = 0;
+
   typedef struct {
     bit        had;
     bit [31:0] d [32];
@@ -251,10 +270,23 @@ module shn_tb_mesi #(
     note($sformatf("MESI client %0d response op%0d id %0d line %0h err %0d install %0d", CLIENT, l1_rsp_op, id,
                    r.laddr, l1_rsp_err, l1_rsp_install));
     for (int w = 0; w < 32; w++) d[w] = (w < WORDS) ? l1_rsp_data[32*w +: 32] : 32'd0;
+    if (log_en) begin
+      seen_t e;
+      e.t = longint'(cycle);
+      e.kind = SEEN_RSP;
+      e.op = l1_rsp_op;
+      e.id = l1_rsp_id;
+      e.laddr = r.laddr;
+      e.err = l1_rsp_err;
+      e.poison = l1_rsp_poison;
+      e.install = l1_rsp_install;
+      e.data = l1_rsp_data;
+      seen_q.push_back(e);
+    end
     req[id].valid = 0;
     n_out--;
     busy[CLIENT]--;
-    line_busy.delete(key);
+    if (!(reissue_early && r.op == OP_PUTM)) line_busy.delete(key);
     if (l1_rsp_err) return;
     case (l1_rsp_op)
       RSP_S: begin
@@ -277,7 +309,10 @@ module shn_tb_mesi #(
         st[key] = ST_M;
         for (int w = 0; w < 32; w++) data[key][w] = d[w];
         bel_set_own(CLIENT, r.laddr, line_mask());
-        for (int w = 0; w < WORDS; w++) local_read(CLIENT, r.laddr, w, d[w], "installed M");
+        for (int w = 0; w < WORDS; w++) begin
+          if (l1_rsp_poison && gran_lost(r.laddr, w)) owner_write(CLIENT, r.laddr, w, d[w]);
+          else local_read(CLIENT, r.laddr, w, d[w], "installed M");
+        end
         if (r.c.kind == CMD_WRITE || r.c.kind == CMD_AMO) do_write(r.c);
       end
       RSP_PUT: if (r.op != OP_PUTM) fail($sformatf("MESI client %0d PUT response to op %0d", CLIENT, r.op));
@@ -290,8 +325,21 @@ module shn_tb_mesi #(
     bit [45:0] la = 46'(l1_snp_laddr);
     sna_t a;
     a.had = st.exists(key);
-    a.t = longint'(cycle) + longint'($urandom_range(3));
+    a.t = longint'(cycle) + longint'($urandom_range(3)) + longint'(sna_extra);
     note($sformatf("MESI client %0d snoop op%0d line %0h, held %0d", CLIENT, l1_snp_op, la, a.had));
+    if (log_en) begin
+      seen_t e;
+      e.t = longint'(cycle);
+      e.kind = SEEN_SNP;
+      e.op = l1_snp_op;
+      e.id = 0;
+      e.laddr = la;
+      e.err = 0;
+      e.poison = 0;
+      e.install = a.had;
+      e.data = '0;
+      seen_q.push_back(e);
+    end
     for (int w = 0; w < 32; w++) a.d[w] = a.had ? data[key][w] : 32'd0;
     case (l1_snp_op)
       SNP_INV: begin
@@ -333,8 +381,24 @@ module shn_tb_mesi #(
       if (l1_req_valid && l1_req_ready) begin
         req[int'(l1_req_id)] = pend.pop_front();
         req[int'(l1_req_id)].t = longint'(cycle);
+        if (log_en) begin
+          seen_t e;
+          e.t = longint'(cycle);
+          e.kind = SEEN_REQ;
+          e.op = l1_req_op;
+          e.id = l1_req_id;
+          e.laddr = 46'(l1_req_laddr);
+          e.err = 0;
+          e.poison = 0;
+          e.install = 0;
+          e.data = l1_req_data;
+          seen_q.push_back(e);
+        end
         // the line leaves the L1 once the unit holds the writeback copy
-        if (req[int'(l1_req_id)].op == OP_PUTM) drop_line(req[int'(l1_req_id)].laddr);
+        if (req[int'(l1_req_id)].op == OP_PUTM) begin
+          drop_line(req[int'(l1_req_id)].laddr);
+          if (reissue_early) line_busy.delete(longint'(req[int'(l1_req_id)].laddr));
+        end
         n_out++;
         l1_req_valid <= 0;
       end
@@ -352,6 +416,19 @@ module shn_tb_mesi #(
         automatic int id = -1;
         for (int i = 0; i < 256 && id < 0; i++) if (!req[(next_id + i) % 256].valid) id = (next_id + i) % 256;
         next_id = (id + 1) % 256;
+        if (log_en) begin
+          seen_t e;
+          e.t = longint'(cycle);
+          e.kind = SEEN_OFFER;
+          e.op = pend[0].op;
+          e.id = 8'(id);
+          e.laddr = pend[0].laddr;
+          e.err = 0;
+          e.poison = 0;
+          e.install = 0;
+          e.data = '0;
+          seen_q.push_back(e);
+        end
         l1_req_valid <= 1;
         l1_req_op    <= pend[0].op;
         l1_req_laddr <= LADDR_W'(pend[0].laddr);

@@ -76,6 +76,31 @@ module shn_tb_net #(
   longint unsigned req_to_slice [NUM_SLICES];
 
   // ---------------------------------------------------------------------------
+  // Test hooks
+  // ---------------------------------------------------------------------------
+  // hold_c and hold_s keep a class queue toward one endpoint from delivering,
+  // fwd_crd_period paces the FWD credits returned to a slice, and swallow
+  // takes a client's forward answers off the network unobserved, for
+  // forwards that a test injected at its link.
+  bit          hold_c [NUM_CLIENTS][3];
+  bit          hold_s [NUM_SLICES][4];
+  int unsigned fwd_crd_period [NUM_SLICES];
+  bit          swallow [NUM_CLIENTS];
+  int          park_rsp_op [NUM_CLIENTS];
+  flit_t       parked [NUM_CLIENTS][$];
+  bit          log_en [NUM_CLIENTS];
+
+  typedef struct {
+    longint t;
+    int     cls;
+    bit     to_client;
+    flit_t  f;
+  } log_t;
+  log_t        log_q [NUM_CLIENTS][$];
+  flit_t       swallowed [NUM_CLIENTS][$];
+  longint unsigned delivered [NUM_CLIENTS][3];
+
+  // ---------------------------------------------------------------------------
   // Queues toward each endpoint
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -106,15 +131,59 @@ module shn_tb_net #(
     void'($value$plusargs("net_stall=%d", stall_pct));
     void'($value$plusargs("net_crd_stall=%d", crd_pct));
     void'($value$plusargs("net_lat=%d", max_lat));
-    for (int s = 0; s < NUM_SLICES; s++) net_rdy_s[s] = 1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      net_rdy_s[s] = 1;
+      fwd_crd_period[s] = 0;
+      for (int k = 0; k < 4; k++) hold_s[s][k] = 0;
+    end
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       net_rdy_c[c] = 1;
       misroute[c] = -1;
+      swallow[c] = 0;
+      park_rsp_op[c] = -1;
+      log_en[c] = 0;
+      for (int k = 0; k < 3; k++) hold_c[c][k] = 0;
     end
   end
 
   function automatic bit stall(int unsigned pct);
     return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic void inject_client(int c, int cls, flit_t f);
+    item_t it;
+    it.f = f;
+    it.t = longint'(shn_tb_pkg::cycle);
+    cq[c][cls].push_back(it);
+  endfunction
+
+  // RSP flits of one opcode toward a client wait aside until released
+  function automatic void release_parked(int c);
+    park_rsp_op[c] = -1;
+    while (parked[c].size() > 0) begin
+      item_t it;
+      it.f = parked[c].pop_back();
+      it.t = longint'(shn_tb_pkg::cycle);
+      cq[c][1].push_front(it);
+    end
+  endfunction
+
+  function automatic void log_flit(int c, int cls, bit to_client, flit_t f);
+    log_t l;
+    if (!log_en[c]) return;
+    l.t = longint'(shn_tb_pkg::cycle);
+    l.cls = cls;
+    l.to_client = to_client;
+    l.f = f;
+    log_q[c].push_back(l);
+  endfunction
+
+  // forward answers of a swallowing client: every RSP and FwdData
+  function automatic bit take_answer(int c, int cls, flit_t f);
+    if (!swallow[c]) return 0;
+    if (cls == 3 && f[DAT_OP_LSB +: 3] != DAT_FWDDATA) return 0;
+    swallowed[c].push_back(f);
+    return 1;
   endfunction
 
   function automatic longint due();
@@ -242,6 +311,7 @@ module shn_tb_net #(
           end
           if (!c_up(c) || c_held[c][wb ? 1 : 0] == 0) fail($sformatf("client %0d sent REQ without a credit", c));
           else c_held[c][wb ? 1 : 0]--;
+          log_flit(c, wb ? 1 : 0, 0, f);
           if (observe) obs_req(c, f, dst);
           push_slice(dst, wb ? 1 : 0, f);
           c_owed[c][wb ? 1 : 0]++;
@@ -251,8 +321,12 @@ module shn_tb_net #(
           automatic int dst = int'(f[RSP_SLICE_LSB +: 4]);
           if (!c_up(c) || c_held[c][2] == 0) fail($sformatf("client %0d sent RSP without a credit", c));
           else c_held[c][2]--;
-          if (dst >= NUM_SLICES) fail($sformatf("client %0d RSP to slice %0d", c, dst));
-          else begin
+          log_flit(c, 2, 0, f);
+          if (take_answer(c, 2, f)) begin
+            // injected forward answered, kept for the test
+          end else if (dst >= NUM_SLICES) begin
+            fail($sformatf("client %0d RSP to slice %0d", c, dst));
+          end else begin
             if (observe) obs_cli_rsp(c, dst, f);
             push_slice(dst, 2, f);
           end
@@ -263,8 +337,12 @@ module shn_tb_net #(
           automatic int dst = int'(f[DAT_SLICE_LSB +: 4]);
           if (!c_up(c) || c_held[c][3] == 0) fail($sformatf("client %0d sent DAT without a credit", c));
           else c_held[c][3]--;
-          if (dst >= NUM_SLICES) fail($sformatf("client %0d DAT to slice %0d", c, dst));
-          else begin
+          log_flit(c, 3, 0, f);
+          if (take_answer(c, 3, f)) begin
+            // injected forward answered, kept for the test
+          end else if (dst >= NUM_SLICES) begin
+            fail($sformatf("client %0d DAT to slice %0d", c, dst));
+          end else begin
             if (observe) obs_cli_dat(c, dst, f);
             push_slice(dst, 3, f);
           end
@@ -289,7 +367,10 @@ module shn_tb_net #(
         end
         s_up_q[s] = up;
         if (up) begin
-          if (s_owed[s][0] > 0 && !stall(crd_pct)) begin k_fwd[s] = 1; s_owed[s][0]--; s_held[s][0]++; end
+          if (s_owed[s][0] > 0 && !stall(crd_pct) &&
+              (fwd_crd_period[s] == 0 || (shn_tb_pkg::cycle % fwd_crd_period[s]) == 0)) begin
+            k_fwd[s] = 1; s_owed[s][0]--; s_held[s][0]++;
+          end
           if (s_owed[s][1] > 0 && !stall(crd_pct)) begin k_rspo[s] = 1; s_owed[s][1]--; s_held[s][1]++; end
           if (s_owed[s][2] > 0 && !stall(crd_pct)) begin k_dato[s] = 1; s_owed[s][2]--; s_held[s][2]++; end
         end
@@ -307,9 +388,9 @@ module shn_tb_net #(
         // send toward the slice, REQ general and writeback share one flit bus
         if (up) begin
           automatic int pick = -1;
-          if (sq[s][1].size() > 0 && s_tx_crd[s][1] > 0 && sq[s][1][0].t <= longint'(cycle) && !stall(stall_pct))
+          if (sq[s][1].size() > 0 && s_tx_crd[s][1] > 0 && !hold_s[s][1] && sq[s][1][0].t <= longint'(cycle) && !stall(stall_pct))
             pick = 1;
-          else if (sq[s][0].size() > 0 && s_tx_crd[s][0] > 0 && sq[s][0][0].t <= longint'(cycle) && !stall(stall_pct))
+          else if (sq[s][0].size() > 0 && s_tx_crd[s][0] > 0 && !hold_s[s][0] && sq[s][0][0].t <= longint'(cycle) && !stall(stall_pct))
             pick = 0;
           if (pick >= 0) begin
             automatic item_t it = sq[s][pick].pop_front();
@@ -319,13 +400,13 @@ module shn_tb_net #(
             req_to_slice[s]++;
             if (observe) obs_req_accept(req_src(it.f), it.f);
           end
-          if (sq[s][2].size() > 0 && s_tx_crd[s][2] > 0 && sq[s][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (sq[s][2].size() > 0 && s_tx_crd[s][2] > 0 && !hold_s[s][2] && sq[s][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin
             automatic item_t it = sq[s][2].pop_front();
             s_tx_crd[s][2]--;
             v_rspi[s] = 1;
             s_rspi_flit[s*63 +: 63] <= it.f[62:0];
           end
-          if (sq[s][3].size() > 0 && s_tx_crd[s][3] > 0 && sq[s][3][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (sq[s][3].size() > 0 && s_tx_crd[s][3] > 0 && !hold_s[s][3] && sq[s][3][0].t <= longint'(cycle) && !stall(stall_pct)) begin
             automatic item_t it = sq[s][3].pop_front();
             s_tx_crd[s][3]--;
             v_dati[s] = 1;
@@ -362,25 +443,33 @@ module shn_tb_net #(
         for (int k = 0; k < 3; k++)
           if (c_tx_crd[c][k] > 16) fail($sformatf("client %0d granted more than 16 credits in class %0d", c, k));
 
+        if (cq[c][1].size() > 0 && park_rsp_op[c] >= 0 && int'(cq[c][1][0].f[RSP_OP_LSB +: 4]) == park_rsp_op[c])
+          parked[c].push_back(cq[c][1].pop_front().f);
         if (up) begin
-          if (cq[c][0].size() > 0 && c_tx_crd[c][0] > 0 && cq[c][0][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (cq[c][0].size() > 0 && c_tx_crd[c][0] > 0 && !hold_c[c][0] && cq[c][0][0].t <= longint'(cycle) && !stall(stall_pct)) begin
             automatic item_t it = cq[c][0].pop_front();
             c_tx_crd[c][0]--;
             v_fwd[c] = 1;
             c_fwd_flit[c*96 +: 96] <= it.f[95:0];
+            delivered[c][0]++;
+            log_flit(c, 0, 1, it.f);
             note($sformatf("fwd op%0d line %0h delivered to c%0d", it.f[FWD_OP_LSB +: 3], it.f[FWD_LADDR_LSB +: 46], c));
           end
-          if (cq[c][1].size() > 0 && c_tx_crd[c][1] > 0 && cq[c][1][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (cq[c][1].size() > 0 && c_tx_crd[c][1] > 0 && !hold_c[c][1] && cq[c][1][0].t <= longint'(cycle) && !stall(stall_pct)) begin
             automatic item_t it = cq[c][1].pop_front();
             c_tx_crd[c][1]--;
             v_rspi_c[c] = 1;
             c_rspi_flit[c*63 +: 63] <= it.f[62:0];
+            delivered[c][1]++;
+            log_flit(c, 1, 1, it.f);
           end
-          if (cq[c][2].size() > 0 && c_tx_crd[c][2] > 0 && cq[c][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (cq[c][2].size() > 0 && c_tx_crd[c][2] > 0 && !hold_c[c][2] && cq[c][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin
             automatic item_t it = cq[c][2].pop_front();
             c_tx_crd[c][2]--;
             v_dati_c[c] = 1;
             c_dati_flit[c*330 +: 330] <= it.f[329:0];
+            delivered[c][2]++;
+            log_flit(c, 2, 1, it.f);
           end
         end
       end
