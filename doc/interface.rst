@@ -515,6 +515,9 @@ The parameters of shn_mesi_tu are listed below.
    * - FWD_DEPTH, RSP_DEPTH, DAT_DEPTH
      - 4, 4, 8
      - Receive buffers for FWD, RSP and DAT
+   * - HOLD_DEPTH
+     - 16
+     - Forwards that wait for a writeback buffer without keeping a FWD credit
 
 The L1-side ports of shn_mesi_tu are listed below.
 
@@ -717,7 +720,21 @@ The MESI unit maps GetS to ReqS, GetM and upgrades to ReqO+data for the whole
 line and PutM to ReqWB. It never grants E and keeps one request per line.
 Because the L1 tracks lines, a forwarded ReqO, ReqO+data or RvkO for part of a
 line takes the whole line from the L1, answers for the named words and writes
-the remaining words back with ReqWB. The GPU unit maps loads to ReqV, stores
+the remaining words back with ReqWB. A forward for a line whose ReqO+data is outstanding is held until the
+response arrives and keeps its FWD credit (rule 6 of section 7). A partial
+forward that takes the line needs a free writeback buffer for the remaining
+words. When none is free it waits in the hold store, which has FWD_DEPTH +
+HOLD_DEPTH entries. Up to HOLD_DEPTH such forwards return their FWD credit as
+they are parked, because a writeback buffer is freed only by RspWB and the
+ReqWB can wait at the home for forwards that cross it. Further waiting
+forwards keep their credits. A waiting forward is answered from the
+writeback copy as soon as another forward of its line has taken the line.
+The unit can still stop taking forwards when more than FWD_DEPTH +
+HOLD_DEPTH partial forwards wait for writeback buffers whose ReqWBs wait for
+forwards sent after them. This is a limit of the unit, which then breaks
+rule 6 of section 7.
+
+The GPU unit maps loads to ReqV, stores
 to ReqWT and atomics to ReqWT+data. No access behind an acquire or release is
 taken until it completes. A release completes when every earlier store and
 atomic has been answered. An acquire waits for its own load and every earlier

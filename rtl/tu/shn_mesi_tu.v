@@ -12,7 +12,8 @@ module shn_mesi_tu #(
     parameter L1_ID_W         = 8,
     parameter FWD_DEPTH       = 4,
     parameter RSP_DEPTH       = 4,
-    parameter DAT_DEPTH       = 8
+    parameter DAT_DEPTH       = 8,
+    parameter HOLD_DEPTH      = 16
 ) (
     clk,
     rst_n,
@@ -732,7 +733,8 @@ module shn_mesi_tu #(
       .PADDR_WIDTH    (PADDR_WIDTH),
       .LINES_IN_FLIGHT(LINES_IN_FLIGHT),
       .WB_DEPTH       (WB_DEPTH),
-      .FWD_DEPTH      (FWD_DEPTH)
+      .FWD_DEPTH      (FWD_DEPTH),
+      .HOLD_DEPTH     (HOLD_DEPTH)
   ) u_fwd (
       .clk            (clk),
       .rst_n          (rst_n),

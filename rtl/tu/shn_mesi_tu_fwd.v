@@ -9,7 +9,8 @@ module shn_mesi_tu_fwd #(
     parameter PADDR_WIDTH     = 48,
     parameter LINES_IN_FLIGHT = 4,
     parameter WB_DEPTH        = 2,
-    parameter FWD_DEPTH       = 4
+    parameter FWD_DEPTH       = 4,
+    parameter HOLD_DEPTH      = 16
 ) (
     clk,
     rst_n,
@@ -57,7 +58,10 @@ module shn_mesi_tu_fwd #(
 
   localparam SLOT_W = (LINES_IN_FLIGHT > 1) ? $clog2(LINES_IN_FLIGHT) : 1;
   localparam WBI_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
-  localparam HB_W = (FWD_DEPTH > 1) ? $clog2(FWD_DEPTH) : 1;
+  localparam HB_N = FWD_DEPTH + HOLD_DEPTH;
+  localparam integer HOLD_NUM = HOLD_DEPTH;
+  localparam [4:0] HOLD_MAX = HOLD_NUM[4:0];
+  localparam HB_W = $clog2(HB_N);
   localparam OCC_W = 5;
 
   // ---------------------------------------------------------------------------
@@ -248,29 +252,36 @@ module shn_mesi_tu_fwd #(
   // Held forwards
   // ---------------------------------------------------------------------------
   // A forward for a line whose ReqO+data is outstanding waits here for the
-  // response, and a TAKE that found no free writeback buffer waits here for
-  // one. Their credits stay out, so the buffer never overflows, and the queue
-  // behind keeps moving. That queue may hold the forwards that cross the very
-  // writebacks the TAKE waits for, and it may hold an Inv.
+  // response and keeps its FWD credit, as that response never waits for a
+  // forward. A TAKE that found no free writeback buffer waits here for one.
+  // It returns its credit when parked, because the buffers are freed by RspWB
+  // and a ReqWB at the home can wait for the very forwards that cross it.
+  // Keeping those credits let waiting TAKEs take every credit and deadlock
+  // the link. Up to HOLD_DEPTH waiting TAKEs are kept without a credit, and
+  // any beyond that keep theirs, so the store never overflows.
 
-  reg     [FWD_DEPTH-1:0] hb_valid_q;
-  reg     [FWD_DEPTH-1:0] hb_ready_q;
-  reg     [FWD_DEPTH-1:0] hb_wb_q;
-  reg     [   SLOT_W-1:0] hb_slot_q    [0:FWD_DEPTH-1];
-  reg     [    FWD_W-1:0] hb_flit_q    [0:FWD_DEPTH-1];
+  reg     [  HB_N-1:0] hb_valid_q;
+  reg     [  HB_N-1:0] hb_ready_q;
+  reg     [  HB_N-1:0] hb_wb_q;
+  reg     [  HB_N-1:0] hb_freed_q;
+  reg     [SLOT_W-1:0] hb_slot_q      [0:HB_N-1];
+  reg     [ FWD_W-1:0] hb_flit_q      [0:HB_N-1];
+  reg                  eng_freed_q;
 
-  reg     [     HB_W-1:0] hb_free_idx;
-  reg                     hb_ready_any;
-  reg     [     HB_W-1:0] hb_ready_idx;
-  reg     [    OCC_W-1:0] hb_count;
-  integer                 h;
+  reg     [  HB_W-1:0] hb_free_idx;
+  reg                  hb_ready_any;
+  reg     [  HB_W-1:0] hb_ready_idx;
+  reg     [ OCC_W-1:0] hb_count;
+  reg     [ OCC_W-1:0] hb_freed_count;
+  integer              h;
 
   always @(*) begin
-    hb_free_idx  = {HB_W{1'b0}};
-    hb_ready_any = 1'b0;
-    hb_ready_idx = {HB_W{1'b0}};
-    hb_count     = {OCC_W{1'b0}};
-    for (h = FWD_DEPTH - 1; h >= 0; h = h - 1) begin
+    hb_free_idx    = {HB_W{1'b0}};
+    hb_ready_any   = 1'b0;
+    hb_ready_idx   = {HB_W{1'b0}};
+    hb_count       = {OCC_W{1'b0}};
+    hb_freed_count = {OCC_W{1'b0}};
+    for (h = HB_N - 1; h >= 0; h = h - 1) begin
       if (!hb_valid_q[h]) begin
         hb_free_idx = h[HB_W-1:0];
       end
@@ -278,38 +289,53 @@ module shn_mesi_tu_fwd #(
         hb_ready_any = 1'b1;
         hb_ready_idx = h[HB_W-1:0];
       end
-      hb_count = hb_count + {{(OCC_W - 1) {1'b0}}, hb_valid_q[h]};
+      hb_count = hb_count + {{(OCC_W - 1) {1'b0}}, hb_valid_q[h] && !hb_freed_q[h]};
+      hb_freed_count = hb_freed_count + {{(OCC_W - 1) {1'b0}}, hb_valid_q[h] && hb_freed_q[h]};
     end
   end
 
   wire idle_take_hold = (fe_state_q == FE_IDLE) && hb_ready_any;
   wire idle_take_fwd = (fe_state_q == FE_IDLE) && !hb_ready_any && fe_fwd_valid;
 
+  // credit of a TAKE returned as it parks
+  wire park_free = class_stall && !eng_freed_q && (hb_freed_count < HOLD_MAX);
+
   assign fe_fwd_pop   = idle_take_fwd;
-  assign fe_wb_want   = class_stall || ((hb_valid_q & hb_wb_q) != {FWD_DEPTH{1'b0}});
-  assign fe_occupancy = hb_count + {{(OCC_W - 1) {1'b0}}, fe_line_valid};
+  assign fe_wb_want   = class_stall || ((hb_valid_q & hb_wb_q) != {HB_N{1'b0}});
+  assign fe_occupancy = hb_count + {{(OCC_W - 1) {1'b0}}, fe_line_valid && !eng_freed_q};
 
   integer r;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_valid_q <= {FWD_DEPTH{1'b0}};
-      hb_ready_q <= {FWD_DEPTH{1'b0}};
-      hb_wb_q    <= {FWD_DEPTH{1'b0}};
+      hb_valid_q  <= {HB_N{1'b0}};
+      hb_ready_q  <= {HB_N{1'b0}};
+      hb_wb_q     <= {HB_N{1'b0}};
+      hb_freed_q  <= {HB_N{1'b0}};
+      eng_freed_q <= 1'b0;
     end else begin
-      for (r = 0; r < FWD_DEPTH; r = r + 1) begin
+      // a TAKE waiting on a line that just got its writeback buffer is
+      // answered from that copy
+      for (r = 0; r < HB_N; r = r + 1) begin
         if (hb_valid_q[r] && !hb_wb_q[r] && slot_release[hb_slot_q[r]]) begin
+          hb_ready_q[r] <= 1'b1;
+        end
+        if (hb_valid_q[r] && hb_wb_q[r] && fe_wb_fill && (hb_flit_q[r][FWD_LADDR_LSB+:TU_LADDR_W] == fwd_laddr)) begin
           hb_ready_q[r] <= 1'b1;
         end
       end
       if (idle_take_hold) begin
         hb_valid_q[hb_ready_idx] <= 1'b0;
         hb_ready_q[hb_ready_idx] <= 1'b0;
+        eng_freed_q              <= hb_freed_q[hb_ready_idx];
+      end else if (idle_take_fwd) begin
+        eng_freed_q <= 1'b0;
       end
       // the slot can complete in the cycle the forward is parked
       if (class_park) begin
         hb_valid_q[hb_free_idx] <= 1'b1;
         hb_ready_q[hb_free_idx] <= class_hold && slot_release[hit_slot_idx];
         hb_wb_q[hb_free_idx]    <= class_stall;
+        hb_freed_q[hb_free_idx] <= eng_freed_q || park_free;
       end
     end
   end
@@ -346,7 +372,7 @@ module shn_mesi_tu_fwd #(
   wire rsp_done = answer_go && ans_rsp_q && fe_rsp_ready;
   wire dat_done = fe_dat_valid && fe_dat_ready && dat_last;
 
-  assign fe_done      = rsp_done || dat_done;
+  assign fe_done      = ((rsp_done || dat_done) && !eng_freed_q) || park_free;
   assign fe_rsp_valid = answer_go && ans_rsp_q;
   assign fe_dat_valid = answer_go && !ans_rsp_q;
 
@@ -429,7 +455,7 @@ module shn_mesi_tu_fwd #(
           if (fe_dat_valid && fe_dat_ready) begin
             ans_chunks_q <= ans_chunks_q & ~dat_pick;
           end
-          if (fe_done) begin
+          if (rsp_done || dat_done) begin
             fe_state_q <= FE_IDLE;
           end
         end

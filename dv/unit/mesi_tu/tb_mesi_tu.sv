@@ -18,6 +18,7 @@ module tb_mesi_tu #(
   localparam FWD_DEPTH = 4;
   localparam RSP_DEPTH = 4;
   localparam DAT_DEPTH = 8;
+  localparam HOLD_DEPTH = 16;
 
 `include "shn_msg.vh"
 `include "shn_home.vh"
@@ -93,7 +94,8 @@ module tb_mesi_tu #(
       .L1_ID_W        (L1_ID_W),
       .FWD_DEPTH      (FWD_DEPTH),
       .RSP_DEPTH      (RSP_DEPTH),
-      .DAT_DEPTH      (DAT_DEPTH)
+      .DAT_DEPTH      (DAT_DEPTH),
+      .HOLD_DEPTH     (HOLD_DEPTH)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -273,6 +275,16 @@ module tb_mesi_tu #(
   int lrsp_cnt[NL];
   int ph_done_cnt[NL];
   bit hold_reset_models = 0;
+  logic [NL-1:0] hold_wb_lines = '0;
+  logic [NL-1:0] burst_lines = '0;
+  logic [2:0] burst_op = FWD_RVKO;
+  logic [W-1:0] burst_mask;
+  int cross_line = -1;
+  logic [2:0] cross_ops[$];
+  bit l1_force_over = 0;
+  bit expect_proto = 0;
+  bit put_over[NL];
+  logic [L1_ID_W-1:0] put_id[NL];
 
   // ---------------------------------------------------------------------------
   // Flit builders
@@ -524,6 +536,16 @@ module tb_mesi_tu #(
           if (lpend[i] != MTU_OP_PUTM + 1 && pmask[i] != take_rest[i])
             fail($sformatf("line %0d: remainder ReqWB mask %h, expected %h", i, pmask[i], take_rest[i]));
         end
+        if ((own[i] & pmask[i]) != 0 && cross_line == i && cross_ops.size() > 0) begin
+          logic [2:0] op;
+          pcrossed[i] = 1;
+          op = cross_ops.pop_front();
+          events[EV_FWD_WB]++;
+          pstarted[i] = 0;
+          start_fwd(i, op, (op == FWD_REQS) ? own[i] : rand_subset(own[i] & pmask[i], 1'(cross_ops.size() > 0)), 0, 0);
+          fcross[i] = 1;
+          return;
+        end
         if ((own[i] & pmask[i]) != 0 && !pcrossed[i] && (force_wb_cross || race())) begin
           logic [2:0] op;
           pcrossed[i] = 1;
@@ -732,8 +754,14 @@ module tb_mesi_tu #(
 
   task automatic l1_response();
     int i = int'(l1_rsp_id[3:0]);
-    if (i >= NL || lpend[i] == 0 || l1_rsp_id != lid[i]) begin
+    if (i >= NL || lpend[i] == 0 || (l1_rsp_id != lid[i] && !(put_over[i] && l1_rsp_id == put_id[i]))) begin
       fail($sformatf("L1 response with unknown id %h", l1_rsp_id));
+      return;
+    end
+    if (put_over[i] && l1_rsp_id == put_id[i]) begin
+      if (l1_rsp_op != MTU_RSP_PUT || l1_rsp_err) fail($sformatf("line %0d: PutM answered with op %0d", i, l1_rsp_op));
+      put_over[i] = 0;
+      lpend[i] = 0;
       return;
     end
     lrsp_cnt[i]++;
@@ -876,6 +904,7 @@ module tb_mesi_tu #(
       if (l1_rsp_valid) l1_response();
       if (l1_snp_valid && l1_snp_ready) l1_snoop();
       if (l1_req_valid && l1_req_ready) begin
+        if (put_over[lreq_line]) fail($sformatf("line %0d: request taken before RspWB of its PutM", lreq_line));
         lreq_v = 0;
         lpend[lreq_line] = lreq_op + 1;
         if (lreq_op == MTU_OP_UPGRADE || lreq_op == MTU_OP_PUTM) st[lreq_line] = ST_I;
@@ -926,7 +955,13 @@ module tb_mesi_tu #(
         else home_owe_gen++;
         recv_req(arrival);
       end
-      for (int i = 0; i < NL; i++) if (pv[i] && !pstarted[i] && hs[i] == H_IDLE) serve_request(i);
+      for (int i = 0; i < NL; i++)
+      if (pv[i] && !pstarted[i] && hs[i] == H_IDLE && !(pop[i] == REQ_WB && hold_wb_lines[i])) serve_request(i);
+      for (int i = 0; i < NL; i++)
+      if (burst_lines[i] && hs[i] == H_IDLE && !pv[i]) begin
+        start_fwd(i, burst_op, burst_mask & own[i], 0, (burst_mask & own[i]) == 0);
+        burst_lines[i] = 0;
+      end
       if (ph_force && hs[ph_force_line] == H_IDLE && !pv[ph_force_line]) begin
         start_fwd(ph_force_line, ph_force_op, ph_force_mask, 0, ph_force_notowner);
         ph_force = 0;
@@ -1002,7 +1037,12 @@ module tb_mesi_tu #(
       l1_snp_ready <= !snp_busy && ($urandom_range(99) >= stall_pct);
 
       // L1 requests
-      if (!lreq_v && l1_force && lpend[l1_force_line] == 0) begin
+      if (!lreq_v && l1_force && (lpend[l1_force_line] == 0 || l1_force_over)) begin
+        if (lpend[l1_force_line] == MTU_OP_PUTM + 1) begin
+          put_over[l1_force_line] = 1;
+          put_id[l1_force_line] = lid[l1_force_line];
+        end
+        l1_force_over = 0;
         for (int n = 0; n < l1_force_writes; n++) if (l1_may_write(l1_force_line)) l1_write(l1_force_line);
         l1_issue(l1_force_line, l1_force_op);
         l1_force = 0;
@@ -1023,10 +1063,10 @@ module tb_mesi_tu #(
         for (int k = 0; k < W; k++)
         if (l1d[i][k] !== truth[i][k])
           fail($sformatf("line %0d word %0d: L1 holds %h in state %0d, newest is %h", i, k, l1d[i][k], st[i], truth[i][k]));
-      if (mtu_proto_err) fail("protocol error flagged");
+      if (mtu_proto_err && !expect_proto) fail("protocol error flagged");
 
       // a forward parked for a response waits only while that response is due
-      for (int h = 0; h < FWD_DEPTH; h++)
+      for (int h = 0; h < FWD_DEPTH + HOLD_DEPTH; h++)
       if (dut.u_fwd.hb_valid_q[h] && !dut.u_fwd.hb_wb_q[h] && !dut.u_fwd.hb_ready_q[h]) begin
         int sl;
         sl = int'(dut.u_fwd.hb_slot_q[h]);
@@ -1060,6 +1100,101 @@ module tb_mesi_tu #(
       t++;
     end
     if (t >= 2000) fail($sformatf("line %0d: L1 request op %0d never answered", i, op));
+  endtask
+
+  // an L1 request that is only started, for requests the home keeps waiting
+  task automatic l1_start(input int i, input logic [1:0] op);
+    int t = 0;
+    l1_force_line = i;
+    l1_force_op = op;
+    l1_force_writes = 0;
+    l1_force = 1;
+    while ((l1_force || lreq_v) && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (t >= 2000) fail($sformatf("line %0d: L1 request op %0d never taken", i, op));
+  endtask
+
+  // One line through PutM, with the home keeping the ReqWB until the listed
+  // forwards have crossed it. With early set, the L1 asks for the line again
+  // before RspWB, and the unit must hold that request until RspWB.
+  task automatic wb_order(input int i, input bit early, input logic [2:0] ops[$]);
+    int t = 0;
+    if (st[i] != ST_M) l1_do(i, (st[i] == ST_S) ? MTU_OP_UPGRADE : MTU_OP_GETM, 0);
+    settle();
+    hold_wb_lines[i] = 1'b1;
+    l1_start(i, MTU_OP_PUTM);
+    while (!pv[i]) @(posedge clk);
+    if (early) begin
+      l1_force_over = 1;
+      l1_force_line = i;
+      l1_force_op = MTU_OP_GETM;
+      l1_force_writes = 0;
+      l1_force = 1;
+      cycles(40);
+      if (!lreq_v || lpend[i] != MTU_OP_PUTM + 1) fail($sformatf("line %0d: request taken over a ReqWB", i));
+    end
+    cross_line = i;
+    cross_ops = ops;
+    hold_wb_lines[i] = 1'b0;
+    settle();
+    if (cross_ops.size() != 0) fail($sformatf("line %0d: %0d crossing forwards never sent", i, cross_ops.size()));
+    cross_line = -1;
+    cross_ops.delete();
+    if (early && st[i] != ST_M) fail($sformatf("line %0d: request behind the ReqWB not served", i));
+    if (!early && st[i] != ST_I) fail($sformatf("line %0d: still held after PutM", i));
+  endtask
+
+  // A malformed or unexpected home message sets the sticky error, is dropped
+  // or answered NotOwner, and the unit goes on serving requests.
+  localparam PE_RSP_IDLE = 0;
+  localparam PE_RSP_CLIENT = 1;
+  localparam PE_DAT_IDLE = 2;
+  localparam PE_DAT_RANGE = 3;
+  localparam PE_FWD_DST = 4;
+  localparam PE_FWD_MASK = 5;
+  localparam PE_N = 6;
+
+  task automatic proto_case(input int kind);
+    logic [FWD_W-1:0] f;
+    logic [RSP_W-1:0] r;
+    logic [DAT_W-1:0] d;
+    int t = 0;
+    expect_proto = 1;
+    case (kind)
+      PE_RSP_IDLE: rsp_q.push_back(mk_rsp(RSP_RSPWB, 1, 8'h81, 6'd0, ERR_NONE));
+      PE_RSP_CLIENT: begin
+        r = mk_rsp(RSP_PULL, 1, 8'h80, 6'd0, ERR_NONE);
+        r[RSP_CLIENT_LSB+:5] = 5'(CLIENT_ID + 1);
+        rsp_q.push_back(r);
+      end
+      PE_DAT_IDLE: dat_q.push_back(mk_dat(DAT_RSPS, 1, 8'h02, 0, 1));
+      PE_DAT_RANGE: dat_q.push_back(mk_dat(DAT_RSPODATA, 1, 8'h7F, 0, 1));
+      default: begin
+        f = mk_fwd(FWD_RVKO, 7, W'(3), 6'd7);
+        if (kind == PE_FWD_DST) f[FWD_DST_LSB+:5] = 5'(CLIENT_ID + 1);
+        else f[FWD_WMASK_LSB+:32] = 32'd0;
+        fop[7] = FWD_RVKO;
+        fmask[7] = f[FWD_WMASK_LSB+:W];
+        fearly[7] = 0;
+        fexpect_no[7] = 1;
+        fgot[7] = '0;
+        hs[7] = H_FWD;
+        fwd_q.push_back(f);
+      end
+    endcase
+    while (!mtu_proto_err && t < 500) begin
+      @(posedge clk);
+      t++;
+    end
+    if (!mtu_proto_err) fail($sformatf("malformed message %0d not flagged", kind));
+    settle();
+    l1_do(1, (st[1] == ST_S) ? MTU_OP_UPGRADE : (st[1] == ST_M) ? MTU_OP_PUTM : MTU_OP_GETS, 0);
+    settle();
+    do_reset(5);
+    cycles(10);
+    expect_proto = 0;
   endtask
 
   task automatic home_do(input int i, input logic [2:0] op, input logic [W-1:0] mask, input bit expect_no);
@@ -1183,6 +1318,45 @@ module tb_mesi_tu #(
       settle();
     end
 
+    // Both writeback buffers wait for RspWB while partial RvkOs for four
+    // other M lines arrive, and the forwards that cross the writebacks come
+    // only after them. The TAKEs wait for a buffer without keeping their
+    // credits, so the crossing forwards still get in.
+    for (int i = 0; i < 6; i++) begin
+      if (st[i] != ST_M) l1_do(i, (st[i] == ST_S) ? MTU_OP_UPGRADE : MTU_OP_GETM, 0);
+      settle();
+    end
+    hold_wb_lines = 8'b0000_0011;
+    l1_start(0, MTU_OP_PUTM);
+    l1_start(1, MTU_OP_PUTM);
+    while (!(pv[0] && pv[1])) @(posedge clk);
+    burst_op = FWD_RVKO;
+    burst_mask = W'(16'h0301);
+    burst_lines = 8'b0011_1100;
+    cycles(200);
+    force_wb_cross = 1;
+    force_fwd_op = FWD_RVKO;
+    hold_wb_lines = '0;
+    while (!(pcrossed[0] && pcrossed[1])) @(posedge clk);
+    force_wb_cross = 0;
+    settle();
+    for (int i = 0; i < 6; i++) if (st[i] != ST_I) fail($sformatf("line %0d still held after the TAKE flood", i));
+
+    // every order of crossing forwards, RspWB and a new own request of a line
+    wb_order(6, 0, '{FWD_RVKO, FWD_REQV});
+    wb_order(6, 0, '{FWD_REQV, FWD_RVKO});
+    wb_order(6, 0, '{FWD_REQO, FWD_REQODATA});
+    wb_order(6, 0, '{FWD_RVKO, FWD_REQS});
+    wb_order(6, 1, '{});
+    wb_order(6, 1, '{FWD_REQODATA, FWD_RVKO});
+    wb_order(6, 1, '{FWD_REQV, FWD_REQS});
+    home_do(6, FWD_RVKO, W'(16'h0110), 0);
+    settle();
+    wb_order(6, 0, '{FWD_REQO});
+    home_do(6, FWD_RVKO, W'(16'h0003), 1);
+    home_do(6, FWD_REQODATA, W'(16'h8000), 1);
+    settle();
+
     // RvkO for words the unit does not own
     home_do(7, FWD_RVKO, W'(16'h0003), 1);
     settle();
@@ -1205,12 +1379,26 @@ module tb_mesi_tu #(
     random_home = 0;
     l1_do(0, MTU_OP_GETS, 0);
     settle();
+
+    // every writeback buffer in use before the first forward after reset
+    l1_do(2, MTU_OP_GETM, 0);
+    l1_do(3, MTU_OP_GETM, 0);
+    hold_wb_lines = 8'b0000_1100;
+    l1_start(2, MTU_OP_PUTM);
+    l1_start(3, MTU_OP_PUTM);
+    if (dut.wb_valid_q != '1) fail("writeback buffers not all in use after reset");
+    hold_wb_lines = '0;
+    settle();
+
     random_l1 = 1;
     random_home = 1;
     cycles(15000);
     random_l1 = 0;
     random_home = 0;
     settle();
+    cycles(50);
+
+    for (int k = 0; k < PE_N; k++) proto_case(k);
     cycles(50);
 
     // every receive credit is back with the home
