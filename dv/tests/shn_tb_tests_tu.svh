@@ -184,12 +184,13 @@
   localparam int TO_TWO_FWD   = 8;  // RvkO, then a second forward before the remainder ReqWB
   localparam int TO_TWO_LINES = 9;  // as above while the TAKE waits for a writeback buffer
   localparam int TO_FWD_FULL  = 10; // forwards for ReqWB words behind TAKEs that fill the FWD buffer
-  localparam int TO_KINDS     = 11;
+  localparam int TO_THIRD_FWD = 11; // RvkO, a second forward inside the TAKE, a third after the ReqWB
+  localparam int TO_KINDS     = 12;
 
   string tu_order_name [TO_KINDS] = '{"forward first", "crossing", "own request early", "own request after forward",
                                       "writeback first", "forward at pending GetM", "remainder crossing",
                                       "remainder, buffers full", "two forwards", "two forwards, TAKE waits",
-                                      "behind a full FWD buffer"};
+                                      "behind a full FWD buffer", "third forward after the ReqWB"};
   string tu_fwd_name [TF_KINDS] = '{"ReqV", "ReqO", "ReqO+data", "ReqS", "RvkO", "RvkO by atomic"};
 
   int tu_order_seen [TO_KINDS][TF_KINDS];
@@ -448,7 +449,7 @@
           t0 = longint'(cycle);
         end
         // a slow L1 snoop answer keeps the first TAKE open while the second forward arrives
-        g_cli[0].g_mesi.u_l1.sna_extra = 30;
+        g_cli[0].g_mesi.u_l1.sna_extra = 80;
         fm = fm & ~wbit((k + 9) % WORDS);
         t0 = longint'(cycle);
         // with every buffer taken by a held PutM, the TAKE for the RvkO waits
@@ -561,6 +562,58 @@
           foreach (ts[i]) cmd_maker::put(m, CMD_EVICT, ts[i], all_words());
         end
         t_fwd = -1;
+      end
+      TO_THIRD_FWD: begin
+        // the second forward arrives while the L1 answers the TAKE, the third
+        // once the remainder ReqWB waits in the network
+        int x = (k + 9) % WORDS, y = (k + 12) % WORDS;
+        int s1, r1, s2, r2, s3, r3;
+        longint t1, t2, t3, t_ans1, t_ans2;
+        g_cli[0].g_mesi.u_l1.sna_extra = 80;
+        u_net.hold_s[0][1] = 1;
+        fm = fm & ~wbit(x) & ~wbit(y);
+        if (fop == TF_REQS) fm = all_words() & ~wbit(x) & ~wbit(y);
+        // odd cases start with a forwarded ReqO and go on with an atomic
+        if (k % 2) begin
+          own(acc_id(1), la, wbit(x));
+          fence(acc_id(1));
+          lwr(acc_id(1), la, wbit(x));
+        end else begin
+          wr(acc_id(1), la, wbit(x));
+        end
+        wait_fwd_in(m, la, t0, 4000, t1);
+        s1 = hit_slice;
+        r1 = hit_trk;
+        if (k % 2) amo(acc_id(2), la, y, AMO_ADD, 0, 64'd1, 64'd0);
+        else wr(acc_id(2), la, wbit(y));
+        wait_fwd_in(m, la, t1 + 1, 4000, t2);
+        s2 = hit_slice;
+        r2 = hit_trk;
+        wait_req_out(m, 1, REQ_WB, la, t0, 4000, t_wb);
+        if (t1 >= 0) wait_answer(m, s1, r1, t1, 4000, t_ans1);
+        if (t2 >= 0) wait_answer(m, s2, r2, t2, 4000, t_ans2);
+        g_cli[0].g_mesi.u_l1.sna_extra = 0;
+        tu_other_request(a, fop, la, fm);
+        wait_fwd_in(m, la, (t2 >= 0 ? t2 : t0) + 1, 4000, t3);
+        s3 = hit_slice;
+        r3 = hit_trk;
+        if (t3 >= 0) wait_answer(m, s3, r3, t3, 4000, t_ans);
+        t_fwd = t3;
+        u_net.hold_s[0][1] = 0;
+        checks++;
+        if (t1 < 0 || t2 < 0 || t3 < 0 || t_wb < 0) begin
+          fail($sformatf("%s: forwards at cycles %0d, %0d, %0d and ReqWB at %0d", what, t1, t2, t3, t_wb));
+          tu_stuck = 1;
+        end else if (t_ans1 < 0 || t_ans2 < 0 || t_ans < 0) begin
+          fail($sformatf("%s: forwards answered at cycles %0d, %0d, %0d", what, t_ans1, t_ans2, t_ans));
+          tu_stuck = 1;
+        end else if (t2 < t_wb && t3 > t_wb) begin
+          tu_order_seen[order][fop]++;
+        end
+        if (!tu_stuck) begin
+          wait_idle();
+          tu_own_request(m, la, k);
+        end
       end
       default: ;
     endcase
