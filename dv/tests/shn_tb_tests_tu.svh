@@ -619,12 +619,14 @@
     endcase
 
     if (order == TO_FWD_FIRST && t_fwd >= 0 && t_ans >= 0) tu_order_seen[order][fop]++;
-    // the forward carries the expected opcode
+    // the forward carries the expected opcode; a ReqS to a line the unit owns
+    // only in part is revoked
     if (t_fwd >= 0) begin
+      int exp_op = (fop == TF_REQS && fm != all_words()) ? FWD_RVKO : tu_fwd_op(fop);
       void'(log_find(m, 1, 0, -1, 1, la, -1, -1, t_fwd));
       checks++;
-      if (hit_op != tu_fwd_op(fop) && order != TO_WB_FIRST)
-        fail($sformatf("%s: forward op%0d reached the unit, expected op%0d", what, hit_op, tu_fwd_op(fop)));
+      if (hit_op != exp_op && order != TO_WB_FIRST)
+        fail($sformatf("%s: forward op%0d reached the unit, expected op%0d", what, hit_op, exp_op));
     end
     // the other clients give the line back
     for (int i = 0; i < NUM_ACC; i++) cmd_maker::put(acc_id(i), CMD_FLUSH, 0, 0);
