@@ -66,7 +66,10 @@ export CCACHE_DIR        ?= $(BUILD)/ccache
 export CCACHE_BASEDIR    ?= $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNITS)))
+# longest units first
+UNIT_ALL   := $(notdir $(patsubst %/,%,$(UNITS)))
+UNIT_FIRST := $(filter $(UNIT_ALL),slice data miss)
+UNIT_NAMES := $(UNIT_FIRST) $(filter-out $(UNIT_FIRST),$(UNIT_ALL))
 
 test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) test-top-lines $(addprefix test-unit-,$(UNIT_NAMES)); \
@@ -83,7 +86,8 @@ test-unit-%:
 	@mkdir -p $(BUILD)/unit
 	@rm -f $(BUILD)/unit/$*.pass
 	@echo "unit $*"
-	@$(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(BUILD)/unit/$* JOBS=$(JOBS) > $(BUILD)/unit/$*.log 2>&1 \
+	@/usr/bin/time -o $(BUILD)/unit/$*.time -f "%e %U %S" \
+	  $(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(BUILD)/unit/$* JOBS=$(JOBS) > $(BUILD)/unit/$*.log 2>&1 \
 	  && touch $(BUILD)/unit/$*.pass || { tail -20 $(BUILD)/unit/$*.log; echo "FAIL unit $*"; exit 1; }
 
 test-top:

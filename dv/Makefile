@@ -12,7 +12,7 @@ SEED      ?=
 # ----------------------------------------------------------------------------
 # Builds, each with its file list, checkers and top-level parameters
 # ----------------------------------------------------------------------------
-BUILDS := main acc big
+BUILDS := main acc big slices16 trackers64
 
 SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_llc_ingress_chk.sv \
             rtl/sva/shn_llc_regs_chk.sv rtl/sva/shn_llc_core_chk.sv rtl/sva/shn_llc_data_chk.sv \
@@ -62,8 +62,9 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-# Every list line is a target that depends on its build, so the runs of a
-# finished build go on while the other builds compile.
+# Every list line is a target that depends on its build. For the whole list
+# the builds are made one after another, so the runs of a finished build
+# share the jobs with the compile of the next.
 LIST   := $(REPO)/dv/tests/tests.list
 RUNSH  := BUILD=$(BUILD) ONLY=$(TEST) SEED=$(SEED) bash $(REPO)/dv/tests/run.sh
 LINES   = $(shell $(RUNSH) select $(LIST) | awk '{print "line." $$1 "." $$2}')
@@ -86,6 +87,14 @@ $(BUILD)/%/Vshn_tb_top: $(TB_DEPS) $$(call RTL_DEPS,$$(FLIST_$$*),$$(SVA_$$*))
 	  $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(OPT)" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
 	  -Mdir $(BUILD)/$* -j $(JOBS) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
+
+ifeq ($(TEST),)
+CHAIN_FROM := $(wordlist 2,$(words $(BUILDS)),x $(BUILDS))
+CHAIN_TO   := $(wordlist 2,$(words $(BUILDS)),$(BUILDS))
+$(foreach n,$(shell seq $(words $(CHAIN_TO))),\
+  $(eval $(BUILD)/$(word $(n),$(CHAIN_TO))/Vshn_tb_top: | $(BUILD)/$(word $(n),$(CHAIN_FROM))/Vshn_tb_top))
+lines: $(BUILD)/$(lastword $(BUILDS))/Vshn_tb_top
+endif
 
 lines: $$(LINES)
 

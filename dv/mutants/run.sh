@@ -34,7 +34,8 @@ run_one() {
   else
     cmd=(make -C "$copy/dv" run TEST="$name" BUILD="$copy/build" JOBS=1)
   fi
-  CCACHE_BASEDIR=$copy timeout 1800 "${cmd[@]}" >"$copy/run.log" 2>&1
+  CCACHE_BASEDIR=$copy /usr/bin/time -o "$out/m$id.time" -f "%e %U %S" \
+    timeout 1800 "${cmd[@]}" >"$copy/run.log" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "timeout $id $unit wall-clock time-out, not a kill"
@@ -87,6 +88,8 @@ xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ < "$out/rows" > "$out/results"
 
 failed=0
 while read -r verdict id unit rest; do
+  t=$(tail -1 "$out/m$id.time" 2>/dev/null | awk '{printf "%.0f s, cpu %.0f s", $1, $2 + $3}')
+  [ -n "$t" ] && rest="$rest ($t)"
   case "$verdict" in
     killed) echo "mutant $id ($unit): killed $rest" ;;
     survived)

@@ -200,6 +200,10 @@ module shn_llc_ingress_chk #(
       np_erro_flit[RSP_TRK_LSB+:MSG_TRK_W] == 0)
   else $error("ingress: malformed error response");
 
+  a_slice_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slice_id) < NUM_SLICES)
+  else $error("ingress: slice number %0d out of range", slice_id);
+
   a_rej_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> ig_rej_pulse == $past(
       np_erro_valid && np_erro_ready
