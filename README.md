@@ -71,7 +71,9 @@ The test command is:
 make test
 ```
 
-It runs the unit testbenches in `dv/unit/` and the top-level tests in `dv/`.
+It runs the unit testbenches in `dv/unit/` and the top-level tests in `dv/`
+as one pool of `JOBS` jobs (the number of cores unless given). When ccache is
+installed, the Verilator runtime and unchanged model files are compiled once.
 Other targets:
 
 | Target | What it runs |
@@ -79,14 +81,16 @@ Other targets:
 | `make lint` | Verilator -Wall and slang on both builds and both translation units, Verible format check |
 | `make elab` | Yosys (read_slang) on each build: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests, fixed seeds, assertions on |
-| `make formal` | SymbiYosys proofs of `formal/` |
+| `make formal` | SymbiYosys proofs of `formal/` (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over the tests (outside CI) |
 | `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
 | `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
 | `make pnr` | OpenROAD flow on one slice at 64 KiB (outside CI) |
 
-CI runs `.ci/run`, which calls lint, elab, formal, test and mutants.
+CI runs `.ci/run`, which installs the packages it needs and calls lint, elab,
+test and mutants. Formal proofs, coverage and the models join CI once every
+feature is built.
 
 ## Measured results
 
@@ -111,7 +115,7 @@ Other results:
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Formal proofs (FIFO, arbiter, network port, victim buffers, tracker age order) | 7 proofs pass, 6 unbounded, 1 bounded at depth 12 | `make formal` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
-| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 3,539,918 states, no violation | `make model` |
+| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
 | Synthesis per unit at full size, ASAP7 slow corner, 400 MHz | register block, ingress, netport, sharer directory, line buffers, owner engine and response builder meet timing (worst +720 ps); tag pipeline fails by 540 ps | `make synth` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 24 killed by their tests, 2 waived as unobservable, 4 survive (listed below) | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
@@ -126,6 +130,9 @@ found by a probe, with its reason.
   tests test_random (main build), test_r6_wb_credit_starvation and
   test_s5_one_sided_link_reset fail on it and are listed in
   `dv/tests/known_failures.txt`.
+- test_reset_mid_traffic (main build) deadlocks since the slice number became
+  a port: requests wait on owners until a tracker times out. Its cause is not
+  yet found, and it is listed in `dv/tests/known_failures.txt`.
 - Maintenance operations (clean and invalidate by address, by set and way, and
   all) are not built. Their registers read back and a command has no effect.
 - `make synth` does not complete. The full slice did not finish technology
@@ -144,10 +151,6 @@ found by a probe, with its reason.
 - Loop variables shared between always blocks in the tracker, the data unit
   and the response builder appear as multiply driven nets in the synthesis
   flow, although `make elab` passes.
-- The 16-slice corner is not in `make test`, because Verilator copies the slice
-  per instance and the build does not fit the run time. `make -C dv corner`
-  has not completed. The 3-slice build with 32 clients and 8 trackers runs
-  instead.
 - `make test` took 18.5 minutes with two jobs on a heavily loaded machine,
   against an aim of ten minutes. It has not been timed on an idle machine.
 - Coverage is not yet part of CI. Its steps, run one by one on a testbench a
@@ -155,8 +158,6 @@ found by a probe, with its reason.
   branches, but 4 of the 49 cover points were not hit (ERR_OWNED for
   ReqWT+data and for ReqO+data, ReqWB on a line being filled, Inv of a
   victim's sharers). `make coverage` has not been run end to end.
-- The tag pipeline model took 421 s under heavy load, against a limit of five
-  minutes. It has not been timed on an idle machine.
 - The victim-buffer proof is bounded at depth 12, and tracker hold exclusivity
   is checked only by simulation assertions, not proved. Under a load average
   near 40 three network-port proofs ran past their first 240-second limit;
