@@ -114,6 +114,7 @@ Other results:
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Formal proofs (FIFO, arbiter, network port, victim buffers, tracker age order) | 7 proofs pass, 6 unbounded, 1 bounded at depth 12 | `make formal` |
+| Unit and top-level tests, all builds, two jobs | pass apart from the known failures; 3,214 CPU-seconds (67 minutes wall on a machine with a load average of 12 to 45 on 8 cores) | `make test` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
 | Synthesis per unit at full size, ASAP7 slow corner, 400 MHz | register block, ingress, netport, sharer directory, line buffers, owner engine and response builder meet timing (worst +720 ps); tag pipeline fails by 540 ps | `make synth` |
@@ -151,8 +152,11 @@ found by a probe, with its reason.
 - Loop variables shared between always blocks in the tracker, the data unit
   and the response builder appear as multiply driven nets in the synthesis
   flow, although `make elab` passes.
-- `make test` took 18.5 minutes with two jobs on a heavily loaded machine,
-  against an aim of ten minutes. It has not been timed on an idle machine.
+- `make test` needs about 54 CPU-minutes, which is about 27 minutes on two
+  cores, against an aim of ten minutes. The five top-level Verilator builds
+  take 69% of it and the 16-slice build alone 20 CPU-minutes, because its
+  slice model is 145 MB of C++ against 22 MB in the 2-slice build. The unit
+  testbenches take 30% and the top-level runs 1.4%.
 - Coverage is not yet part of CI. Its steps, run one by one on a testbench a
   little older than the one committed, gave 98.8% of RTL lines and 98.6% of
   branches, but 4 of the 49 cover points were not hit (ERR_OWNED for
