@@ -37,9 +37,10 @@ The units of a slice and their files are listed below.
      - Module
      - Job
    * - Network port
-     - shn_llc_netport
-     - Input buffers with credit return, output credit counters, link-ready
-       levels, per-class output registers and RSP arbitration
+     - shn_llc_netport, shn_link_credit
+     - Input buffers, per-class output registers and RSP arbitration. The
+       link-ready levels, credit return and output credit counters are in
+       shn_link_credit, which the translation units also use.
    * - Ingress
      - shn_llc_ingress
      - Decode and checks of REQ, RspErr for refused requests, the general and

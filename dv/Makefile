@@ -14,7 +14,8 @@ SEED      ?=
 # ----------------------------------------------------------------------------
 BUILDS := main acc big
 
-SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_llc_ingress_chk.sv \
+SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_link_credit_chk.sv \
+            rtl/sva/shn_bind_link.sv rtl/sva/shn_llc_ingress_chk.sv \
             rtl/sva/shn_llc_regs_chk.sv rtl/sva/shn_llc_core_chk.sv rtl/sva/shn_llc_data_chk.sv \
             rtl/sva/shn_llc_miss_chk.sv rtl/sva/shn_bind_core.sv rtl/sva/shn_bind_edge.sv
 SVA_TU   := rtl/sva/shn_mesi_tu_chk.sv rtl/sva/shn_gpu_tu_chk.sv rtl/sva/shn_bind_tu.sv

@@ -2,6 +2,7 @@
 rtl/common/shn_rst_sync.v
 rtl/common/shn_fifo.v
 rtl/common/shn_rr_arb.v
+rtl/common/shn_link_credit.v
 rtl/common/shn_ram_1rw.v
 rtl/common/shn_ram_1r1w.v
 rtl/common/shn_secded_enc.v

@@ -2,6 +2,7 @@
 rtl/common/shn_rst_sync.v
 rtl/common/shn_fifo.v
 rtl/common/shn_rr_arb.v
+rtl/common/shn_link_credit.v
 rtl/common/shn_ram_1rw.v
 rtl/common/shn_ram_1r1w.v
 rtl/common/shn_secded_enc.v
@@ -27,6 +28,10 @@ rtl/llc/shn_llc_axi_wr.v
 rtl/llc/shn_llc_regs.v
 rtl/llc/shn_llc_slice.v
 rtl/shn_llc.v
+rtl/tu/shn_tu_link.v
+rtl/tu/shn_tu_payload.v
+rtl/tu/shn_gpu_tu_req.v
 rtl/tu/shn_gpu_tu.v
+rtl/tu/shn_mesi_tu_req.v
 rtl/tu/shn_mesi_tu.v
 rtl/tu/shn_mesi_tu_fwd.v

@@ -150,33 +150,6 @@ module shn_llc_netport #(
   };
 
   // ---------------------------------------------------------------------------
-  // Link state
-  // ---------------------------------------------------------------------------
-  // Credits leave from the second cycle with both levels high, so a peer that
-  // sees the rising edge a cycle late misses none. A flit taken in the cycle
-  // the peer level falls still leaves in the next cycle. Its credit reserved
-  // an entry at the peer, which keeps it.
-
-  reg  rdy_o_q;
-  reg  link_q;
-
-  wire link_now = rdy_o_q && lnk_rdy_i;
-  wire link_steady = link_now && link_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdy_o_q <= 1'b0;
-      link_q  <= 1'b0;
-    end else begin
-      rdy_o_q <= init_done;
-      link_q  <= link_now;
-    end
-  end
-
-  assign lnk_rdy_o  = rdy_o_q;
-  assign np_link_up = link_q;
-
-  // ---------------------------------------------------------------------------
   // Input queues
   // ---------------------------------------------------------------------------
   // A flit that finds its queue full arrived without a credit. It is dropped
@@ -270,86 +243,51 @@ module shn_llc_netport #(
   assign np_dati_valid = !rx_empty[RXQ_DATI];
 
   // ---------------------------------------------------------------------------
-  // Input credits
+  // Link levels and credits
   // ---------------------------------------------------------------------------
-  // rx_held counts the credits the peer holds. A credit leaves whenever
-  // occupancy plus rx_held is below the depth, so a link-up returns one credit
-  // per free entry, one pulse per cycle, and then one per pop. While the link
-  // is down the peer has cleared its counter and rx_held is zero. The credit
-  // outputs are gated by lnk_rdy_i without a register, which is a port to
-  // port path, so that no credit leaves in a cycle with the peer level low.
 
+  wire [NUM_TXC-1:0] tx_nonzero;
+  wire [NUM_TXC-1:0] tx_can;
+  wire [NUM_TXC-1:0] tx_take;
   wire [NUM_RXQ-1:0] rx_crd;
+  wire link_q;
+  wire link_now_unused;
 
-  // read only by the bound checker
+  // read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_RXQ*CRD_W-1:0] rx_held;
+  wire [NUM_TXC*CRD_W-1:0] tx_credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar q;
-  generate
-    for (q = 0; q < NUM_RXQ; q = q + 1) begin : g_rx_credit
-      reg  [CRD_W-1:0] held_q;
-      wire [  CRD_W:0] committed = {1'b0, rx_count[q*CRD_W+:CRD_W]} + {1'b0, held_q};
+  shn_link_credit #(
+      .NUM_TX   (NUM_TXC),
+      .NUM_RX   (NUM_RXQ),
+      .CRD_W    (CRD_W),
+      .RX_DEPTHS(RX_DEPTHS)
+  ) u_link (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rdy_in      (init_done),
+      .lnk_rdy_o   (lnk_rdy_o),
+      .lnk_rdy_i   (lnk_rdy_i),
+      .link_now    (link_now_unused),
+      .link_q      (link_q),
+      .tx_crd_in   ({lnk_dato_crd, lnk_rspo_crd, lnk_fwd_crd}),
+      .tx_take     (tx_take),
+      .tx_nonzero  (tx_nonzero),
+      .tx_credits  (tx_credits),
+      .rx_push     (rx_push),
+      .rx_occupancy(rx_count),
+      .rx_crd      (rx_crd),
+      .rx_held     (rx_held)
+  );
 
-      assign rx_crd[q] = link_steady && (committed < {1'b0, RX_DEPTHS[q*CRD_W+:CRD_W]});
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          held_q <= {CRD_W{1'b0}};
-        end else if (!link_now) begin
-          held_q <= {CRD_W{1'b0}};
-        end else if (rx_crd[q] && !rx_push[q]) begin
-          held_q <= held_q + 1'b1;
-        end else if (!rx_crd[q] && rx_push[q] && (held_q != {CRD_W{1'b0}})) begin
-          held_q <= held_q - 1'b1;
-        end
-      end
-
-      assign rx_held[q*CRD_W+:CRD_W] = held_q;
-    end
-  endgenerate
-
+  assign np_link_up      = link_q;
+  assign tx_can          = {NUM_TXC{link_q}} & tx_nonzero;
   assign lnk_req_crd_gen = rx_crd[RXQ_REQG];
   assign lnk_req_crd_wb  = rx_crd[RXQ_REQW];
   assign lnk_rspi_crd    = rx_crd[RXQ_RSPI];
   assign lnk_dati_crd    = rx_crd[RXQ_DATI];
-
-  // ---------------------------------------------------------------------------
-  // Output credits
-  // ---------------------------------------------------------------------------
-
-  wire [NUM_TXC-1:0] tx_crd_in = {lnk_dato_crd, lnk_rspo_crd, lnk_fwd_crd};
-  wire [NUM_TXC-1:0] tx_can;
-  wire [NUM_TXC-1:0] tx_take;
-
-  // read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_TXC*CRD_W-1:0] tx_credits;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar c;
-  generate
-    for (c = 0; c < NUM_TXC; c = c + 1) begin : g_tx_credit
-      reg [CRD_W-1:0] count_q;
-
-      assign tx_can[c] = link_q && (count_q != {CRD_W{1'b0}});
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {CRD_W{1'b0}};
-        end else if (!link_now) begin
-          count_q <= {CRD_W{1'b0}};
-        end else if (tx_crd_in[c] && !tx_take[c]) begin
-          count_q <= count_q + 1'b1;
-        end else if (!tx_crd_in[c] && tx_take[c]) begin
-          count_q <= count_q - 1'b1;
-        end
-      end
-
-      assign tx_credits[c*CRD_W+:CRD_W] = count_q;
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Output arbitration

@@ -25,23 +25,10 @@ module shn_gpu_tu_chk #(
     input wire               l1_rsp_install,
     input wire               gtu_proto_err,
 
-    input wire       gtu_up,
-    input wire       gtu_up_q,
-    input wire       lnk_fwd_crd,
-    input wire       lnk_rspi_crd,
-    input wire       lnk_dati_crd,
-    input wire       send_gen,
-    input wire       send_rsp,
-    input wire       send_dat,
-    input wire [4:0] crd_gen_q,
-    input wire [4:0] crd_rsp_q,
-    input wire [4:0] crd_dat_q,
-    input wire [4:0] fwd_count_ext,
-    input wire [4:0] rspi_count_ext,
-    input wire [4:0] dati_count_ext,
-    input wire [4:0] owed_fwd,
-    input wire [4:0] owed_rspi,
-    input wire [4:0] owed_dati,
+    input wire gtu_up,
+    input wire send_gen,
+    input wire send_rsp,
+    input wire send_dat,
 
     input wire [        MISS_ENTRIES-1:0] ms_valid_q,
     input wire [        MISS_ENTRIES-1:0] ms_marked_q,
@@ -84,32 +71,12 @@ module shn_gpu_tu_chk #(
   assert property (l1_inv_valid && !l1_inv_ready |=> l1_inv_valid);
 
   // ---------------------------------------------------------------------------
-  // Link credits
+  // Link
   // ---------------------------------------------------------------------------
 
-  a_send_gen_crd :
-  assert property (send_gen |-> crd_gen_q != 5'd0 && gtu_up);
-  a_send_rsp_crd :
-  assert property (send_rsp |-> crd_rsp_q != 5'd0 && gtu_up);
-  a_send_dat_crd :
-  assert property (send_dat |-> crd_dat_q != 5'd0 && gtu_up);
-  a_crd_max :
-  assert property (crd_gen_q <= 5'd16 && crd_rsp_q <= 5'd16 && crd_dat_q <= 5'd16);
-  a_crd_clear :
-  assert property (!gtu_up |=> crd_gen_q == 5'd0 && crd_rsp_q == 5'd0 && crd_dat_q == 5'd0);
-  a_crd_ret_up :
-  assert property ((lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd) |-> $past(
-      gtu_up
-  ) && $past(
-      gtu_up_q
-  ));
-
-  a_fwd_bound :
-  assert property (fwd_count_ext + owed_fwd <= FWD_DEPTH);
-  a_rspi_bound :
-  assert property (rspi_count_ext + owed_rspi <= RSP_DEPTH);
-  a_dati_bound :
-  assert property (dati_count_ext + owed_dati <= DAT_DEPTH);
+  // counters, levels and buffer bounds are checked on shn_link_credit
+  a_send_up :
+  assert property ((send_gen || send_rsp || send_dat) |-> gtu_up);
 
   // ---------------------------------------------------------------------------
   // Fences

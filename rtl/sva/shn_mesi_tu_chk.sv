@@ -24,7 +24,6 @@ module shn_mesi_tu_chk #(
     input wire               l1_sna_valid,
 
     input wire mtu_up,
-    input wire mtu_up_q,
     input wire lnk_req_valid,
     input wire [98:0] lnk_req_flit,
     input wire lnk_rspo_valid,
@@ -32,24 +31,10 @@ module shn_mesi_tu_chk #(
     input wire lnk_fwd_valid,
     input wire lnk_rspi_valid,
     input wire lnk_dati_valid,
-    input wire lnk_fwd_crd,
-    input wire lnk_rspi_crd,
-    input wire lnk_dati_crd,
     input wire send_gen,
     input wire send_wb,
     input wire send_rsp,
     input wire send_dat,
-    input wire [4:0] crd_gen_q,
-    input wire [4:0] crd_wb_q,
-    input wire [4:0] crd_rsp_q,
-    input wire [4:0] crd_dat_q,
-    input wire [4:0] fwd_count_ext,
-    input wire [4:0] rspi_count_ext,
-    input wire [4:0] dati_count_ext,
-    input wire [4:0] fwd_occ_ext,
-    input wire [4:0] owed_fwd,
-    input wire [4:0] owed_rspi,
-    input wire [4:0] owed_dati,
 
     input wire [LINES_IN_FLIGHT-1:0] slot_valid_q,
     input wire [LINES_IN_FLIGHT*LADDR_W-1:0] slot_laddr_ext,
@@ -99,40 +84,14 @@ module shn_mesi_tu_chk #(
   assert property (l1_sna_valid |-> fe_state_q == 3'd3);
 
   // ---------------------------------------------------------------------------
-  // Link credits
+  // Link
   // ---------------------------------------------------------------------------
 
-  a_send_gen_crd :
-  assert property (send_gen |-> crd_gen_q != 5'd0 && mtu_up);
-  a_send_wb_crd :
-  assert property (send_wb |-> crd_wb_q != 5'd0 && mtu_up);
-  a_send_rsp_crd :
-  assert property (send_rsp |-> crd_rsp_q != 5'd0 && mtu_up);
-  a_send_dat_crd :
-  assert property (send_dat |-> crd_dat_q != 5'd0 && mtu_up);
+  // counters, levels and buffer bounds are checked on shn_link_credit
+  a_send_up :
+  assert property ((send_gen || send_wb || send_rsp || send_dat) |-> mtu_up);
   a_one_req :
   assert property (!(send_gen && send_wb));
-
-  a_crd_max :
-  assert property (crd_gen_q <= 5'd16 && crd_wb_q <= 5'd16 && crd_rsp_q <= 5'd16 && crd_dat_q <= 5'd16);
-
-  a_crd_clear :
-  assert property (!mtu_up |=> crd_gen_q == 5'd0 && crd_wb_q == 5'd0 && crd_rsp_q == 5'd0 && crd_dat_q == 5'd0);
-
-  a_crd_ret_up :
-  assert property ((lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd) |-> $past(
-      mtu_up
-  ) && $past(
-      mtu_up_q
-  ));
-
-  // a receive queue never holds more than its credits allow
-  a_fwd_bound :
-  assert property (fwd_count_ext + fwd_occ_ext + owed_fwd <= FWD_DEPTH);
-  a_rspi_bound :
-  assert property (rspi_count_ext + owed_rspi <= RSP_DEPTH);
-  a_dati_bound :
-  assert property (dati_count_ext + owed_dati <= DAT_DEPTH);
 
   // ---------------------------------------------------------------------------
   // One request per line

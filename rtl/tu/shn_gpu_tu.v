@@ -103,8 +103,8 @@ module shn_gpu_tu #(
   // client link
   output wire lnk_rdy_o;
   input wire lnk_rdy_i;
-  output reg lnk_req_valid;
-  output reg [REQ_W-1:0] lnk_req_flit;
+  output wire lnk_req_valid;
+  output wire [REQ_W-1:0] lnk_req_flit;
   input wire lnk_req_crd_gen;
   input wire lnk_req_crd_wb;
   output reg lnk_rspo_valid;
@@ -130,16 +130,9 @@ module shn_gpu_tu #(
   localparam MISS_W = (MISS_ENTRIES > 1) ? $clog2(MISS_ENTRIES) : 1;
   localparam LOAD_W = (LOAD_ENTRIES > 1) ? $clog2(LOAD_ENTRIES) : 1;
   localparam WR_W = (WRITE_ENTRIES > 1) ? $clog2(WRITE_ENTRIES) : 1;
-  localparam ENT_W = (MISS_W > WR_W) ? MISS_W : WR_W;
-  localparam REQQ_DEPTH = MISS_ENTRIES + WRITE_ENTRIES;
-  localparam CRD_W = 5;
-  localparam PULL_W = WR_W + MSG_TRK_W + MSG_SLICE_W;
 
   localparam integer CLIENT_NUM = CLIENT_ID;
   localparam [MSG_CLIENT_W-1:0] CLIENT = CLIENT_NUM[MSG_CLIENT_W-1:0];
-  localparam integer FWD_DEPTH_NUM = FWD_DEPTH;
-  localparam integer RSP_DEPTH_NUM = RSP_DEPTH;
-  localparam integer DAT_DEPTH_NUM = DAT_DEPTH;
   localparam integer MISS_NUM = MISS_ENTRIES;
   localparam integer WR_NUM = WRITE_ENTRIES;
   localparam [TU_TXN_IDX_W-1:0] MISS_IDX = MISS_NUM[TU_TXN_IDX_W-1:0];
@@ -151,171 +144,61 @@ module shn_gpu_tu #(
   localparam [1:0] FN_RSP = 2'd3;
 
   // ---------------------------------------------------------------------------
-  // Link state and send credits
+  // Link
   // ---------------------------------------------------------------------------
 
-  reg  gtu_rdy_q;
-  reg  gtu_up_q;
-  wire gtu_up = gtu_rdy_q && lnk_rdy_i;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gtu_rdy_q <= 1'b0;
-      gtu_up_q  <= 1'b0;
-    end else begin
-      gtu_rdy_q <= 1'b1;
-      gtu_up_q  <= gtu_up;
-    end
-  end
-
-  assign lnk_rdy_o = gtu_rdy_q;
+  wire gtu_up;
+  wire send_gen;
+  wire send_rsp;
+  wire send_dat;
+  wire [2:0] tx_nonzero;
+  wire [FWD_W-1:0] fwd_head;
+  wire fwd_empty;
+  wire fwd_pop;
+  wire [RSP_W-1:0] rspi_head;
+  wire rspi_empty;
+  wire rspi_pop;
+  wire [DAT_W-1:0] dati_head;
+  wire dati_empty;
+  wire dati_pop;
 
   // the unit never sends ReqWB
   wire crd_wb_unused = lnk_req_crd_wb;
 
-  reg [CRD_W-1:0] crd_gen_q;
-  reg [CRD_W-1:0] crd_rsp_q;
-  reg [CRD_W-1:0] crd_dat_q;
-  wire send_gen;
-  wire send_rsp;
-  wire send_dat;
-
-  function automatic [CRD_W-1:0] crd_next;
-    input [CRD_W-1:0] count;
-    input returned;
-    input spent;
-    begin
-      crd_next = count + {{(CRD_W - 1) {1'b0}}, returned} - {{(CRD_W - 1) {1'b0}}, spent};
-    end
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crd_gen_q <= {CRD_W{1'b0}};
-      crd_rsp_q <= {CRD_W{1'b0}};
-      crd_dat_q <= {CRD_W{1'b0}};
-    end else if (!gtu_up) begin
-      crd_gen_q <= {CRD_W{1'b0}};
-      crd_rsp_q <= {CRD_W{1'b0}};
-      crd_dat_q <= {CRD_W{1'b0}};
-    end else begin
-      crd_gen_q <= crd_next(crd_gen_q, lnk_req_crd_gen, send_gen);
-      crd_rsp_q <= crd_next(crd_rsp_q, lnk_rspo_crd, send_rsp);
-      crd_dat_q <= crd_next(crd_dat_q, lnk_dato_crd, send_dat);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Receive queues
-  // ---------------------------------------------------------------------------
-
-  wire [FWD_W-1:0] fwd_head;
-  wire fwd_empty;
-  wire fwd_full_unused;
-  wire [CRD_W-1:0] fwd_count;
-  wire fwd_pop;
-
-  shn_fifo #(
-      .DEPTH(FWD_DEPTH),
-      .CNT_W(CRD_W),
-      .WIDTH(FWD_W)
-  ) u_fwd_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lnk_fwd_valid),
-      .push_data(lnk_fwd_flit),
-      .pop      (fwd_pop),
-      .pop_data (fwd_head),
-      .full     (fwd_full_unused),
-      .empty    (fwd_empty),
-      .count    (fwd_count)
+  shn_tu_link #(
+      .NUM_TX   (3),
+      .FWD_DEPTH(FWD_DEPTH),
+      .RSP_DEPTH(RSP_DEPTH),
+      .DAT_DEPTH(DAT_DEPTH)
+  ) u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lnk_rdy_o     (lnk_rdy_o),
+      .lnk_rdy_i     (lnk_rdy_i),
+      .link_up       (gtu_up),
+      .tx_crd_in     ({lnk_dato_crd, lnk_rspo_crd, lnk_req_crd_gen}),
+      .tx_take       ({send_dat, send_rsp, send_gen}),
+      .tx_nonzero    (tx_nonzero),
+      .lnk_fwd_valid (lnk_fwd_valid),
+      .lnk_fwd_flit  (lnk_fwd_flit),
+      .lnk_fwd_crd   (lnk_fwd_crd),
+      .lnk_rspi_valid(lnk_rspi_valid),
+      .lnk_rspi_flit (lnk_rspi_flit),
+      .lnk_rspi_crd  (lnk_rspi_crd),
+      .lnk_dati_valid(lnk_dati_valid),
+      .lnk_dati_flit (lnk_dati_flit),
+      .lnk_dati_crd  (lnk_dati_crd),
+      .fwd_head      (fwd_head),
+      .fwd_empty     (fwd_empty),
+      .fwd_pop       (fwd_pop),
+      .fwd_outside   (5'd0),
+      .rspi_head     (rspi_head),
+      .rspi_empty    (rspi_empty),
+      .rspi_pop      (rspi_pop),
+      .dati_head     (dati_head),
+      .dati_empty    (dati_empty),
+      .dati_pop      (dati_pop)
   );
-
-  wire [RSP_W-1:0] rspi_head;
-  wire rspi_empty;
-  wire rspi_full_unused;
-  wire [CRD_W-1:0] rspi_count;
-  wire rspi_pop;
-
-  shn_fifo #(
-      .DEPTH(RSP_DEPTH),
-      .CNT_W(CRD_W),
-      .WIDTH(RSP_W)
-  ) u_rspi_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lnk_rspi_valid),
-      .push_data(lnk_rspi_flit),
-      .pop      (rspi_pop),
-      .pop_data (rspi_head),
-      .full     (rspi_full_unused),
-      .empty    (rspi_empty),
-      .count    (rspi_count)
-  );
-
-  wire [DAT_W-1:0] dati_head;
-  wire dati_empty;
-  wire dati_full_unused;
-  wire [CRD_W-1:0] dati_count;
-  wire dati_pop;
-
-  shn_fifo #(
-      .DEPTH(DAT_DEPTH),
-      .CNT_W(CRD_W),
-      .WIDTH(DAT_W)
-  ) u_dati_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lnk_dati_valid),
-      .push_data(lnk_dati_flit),
-      .pop      (dati_pop),
-      .pop_data (dati_head),
-      .full     (dati_full_unused),
-      .empty    (dati_empty),
-      .count    (dati_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Credit return
-  // ---------------------------------------------------------------------------
-  // Every free entry is owed to the peer at the rising edge of link-up, then
-  // one credit per entry freed.
-
-  wire [2:0] rxq_freed = {dati_pop, rspi_pop, fwd_pop};
-  wire [3*CRD_W-1:0] rxq_free;
-  assign rxq_free[0+:CRD_W] = FWD_DEPTH_NUM[CRD_W-1:0] - fwd_count;
-  assign rxq_free[CRD_W+:CRD_W] = RSP_DEPTH_NUM[CRD_W-1:0] - rspi_count;
-  assign rxq_free[2*CRD_W+:CRD_W] = DAT_DEPTH_NUM[CRD_W-1:0] - dati_count;
-
-  reg [CRD_W-1:0] rxq_owed_q[0:2];
-  reg [2:0] rxq_crd_q;
-  integer q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (q = 0; q < 3; q = q + 1) begin
-        rxq_owed_q[q] <= {CRD_W{1'b0}};
-      end
-      rxq_crd_q <= 3'b000;
-    end else begin
-      for (q = 0; q < 3; q = q + 1) begin
-        if (!gtu_up) begin
-          rxq_owed_q[q] <= {CRD_W{1'b0}};
-          rxq_crd_q[q]  <= 1'b0;
-        end else if (!gtu_up_q) begin
-          rxq_owed_q[q] <= rxq_free[q*CRD_W+:CRD_W] + {{(CRD_W - 1) {1'b0}}, rxq_freed[q]};
-          rxq_crd_q[q]  <= 1'b0;
-        end else begin
-          rxq_owed_q[q] <= crd_next(rxq_owed_q[q], rxq_freed[q], rxq_owed_q[q] != {CRD_W{1'b0}});
-          rxq_crd_q[q]  <= (rxq_owed_q[q] != {CRD_W{1'b0}});
-        end
-      end
-    end
-  end
-
-  assign lnk_fwd_crd  = rxq_crd_q[0];
-  assign lnk_rspi_crd = rxq_crd_q[1];
-  assign lnk_dati_crd = rxq_crd_q[2];
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -427,67 +310,37 @@ module shn_gpu_tu #(
   // REQ send
   // ---------------------------------------------------------------------------
 
-  wire [ENT_W:0] reqq_head;
-  wire reqq_empty;
-  wire reqq_full_unused;
-  wire [$clog2(REQQ_DEPTH+1)-1:0] reqq_count_unused;
-  wire [ENT_W:0] reqq_push_data = ms_alloc ? {1'b0, {(ENT_W - MISS_W) {1'b0}}, miss_free_idx}
-                                           : {1'b1, {(ENT_W - WR_W) {1'b0}}, wr_free_idx};
+  wire [MISS_W-1:0] reqq_miss;
+  wire [WR_W-1:0] reqq_wr;
 
-  shn_fifo #(
-      .DEPTH(REQQ_DEPTH),
-      .WIDTH(ENT_W + 1)
-  ) u_reqq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ms_alloc || wr_alloc),
-      .push_data(reqq_push_data),
-      .pop      (send_gen),
-      .pop_data (reqq_head),
-      .full     (reqq_full_unused),
-      .empty    (reqq_empty),
-      .count    (reqq_count_unused)
+  shn_gpu_tu_req #(
+      .CLIENT_ID    (CLIENT_ID),
+      .LINE_BYTES   (LINE_BYTES),
+      .PADDR_WIDTH  (PADDR_WIDTH),
+      .MISS_ENTRIES (MISS_ENTRIES),
+      .WRITE_ENTRIES(WRITE_ENTRIES)
+  ) u_req (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_up      (gtu_up),
+      .crd_ok       (tx_nonzero[0]),
+      .push_miss    (ms_alloc),
+      .push_miss_idx(miss_free_idx),
+      .push_wr      (wr_alloc),
+      .push_wr_idx  (wr_free_idx),
+      .reqq_miss    (reqq_miss),
+      .ms_mask      (ms_mask_q[reqq_miss]),
+      .ms_laddr     (ms_laddr_q[reqq_miss]),
+      .reqq_wr      (reqq_wr),
+      .wr_atomic    (wr_atomic_q[reqq_wr]),
+      .wr_mask      (wr_mask_q[reqq_wr]),
+      .wr_laddr     (wr_laddr_q[reqq_wr]),
+      .wr_amo_op    (wr_amo_op_q[reqq_wr]),
+      .wr_amo_size  (wr_amo_size_q[reqq_wr]),
+      .send_gen     (send_gen),
+      .lnk_req_valid(lnk_req_valid),
+      .lnk_req_flit (lnk_req_flit)
   );
-
-  assign send_gen = gtu_up && !reqq_empty && (crd_gen_q != {CRD_W{1'b0}});
-
-  wire reqq_write = reqq_head[ENT_W];
-  wire [MISS_W-1:0] reqq_miss = reqq_head[MISS_W-1:0];
-  wire [WR_W-1:0] reqq_wr = reqq_head[WR_W-1:0];
-
-  reg [REQ_W-1:0] req_flit;
-  always @(*) begin
-    req_flit = {REQ_W{1'b0}};
-    req_flit[REQ_SRC_LSB+:MSG_CLIENT_W] = CLIENT;
-    req_flit[REQ_GRAN_LSB] = GRAN_WORD;
-    if (reqq_write) begin
-      req_flit[REQ_OP_LSB+:REQ_OP_W] = wr_atomic_q[reqq_wr] ? REQ_WTDATA : REQ_WT;
-      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(wr_mask_q[reqq_wr]);
-      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(wr_laddr_q[reqq_wr]);
-      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WR_W) {1'b0}}, reqq_wr};
-      req_flit[REQ_AMO_LSB+:MSG_AMO_OP_W] = wr_atomic_q[reqq_wr] ? wr_amo_op_q[reqq_wr] : {MSG_AMO_OP_W{1'b0}};
-      req_flit[REQ_AMOSZ_LSB] = wr_atomic_q[reqq_wr] && wr_amo_size_q[reqq_wr];
-    end else begin
-      req_flit[REQ_OP_LSB+:REQ_OP_W] = REQ_V;
-      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(ms_mask_q[reqq_miss]);
-      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(ms_laddr_q[reqq_miss]);
-      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b0, {(TU_TXN_IDX_W - MISS_W) {1'b0}}, reqq_miss};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lnk_req_valid <= 1'b0;
-    end else begin
-      lnk_req_valid <= send_gen;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (send_gen) begin
-      lnk_req_flit <= req_flit;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Messages from the home
@@ -773,94 +626,36 @@ module shn_gpu_tu #(
   // ---------------------------------------------------------------------------
   // Payloads
   // ---------------------------------------------------------------------------
+  // The home ignores byte enables of an atomic, so they are sent whole.
 
-  wire [PULL_W-1:0] pullq_head;
-  wire pullq_empty;
   wire pullq_full;
-  wire [$clog2(WRITE_ENTRIES+1)-1:0] pullq_count_unused;
-  wire pull_push = rsp_go && rsp_is_pull && !pullq_full;
-  wire pull_pop;
+  wire [WR_W-1:0] pl_wr;
+  wire pl_valid;
+  wire [DAT_W-1:0] pl_flit;
 
-  shn_fifo #(
-      .DEPTH(WRITE_ENTRIES),
-      .WIDTH(PULL_W)
-  ) u_pullq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (pull_push),
-      .push_data({rsp_wr, rsp_trk, rsp_slice}),
-      .pop      (pull_pop),
-      .pop_data (pullq_head),
-      .full     (pullq_full),
-      .empty    (pullq_empty),
-      .count    (pullq_count_unused)
+  shn_tu_payload #(
+      .CLIENT_ID  (CLIENT_ID),
+      .LINE_BYTES (LINE_BYTES),
+      .PADDR_WIDTH(PADDR_WIDTH),
+      .DEPTH      (WRITE_ENTRIES)
+  ) u_pay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pull_valid(rsp_go && rsp_is_pull),
+      .pull_idx  (rsp_wr),
+      .pull_trk  (rsp_trk),
+      .pull_slice(rsp_slice),
+      .pull_full (pullq_full),
+      .pl_idx    (pl_wr),
+      .pl_mask   (wr_mask_q[pl_wr]),
+      .pl_line   (wr_data_q[pl_wr]),
+      .pl_line_be(wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : wr_be_q[pl_wr]),
+      .pl_valid  (pl_valid),
+      .pl_send   (send_dat),
+      .pl_flit   (pl_flit)
   );
 
-  wire [WR_W-1:0] pl_wr = pullq_head[MSG_TRK_W+MSG_SLICE_W+:WR_W];
-  wire [MSG_TRK_W-1:0] pl_trk = pullq_head[MSG_SLICE_W+:MSG_TRK_W];
-  wire [MSG_SLICE_W-1:0] pl_slice = pullq_head[0+:MSG_SLICE_W];
-  wire [TU_WORDS-1:0] pl_mask = wr_mask_q[pl_wr];
-
-  reg [TU_CHUNKS-1:0] pl_sent_q;
-  reg [TU_CHUNKS-1:0] pl_todo;
-  reg [TU_CHUNKS-1:0] pl_pick;
-  reg [TU_CHUNK_IDX_W-1:0] pl_chunk;
-  integer p;
-
-  always @(*) begin
-    for (p = 0; p < TU_CHUNKS; p = p + 1) begin
-      pl_todo[p] = (pl_mask[p*MSG_CWORDS+:MSG_CWORDS] != {MSG_CWORDS{1'b0}}) && !pl_sent_q[p];
-    end
-    pl_pick  = {TU_CHUNKS{1'b0}};
-    pl_chunk = {TU_CHUNK_IDX_W{1'b0}};
-    for (p = TU_CHUNKS - 1; p >= 0; p = p - 1) begin
-      if (pl_todo[p]) begin
-        pl_pick    = {TU_CHUNKS{1'b0}};
-        pl_pick[p] = 1'b1;
-        pl_chunk   = p[TU_CHUNK_IDX_W-1:0];
-      end
-    end
-  end
-
-  wire pl_last = ((pl_todo & ~pl_pick) == {TU_CHUNKS{1'b0}});
-  wire pl_valid = !pullq_empty && (pl_todo != {TU_CHUNKS{1'b0}});
-
-  assign send_dat = gtu_up && pl_valid && (crd_dat_q != {CRD_W{1'b0}});
-  assign pull_pop = (send_dat && pl_last) || (!pullq_empty && (pl_todo == {TU_CHUNKS{1'b0}}));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pl_sent_q <= {TU_CHUNKS{1'b0}};
-    end else if (pull_pop) begin
-      pl_sent_q <= {TU_CHUNKS{1'b0}};
-    end else if (send_dat) begin
-      pl_sent_q <= pl_sent_q | pl_pick;
-    end
-  end
-
-  // The home ignores byte enables of an atomic, so they are sent whole.
-  reg [DAT_W-1:0] pl_flit;
-  reg [MSG_CWORDS-1:0] pl_wval;
-  reg [MSG_CBYTES-1:0] pl_be;
-  integer e;
-
-  always @(*) begin
-    pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
-    for (e = 0; e < MSG_CBYTES; e = e + 1) begin
-      pl_be[e] = pl_wval[e/4] && (wr_atomic_q[pl_wr] || wr_be_q[pl_wr][pl_chunk*MSG_CBYTES+e]);
-    end
-    pl_flit = {DAT_W{1'b0}};
-    pl_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_PAYLOAD;
-    pl_flit[DAT_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
-    pl_flit[DAT_SLICE_LSB+:MSG_SLICE_W] = pl_slice;
-    pl_flit[DAT_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WR_W) {1'b0}}, pl_wr};
-    pl_flit[DAT_TRK_LSB+:MSG_TRK_W] = pl_trk;
-    pl_flit[DAT_CHUNK_LSB+:MSG_CHUNK_W] = tu_chunk_ext(pl_chunk);
-    pl_flit[DAT_WVAL_LSB+:MSG_CWORDS] = pl_wval;
-    pl_flit[DAT_BE_LSB+:MSG_CBYTES] = pl_be;
-    pl_flit[DAT_LAST_LSB] = pl_last;
-    pl_flit[DAT_DATA_LSB+:MSG_CDATA_W] = wr_data_q[pl_wr][pl_chunk*MSG_CDATA_W+:MSG_CDATA_W];
-  end
+  assign send_dat = gtu_up && pl_valid && tx_nonzero[2];
 
   // ---------------------------------------------------------------------------
   // Forwards
@@ -875,7 +670,7 @@ module shn_gpu_tu #(
   wire [MSG_CLIENT_W-1:0] fwd_dst_unused = fwd_head[FWD_DST_LSB+:MSG_CLIENT_W];
   wire [MSG_LADDR_W-1:0] fwd_laddr_unused = fwd_head[FWD_LADDR_LSB+:MSG_LADDR_W];
 
-  assign send_rsp = gtu_up && !fwd_empty && (crd_rsp_q != {CRD_W{1'b0}});
+  assign send_rsp = gtu_up && !fwd_empty && tx_nonzero[1];
   assign fwd_pop  = send_rsp;
 
   reg [RSP_W-1:0] fwd_ans;

@@ -103,8 +103,8 @@ module shn_mesi_tu #(
   // client link
   output wire lnk_rdy_o;
   input wire lnk_rdy_i;
-  output reg lnk_req_valid;
-  output reg [REQ_W-1:0] lnk_req_flit;
+  output wire lnk_req_valid;
+  output wire [REQ_W-1:0] lnk_req_flit;
   input wire lnk_req_crd_gen;
   input wire lnk_req_crd_wb;
   output reg lnk_rspo_valid;
@@ -130,14 +130,9 @@ module shn_mesi_tu #(
   localparam SLOT_W = (LINES_IN_FLIGHT > 1) ? $clog2(LINES_IN_FLIGHT) : 1;
   localparam WBI_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
   localparam OCC_W = 5;
-  localparam CRD_W = 5;
-  localparam PULL_W = WBI_W + MSG_TRK_W + MSG_SLICE_W;
 
   localparam integer CLIENT_NUM = CLIENT_ID;
   localparam [MSG_CLIENT_W-1:0] CLIENT = CLIENT_NUM[MSG_CLIENT_W-1:0];
-  localparam integer FWD_DEPTH_NUM = FWD_DEPTH;
-  localparam integer RSP_DEPTH_NUM = RSP_DEPTH;
-  localparam integer DAT_DEPTH_NUM = DAT_DEPTH;
   localparam integer SLOTS_NUM = LINES_IN_FLIGHT;
   localparam integer WBS_NUM = WB_DEPTH;
   localparam [TU_TXN_IDX_W-1:0] SLOTS_IDX = SLOTS_NUM[TU_TXN_IDX_W-1:0];
@@ -145,176 +140,60 @@ module shn_mesi_tu #(
   localparam [TU_WORDS-1:0] ALL_WORDS = {TU_WORDS{1'b1}};
 
   // ---------------------------------------------------------------------------
-  // Link state and send credits
+  // Link
   // ---------------------------------------------------------------------------
 
-  reg  mtu_rdy_q;
-  reg  mtu_up_q;
-  wire mtu_up = mtu_rdy_q && lnk_rdy_i;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mtu_rdy_q <= 1'b0;
-      mtu_up_q  <= 1'b0;
-    end else begin
-      mtu_rdy_q <= 1'b1;
-      mtu_up_q  <= mtu_up;
-    end
-  end
-
-  assign lnk_rdy_o = mtu_rdy_q;
-
-  reg [CRD_W-1:0] crd_gen_q;
-  reg [CRD_W-1:0] crd_wb_q;
-  reg [CRD_W-1:0] crd_rsp_q;
-  reg [CRD_W-1:0] crd_dat_q;
+  wire mtu_up;
   wire send_gen;
   wire send_wb;
   wire send_rsp;
   wire send_dat;
-
-  function automatic [CRD_W-1:0] crd_next;
-    input [CRD_W-1:0] count;
-    input returned;
-    input spent;
-    begin
-      crd_next = count + {{(CRD_W - 1) {1'b0}}, returned} - {{(CRD_W - 1) {1'b0}}, spent};
-    end
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crd_gen_q <= {CRD_W{1'b0}};
-      crd_wb_q  <= {CRD_W{1'b0}};
-      crd_rsp_q <= {CRD_W{1'b0}};
-      crd_dat_q <= {CRD_W{1'b0}};
-    end else if (!mtu_up) begin
-      crd_gen_q <= {CRD_W{1'b0}};
-      crd_wb_q  <= {CRD_W{1'b0}};
-      crd_rsp_q <= {CRD_W{1'b0}};
-      crd_dat_q <= {CRD_W{1'b0}};
-    end else begin
-      crd_gen_q <= crd_next(crd_gen_q, lnk_req_crd_gen, send_gen);
-      crd_wb_q  <= crd_next(crd_wb_q, lnk_req_crd_wb, send_wb);
-      crd_rsp_q <= crd_next(crd_rsp_q, lnk_rspo_crd, send_rsp);
-      crd_dat_q <= crd_next(crd_dat_q, lnk_dato_crd, send_dat);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Receive queues
-  // ---------------------------------------------------------------------------
-
+  wire [3:0] tx_nonzero;
   wire [FWD_W-1:0] fwd_head;
   wire fwd_empty;
-  wire fwd_full_unused;
-  wire [CRD_W-1:0] fwd_count;
   wire fwd_pop;
-  wire fwd_done;
   wire [OCC_W-1:0] fwd_engine_occ;
-
-  shn_fifo #(
-      .DEPTH(FWD_DEPTH),
-      .CNT_W(CRD_W),
-      .WIDTH(FWD_W)
-  ) u_fwd_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lnk_fwd_valid),
-      .push_data(lnk_fwd_flit),
-      .pop      (fwd_pop),
-      .pop_data (fwd_head),
-      .full     (fwd_full_unused),
-      .empty    (fwd_empty),
-      .count    (fwd_count)
-  );
-
   wire [RSP_W-1:0] rspi_head;
   wire rspi_empty;
-  wire rspi_full_unused;
-  wire [CRD_W-1:0] rspi_count;
   wire rspi_pop;
-
-  shn_fifo #(
-      .DEPTH(RSP_DEPTH),
-      .CNT_W(CRD_W),
-      .WIDTH(RSP_W)
-  ) u_rspi_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lnk_rspi_valid),
-      .push_data(lnk_rspi_flit),
-      .pop      (rspi_pop),
-      .pop_data (rspi_head),
-      .full     (rspi_full_unused),
-      .empty    (rspi_empty),
-      .count    (rspi_count)
-  );
-
   wire [DAT_W-1:0] dati_head;
   wire dati_empty;
-  wire dati_full_unused;
-  wire [CRD_W-1:0] dati_count;
   wire dati_pop;
 
-  shn_fifo #(
-      .DEPTH(DAT_DEPTH),
-      .CNT_W(CRD_W),
-      .WIDTH(DAT_W)
-  ) u_dati_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lnk_dati_valid),
-      .push_data(lnk_dati_flit),
-      .pop      (dati_pop),
-      .pop_data (dati_head),
-      .full     (dati_full_unused),
-      .empty    (dati_empty),
-      .count    (dati_count)
+  shn_tu_link #(
+      .NUM_TX   (4),
+      .FWD_DEPTH(FWD_DEPTH),
+      .RSP_DEPTH(RSP_DEPTH),
+      .DAT_DEPTH(DAT_DEPTH)
+  ) u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lnk_rdy_o     (lnk_rdy_o),
+      .lnk_rdy_i     (lnk_rdy_i),
+      .link_up       (mtu_up),
+      .tx_crd_in     ({lnk_dato_crd, lnk_rspo_crd, lnk_req_crd_wb, lnk_req_crd_gen}),
+      .tx_take       ({send_dat, send_rsp, send_wb, send_gen}),
+      .tx_nonzero    (tx_nonzero),
+      .lnk_fwd_valid (lnk_fwd_valid),
+      .lnk_fwd_flit  (lnk_fwd_flit),
+      .lnk_fwd_crd   (lnk_fwd_crd),
+      .lnk_rspi_valid(lnk_rspi_valid),
+      .lnk_rspi_flit (lnk_rspi_flit),
+      .lnk_rspi_crd  (lnk_rspi_crd),
+      .lnk_dati_valid(lnk_dati_valid),
+      .lnk_dati_flit (lnk_dati_flit),
+      .lnk_dati_crd  (lnk_dati_crd),
+      .fwd_head      (fwd_head),
+      .fwd_empty     (fwd_empty),
+      .fwd_pop       (fwd_pop),
+      .fwd_outside   (fwd_engine_occ),
+      .rspi_head     (rspi_head),
+      .rspi_empty    (rspi_empty),
+      .rspi_pop      (rspi_pop),
+      .dati_head     (dati_head),
+      .dati_empty    (dati_empty),
+      .dati_pop      (dati_pop)
   );
-
-  // ---------------------------------------------------------------------------
-  // Credit return
-  // ---------------------------------------------------------------------------
-  // At the rising edge of link-up every free entry is owed to the peer, then
-  // one credit per entry freed. Held forwards and the one in the engine keep
-  // their FWD credit until they are answered.
-
-  wire [2:0] rxq_freed = {dati_pop, rspi_pop, fwd_done};
-  wire [3*CRD_W-1:0] rxq_free;
-  assign rxq_free[0+:CRD_W] = FWD_DEPTH_NUM[CRD_W-1:0] - fwd_count - fwd_engine_occ;
-  assign rxq_free[CRD_W+:CRD_W] = RSP_DEPTH_NUM[CRD_W-1:0] - rspi_count;
-  assign rxq_free[2*CRD_W+:CRD_W] = DAT_DEPTH_NUM[CRD_W-1:0] - dati_count;
-
-  reg [CRD_W-1:0] rxq_owed_q[0:2];
-  reg [2:0] rxq_crd_q;
-  integer q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (q = 0; q < 3; q = q + 1) begin
-        rxq_owed_q[q] <= {CRD_W{1'b0}};
-      end
-      rxq_crd_q <= 3'b000;
-    end else begin
-      for (q = 0; q < 3; q = q + 1) begin
-        if (!mtu_up) begin
-          rxq_owed_q[q] <= {CRD_W{1'b0}};
-          rxq_crd_q[q]  <= 1'b0;
-        end else if (!mtu_up_q) begin
-          rxq_owed_q[q] <= rxq_free[q*CRD_W+:CRD_W] + {{(CRD_W - 1) {1'b0}}, rxq_freed[q]};
-          rxq_crd_q[q]  <= 1'b0;
-        end else begin
-          rxq_owed_q[q] <= crd_next(rxq_owed_q[q], rxq_freed[q], rxq_owed_q[q] != {CRD_W{1'b0}});
-          rxq_crd_q[q]  <= (rxq_owed_q[q] != {CRD_W{1'b0}});
-        end
-      end
-    end
-  end
-
-  assign lnk_fwd_crd  = rxq_crd_q[0];
-  assign lnk_rspi_crd = rxq_crd_q[1];
-  assign lnk_dati_crd = rxq_crd_q[2];
 
   // ---------------------------------------------------------------------------
   // Request slots and writeback buffers
@@ -413,86 +292,37 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
   // REQ send
   // ---------------------------------------------------------------------------
-  // Requests leave in allocation order. ReqWB has its own credit pool and
-  // goes first, so a writeback never waits behind general requests.
 
   wire [SLOT_W-1:0] genq_head;
-  wire genq_empty;
-  wire genq_full_unused;
-  wire [$clog2(LINES_IN_FLIGHT+1)-1:0] genq_count_unused;
-
-  shn_fifo #(
-      .DEPTH(LINES_IN_FLIGHT),
-      .WIDTH(SLOT_W)
-  ) u_genq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (slot_alloc),
-      .push_data(slot_free_idx),
-      .pop      (send_gen),
-      .pop_data (genq_head),
-      .full     (genq_full_unused),
-      .empty    (genq_empty),
-      .count    (genq_count_unused)
-  );
-
   wire [WBI_W-1:0] wbq_head;
-  wire wbq_empty;
-  wire wbq_full_unused;
-  wire [$clog2(WB_DEPTH+1)-1:0] wbq_count_unused;
-  wire wbq_push = wb_alloc_putm || fe_wb_fill;
-  wire [WBI_W-1:0] wbq_push_idx = fe_wb_fill ? fe_wb_fill_idx : wb_free_idx;
 
-  shn_fifo #(
-      .DEPTH(WB_DEPTH),
-      .WIDTH(WBI_W)
-  ) u_wbq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (wbq_push),
-      .push_data(wbq_push_idx),
-      .pop      (send_wb),
-      .pop_data (wbq_head),
-      .full     (wbq_full_unused),
-      .empty    (wbq_empty),
-      .count    (wbq_count_unused)
+  shn_mesi_tu_req #(
+      .CLIENT_ID      (CLIENT_ID),
+      .LINE_BYTES     (LINE_BYTES),
+      .PADDR_WIDTH    (PADDR_WIDTH),
+      .LINES_IN_FLIGHT(LINES_IN_FLIGHT),
+      .WB_DEPTH       (WB_DEPTH)
+  ) u_req (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_up      (mtu_up),
+      .crd_gen_ok   (tx_nonzero[0]),
+      .crd_wb_ok    (tx_nonzero[1]),
+      .gen_push     (slot_alloc),
+      .gen_push_idx (slot_free_idx),
+      .wb_push      (wb_alloc_putm || fe_wb_fill),
+      .wb_push_idx  (fe_wb_fill ? fe_wb_fill_idx : wb_free_idx),
+      .genq_head    (genq_head),
+      .gen_own      (slot_own_q[genq_head]),
+      .gen_laddr    (slot_laddr_q[genq_head]),
+      .wbq_head     (wbq_head),
+      .wb_mask      (wb_mask_q[wbq_head]),
+      .wb_laddr     (wb_laddr_q[wbq_head]),
+      .send_gen     (send_gen),
+      .send_wb      (send_wb),
+      .lnk_req_valid(lnk_req_valid),
+      .lnk_req_flit (lnk_req_flit)
   );
-
-  assign send_wb  = mtu_up && !wbq_empty && (crd_wb_q != {CRD_W{1'b0}});
-  assign send_gen = mtu_up && !send_wb && !genq_empty && (crd_gen_q != {CRD_W{1'b0}});
-
-  reg [REQ_W-1:0] req_flit;
-  always @(*) begin
-    req_flit = {REQ_W{1'b0}};
-    req_flit[REQ_SRC_LSB+:MSG_CLIENT_W] = CLIENT;
-    if (send_wb) begin
-      req_flit[REQ_OP_LSB+:REQ_OP_W] = REQ_WB;
-      req_flit[REQ_GRAN_LSB] = (wb_mask_q[wbq_head] == ALL_WORDS) ? GRAN_LINE : GRAN_WORD;
-      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(wb_mask_q[wbq_head]);
-      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(wb_laddr_q[wbq_head]);
-      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WBI_W) {1'b0}}, wbq_head};
-    end else begin
-      req_flit[REQ_OP_LSB+:REQ_OP_W] = slot_own_q[genq_head] ? REQ_ODATA : REQ_S;
-      req_flit[REQ_GRAN_LSB] = GRAN_LINE;
-      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(ALL_WORDS);
-      req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(slot_laddr_q[genq_head]);
-      req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b0, {(TU_TXN_IDX_W - SLOT_W) {1'b0}}, genq_head};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lnk_req_valid <= 1'b0;
-    end else begin
-      lnk_req_valid <= send_wb || send_gen;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (send_wb || send_gen) begin
-      lnk_req_flit <= req_flit;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Responses from the home
@@ -660,59 +490,34 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
   // Payloads
   // ---------------------------------------------------------------------------
-  // Payloads leave in DataPull order, one chunk per flit, only the chunks
-  // that hold words of the writeback.
 
-  wire [PULL_W-1:0] pullq_head;
-  wire pullq_empty;
   wire pullq_full;
-  wire [$clog2(WB_DEPTH+1)-1:0] pullq_count_unused;
-  wire pull_push = rsp_go && rsp_is_pull && !pullq_full;
-  wire pull_pop;
+  wire [WBI_W-1:0] pl_wb;
+  wire pl_valid;
+  wire send_pl;
+  wire [DAT_W-1:0] pl_flit;
 
-  shn_fifo #(
-      .DEPTH(WB_DEPTH),
-      .WIDTH(PULL_W)
-  ) u_pullq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (pull_push),
-      .push_data({rsp_wb, rsp_trk, rsp_slice}),
-      .pop      (pull_pop),
-      .pop_data (pullq_head),
-      .full     (pullq_full),
-      .empty    (pullq_empty),
-      .count    (pullq_count_unused)
+  shn_tu_payload #(
+      .CLIENT_ID  (CLIENT_ID),
+      .LINE_BYTES (LINE_BYTES),
+      .PADDR_WIDTH(PADDR_WIDTH),
+      .DEPTH      (WB_DEPTH)
+  ) u_pay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pull_valid(rsp_go && rsp_is_pull),
+      .pull_idx  (rsp_wb),
+      .pull_trk  (rsp_trk),
+      .pull_slice(rsp_slice),
+      .pull_full (pullq_full),
+      .pl_idx    (pl_wb),
+      .pl_mask   (wb_mask_q[pl_wb]),
+      .pl_line   (wb_data_q[pl_wb]),
+      .pl_line_be({LINE_BYTES{1'b1}}),
+      .pl_valid  (pl_valid),
+      .pl_send   (send_pl),
+      .pl_flit   (pl_flit)
   );
-
-  wire [WBI_W-1:0] pl_wb = pullq_head[MSG_TRK_W+MSG_SLICE_W+:WBI_W];
-  wire [MSG_TRK_W-1:0] pl_trk = pullq_head[MSG_SLICE_W+:MSG_TRK_W];
-  wire [MSG_SLICE_W-1:0] pl_slice = pullq_head[0+:MSG_SLICE_W];
-  wire [TU_WORDS-1:0] pl_mask = wb_mask_q[pl_wb];
-
-  reg [TU_CHUNKS-1:0] pl_sent_q;
-  reg [TU_CHUNKS-1:0] pl_todo;
-  reg [TU_CHUNKS-1:0] pl_pick;
-  reg [TU_CHUNK_IDX_W-1:0] pl_chunk;
-  integer p;
-
-  always @(*) begin
-    for (p = 0; p < TU_CHUNKS; p = p + 1) begin
-      pl_todo[p] = (pl_mask[p*MSG_CWORDS+:MSG_CWORDS] != {MSG_CWORDS{1'b0}}) && !pl_sent_q[p];
-    end
-    pl_pick  = {TU_CHUNKS{1'b0}};
-    pl_chunk = {TU_CHUNK_IDX_W{1'b0}};
-    for (p = TU_CHUNKS - 1; p >= 0; p = p - 1) begin
-      if (pl_todo[p]) begin
-        pl_pick    = {TU_CHUNKS{1'b0}};
-        pl_pick[p] = 1'b1;
-        pl_chunk   = p[TU_CHUNK_IDX_W-1:0];
-      end
-    end
-  end
-
-  wire pl_last = ((pl_todo & ~pl_pick) == {TU_CHUNKS{1'b0}});
-  wire pl_valid = !pullq_empty && (pl_todo != {TU_CHUNKS{1'b0}});
 
   // ---------------------------------------------------------------------------
   // Forward engine
@@ -741,7 +546,6 @@ module shn_mesi_tu #(
       .fe_fwd_valid   (!fwd_empty),
       .fe_fwd_flit    (fwd_head),
       .fe_fwd_pop     (fwd_pop),
-      .fe_done        (fwd_done),
       .fe_occupancy   (fwd_engine_occ),
       .slot_valid     (slot_valid_q),
       .slot_own       (slot_own_q),
@@ -780,45 +584,13 @@ module shn_mesi_tu #(
   // RSP and DAT send
   // ---------------------------------------------------------------------------
 
-  assign send_rsp = mtu_up && fe_rsp_valid && (crd_rsp_q != {CRD_W{1'b0}});
+  assign send_rsp = mtu_up && fe_rsp_valid && tx_nonzero[2];
   assign fe_rsp_ready = send_rsp;
 
-  wire dat_room = mtu_up && (crd_dat_q != {CRD_W{1'b0}});
+  wire dat_room = mtu_up && tx_nonzero[3];
   assign fe_dat_ready = dat_room && fe_dat_valid;
-  wire send_pl = dat_room && !fe_dat_valid && pl_valid;
+  assign send_pl = dat_room && !fe_dat_valid && pl_valid;
   assign send_dat = fe_dat_ready || send_pl;
-  assign pull_pop = (send_pl && pl_last) || (!pullq_empty && (pl_todo == {TU_CHUNKS{1'b0}}));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pl_sent_q <= {TU_CHUNKS{1'b0}};
-    end else if (pull_pop) begin
-      pl_sent_q <= {TU_CHUNKS{1'b0}};
-    end else if (send_pl) begin
-      pl_sent_q <= pl_sent_q | pl_pick;
-    end
-  end
-
-  reg [DAT_W-1:0] pl_flit;
-  reg [MSG_CWORDS-1:0] pl_wval;
-  integer e;
-
-  always @(*) begin
-    pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
-    pl_flit = {DAT_W{1'b0}};
-    pl_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_PAYLOAD;
-    pl_flit[DAT_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
-    pl_flit[DAT_SLICE_LSB+:MSG_SLICE_W] = pl_slice;
-    pl_flit[DAT_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WBI_W) {1'b0}}, pl_wb};
-    pl_flit[DAT_TRK_LSB+:MSG_TRK_W] = pl_trk;
-    pl_flit[DAT_CHUNK_LSB+:MSG_CHUNK_W] = tu_chunk_ext(pl_chunk);
-    pl_flit[DAT_WVAL_LSB+:MSG_CWORDS] = pl_wval;
-    for (e = 0; e < MSG_CBYTES; e = e + 1) begin
-      pl_flit[DAT_BE_LSB+e] = pl_wval[e/4];
-    end
-    pl_flit[DAT_LAST_LSB] = pl_last;
-    pl_flit[DAT_DATA_LSB+:MSG_CDATA_W] = wb_data_q[pl_wb][pl_chunk*MSG_CDATA_W+:MSG_CDATA_W];
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,7 +17,6 @@ module shn_mesi_tu_fwd #(
     fe_fwd_valid,
     fe_fwd_flit,
     fe_fwd_pop,
-    fe_done,
     fe_occupancy,
     slot_valid,
     slot_own,
@@ -75,7 +74,6 @@ module shn_mesi_tu_fwd #(
   input wire fe_fwd_valid;
   input wire [FWD_W-1:0] fe_fwd_flit;
   output wire fe_fwd_pop;
-  output wire fe_done;
   output wire [OCC_W-1:0] fe_occupancy;
 
   // request slots
@@ -372,7 +370,6 @@ module shn_mesi_tu_fwd #(
   wire rsp_done = answer_go && ans_rsp_q && fe_rsp_ready;
   wire dat_done = fe_dat_valid && fe_dat_ready && dat_last;
 
-  assign fe_done      = ((rsp_done || dat_done) && !eng_freed_q) || park_free;
   assign fe_rsp_valid = answer_go && ans_rsp_q;
   assign fe_dat_valid = answer_go && !ans_rsp_q;
 

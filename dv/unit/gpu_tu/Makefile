@@ -9,11 +9,18 @@ SEEDS     ?= 1 2 3
 LINES     ?= 64 128
 
 RTL := $(ROOT)/rtl/common/shn_fifo.v \
+       $(ROOT)/rtl/common/shn_link_credit.v \
+       $(ROOT)/rtl/tu/shn_tu_link.v \
+       $(ROOT)/rtl/tu/shn_tu_payload.v \
+       $(ROOT)/rtl/tu/shn_mesi_tu_req.v \
+       $(ROOT)/rtl/tu/shn_gpu_tu_req.v \
        $(ROOT)/rtl/tu/shn_gpu_tu.v \
        $(ROOT)/rtl/tu/shn_mesi_tu_fwd.v \
        $(ROOT)/rtl/tu/shn_mesi_tu.v \
        $(ROOT)/rtl/sva/shn_mesi_tu_chk.sv \
        $(ROOT)/rtl/sva/shn_gpu_tu_chk.sv \
+       $(ROOT)/rtl/sva/shn_link_credit_chk.sv \
+       $(ROOT)/rtl/sva/shn_bind_link.sv \
        $(ROOT)/rtl/sva/shn_bind_tu.sv
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -283,6 +283,8 @@ module tb_mesi_tu #(
   logic [2:0] cross_ops[$];
   bit l1_force_over = 0;
   bit expect_proto = 0;
+  bit force_wb_err = 0;
+  int wb_err_seen = 0;
   bit put_over[NL];
   logic [L1_ID_W-1:0] put_id[NL];
 
@@ -529,6 +531,12 @@ module tb_mesi_tu #(
         pv[i] = 0;
       end
       REQ_WB: begin
+        if (force_wb_err) begin
+          rsp_q.push_back(mk_rsp(RSP_ERR, i, ptxn[i], 6'd0, ERR_TAG_PAR));
+          events[EV_RSPERR]++;
+          pv[i] = 0;
+          return;
+        end
         // a writeback after a TAKE names exactly the words still owned, and
         // no writeback leaves an owned word behind
         if (!pcrossed[i]) begin
@@ -767,6 +775,10 @@ module tb_mesi_tu #(
     lrsp_cnt[i]++;
     if (l1_rsp_err) begin
       if (!force_err) fail($sformatf("line %0d: unexpected error response", i));
+      if (force_wb_err) begin
+        if (lpend[i] != MTU_OP_PUTM + 1 || l1_rsp_op != MTU_RSP_PUT) fail("writeback refusal answered with the wrong op");
+        wb_err_seen++;
+      end
       if (l1_rsp_install) fail("install on an error response");
       lpend[i] = 0;
       return;
@@ -1381,6 +1393,7 @@ module tb_mesi_tu #(
     settle();
 
     // every writeback buffer in use before the first forward after reset
+    race_pct = 0;
     l1_do(2, MTU_OP_GETM, 0);
     l1_do(3, MTU_OP_GETM, 0);
     hold_wb_lines = 8'b0000_1100;
@@ -1389,6 +1402,7 @@ module tb_mesi_tu #(
     if (dut.wb_valid_q != '1) fail("writeback buffers not all in use after reset");
     hold_wb_lines = '0;
     settle();
+    race_pct = 15;
 
     random_l1 = 1;
     random_home = 1;
@@ -1397,6 +1411,21 @@ module tb_mesi_tu #(
     random_home = 0;
     settle();
     cycles(50);
+
+    // a refused writeback reaches the L1 as an erroring PutM answer and frees
+    // its buffer; the home keeps the words, so the models restart after it
+    race_pct = 0;
+    if (st[1] != ST_M) l1_do(1, (st[1] == ST_S) ? MTU_OP_UPGRADE : MTU_OP_GETM, 0);
+    settle();
+    force_err = 1;
+    force_wb_err = 1;
+    l1_do(1, MTU_OP_PUTM, 0);
+    force_err = 0;
+    force_wb_err = 0;
+    if (wb_err_seen != 1) fail("refused writeback not seen by the L1");
+    if (dut.wb_valid_q != '0) fail("writeback buffer kept after RspErr");
+    do_reset(5);
+    cycles(10);
 
     for (int k = 0; k < PE_N; k++) proto_case(k);
     cycles(50);

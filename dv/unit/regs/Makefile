@@ -9,11 +9,14 @@ SEED      ?= 1
 
 EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
              $(ROOT)/rtl/common/shn_rr_arb.v \
+             $(ROOT)/rtl/common/shn_link_credit.v \
              $(ROOT)/rtl/llc/shn_llc_netport.v \
              $(ROOT)/rtl/llc/shn_llc_ingress.v \
              $(ROOT)/rtl/llc/shn_llc_regs.v \
              $(ROOT)/rtl/sva/shn_fifo_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_netport_chk.sv \
+             $(ROOT)/rtl/sva/shn_link_credit_chk.sv \
+             $(ROOT)/rtl/sva/shn_bind_link.sv \
              $(ROOT)/rtl/sva/shn_llc_ingress_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
              $(ROOT)/rtl/sva/shn_bind_edge.sv

@@ -1,0 +1,162 @@
+// ============================================================================
+// shn_tu_payload.v : translation unit payload sender
+// ============================================================================
+
+module shn_tu_payload #(
+    parameter CLIENT_ID   = 0,
+    parameter LINE_BYTES  = 64,
+    parameter PADDR_WIDTH = 48,
+    parameter DEPTH       = 2
+) (
+    clk,
+    rst_n,
+    pull_valid,
+    pull_idx,
+    pull_trk,
+    pull_slice,
+    pull_full,
+    pl_idx,
+    pl_mask,
+    pl_line,
+    pl_line_be,
+    pl_valid,
+    pl_send,
+    pl_flit
+);
+
+  `include "shn_msg.vh"
+  `include "shn_tu.vh"
+
+  localparam IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam PULL_W = IDX_W + MSG_TRK_W + MSG_SLICE_W;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  input wire clk;
+  input wire rst_n;
+
+  // DataPull from the home
+  input wire pull_valid;
+  input wire [IDX_W-1:0] pull_idx;
+  input wire [MSG_TRK_W-1:0] pull_trk;
+  input wire [MSG_SLICE_W-1:0] pull_slice;
+  output wire pull_full;
+
+  // entry being sent, read by the parent
+  output wire [IDX_W-1:0] pl_idx;
+  input wire [TU_WORDS-1:0] pl_mask;
+  input wire [TU_LINE_W-1:0] pl_line;
+  input wire [LINE_BYTES-1:0] pl_line_be;
+
+  // DAT flit
+  output wire pl_valid;
+  input wire pl_send;
+  output reg [DAT_W-1:0] pl_flit;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+
+  localparam integer CLIENT_NUM = CLIENT_ID;
+  localparam [MSG_CLIENT_W-1:0] CLIENT = CLIENT_NUM[MSG_CLIENT_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Pull queue
+  // ---------------------------------------------------------------------------
+  // Payloads leave in DataPull order, one chunk per flit, only the chunks
+  // that hold words of the entry.
+
+  wire [PULL_W-1:0] pullq_head;
+  wire pullq_empty;
+  wire [$clog2(DEPTH+1)-1:0] pullq_count_unused;
+  wire pull_pop;
+
+  shn_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(PULL_W)
+  ) u_pullq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (pull_valid && !pull_full),
+      .push_data({pull_idx, pull_trk, pull_slice}),
+      .pop      (pull_pop),
+      .pop_data (pullq_head),
+      .full     (pull_full),
+      .empty    (pullq_empty),
+      .count    (pullq_count_unused)
+  );
+
+  wire [  MSG_TRK_W-1:0] pl_trk = pullq_head[MSG_SLICE_W+:MSG_TRK_W];
+  wire [MSG_SLICE_W-1:0] pl_slice = pullq_head[0+:MSG_SLICE_W];
+
+  assign pl_idx = pullq_head[MSG_TRK_W+MSG_SLICE_W+:IDX_W];
+
+  // ---------------------------------------------------------------------------
+  // Chunk choice
+  // ---------------------------------------------------------------------------
+
+  reg [TU_CHUNKS-1:0] pl_sent_q;
+  reg [TU_CHUNKS-1:0] pl_todo;
+  reg [TU_CHUNKS-1:0] pl_pick;
+  reg [TU_CHUNK_IDX_W-1:0] pl_chunk;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < TU_CHUNKS; p = p + 1) begin
+      pl_todo[p] = (pl_mask[p*MSG_CWORDS+:MSG_CWORDS] != {MSG_CWORDS{1'b0}}) && !pl_sent_q[p];
+    end
+    pl_pick  = {TU_CHUNKS{1'b0}};
+    pl_chunk = {TU_CHUNK_IDX_W{1'b0}};
+    for (p = TU_CHUNKS - 1; p >= 0; p = p - 1) begin
+      if (pl_todo[p]) begin
+        pl_pick    = {TU_CHUNKS{1'b0}};
+        pl_pick[p] = 1'b1;
+        pl_chunk   = p[TU_CHUNK_IDX_W-1:0];
+      end
+    end
+  end
+
+  wire pl_last = ((pl_todo & ~pl_pick) == {TU_CHUNKS{1'b0}});
+
+  assign pl_valid = !pullq_empty && (pl_todo != {TU_CHUNKS{1'b0}});
+  assign pull_pop = (pl_send && pl_last) || (!pullq_empty && (pl_todo == {TU_CHUNKS{1'b0}}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_sent_q <= {TU_CHUNKS{1'b0}};
+    end else if (pull_pop) begin
+      pl_sent_q <= {TU_CHUNKS{1'b0}};
+    end else if (pl_send) begin
+      pl_sent_q <= pl_sent_q | pl_pick;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flit
+  // ---------------------------------------------------------------------------
+
+  reg [MSG_CWORDS-1:0] pl_wval;
+  reg [MSG_CBYTES-1:0] pl_be;
+  integer e;
+
+  always @(*) begin
+    pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
+    for (e = 0; e < MSG_CBYTES; e = e + 1) begin
+      pl_be[e] = pl_wval[e/4] && pl_line_be[pl_chunk*MSG_CBYTES+e];
+    end
+    pl_flit = {DAT_W{1'b0}};
+    pl_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_PAYLOAD;
+    pl_flit[DAT_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
+    pl_flit[DAT_SLICE_LSB+:MSG_SLICE_W] = pl_slice;
+    pl_flit[DAT_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - IDX_W) {1'b0}}, pl_idx};
+    pl_flit[DAT_TRK_LSB+:MSG_TRK_W] = pl_trk;
+    pl_flit[DAT_CHUNK_LSB+:MSG_CHUNK_W] = tu_chunk_ext(pl_chunk);
+    pl_flit[DAT_WVAL_LSB+:MSG_CWORDS] = pl_wval;
+    pl_flit[DAT_BE_LSB+:MSG_CBYTES] = pl_be;
+    pl_flit[DAT_LAST_LSB] = pl_last;
+    pl_flit[DAT_DATA_LSB+:MSG_CDATA_W] = pl_line[pl_chunk*MSG_CDATA_W+:MSG_CDATA_W];
+  end
+
+endmodule
