@@ -5,10 +5,7 @@
 bind shn_mesi_tu shn_mesi_tu_chk #(
     .LADDR_W        (TU_LADDR_W),
     .LINES_IN_FLIGHT(LINES_IN_FLIGHT),
-    .WB_DEPTH       (WB_DEPTH),
-    .FWD_DEPTH      (FWD_DEPTH),
-    .RSP_DEPTH      (RSP_DEPTH),
-    .DAT_DEPTH      (DAT_DEPTH)
+    .WB_DEPTH       (WB_DEPTH)
 ) u_mesi_tu_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -46,10 +43,7 @@ bind shn_gpu_tu shn_gpu_tu_chk #(
     .LADDR_W      (TU_LADDR_W),
     .WORDS        (TU_WORDS),
     .MISS_ENTRIES (MISS_ENTRIES),
-    .WRITE_ENTRIES(WRITE_ENTRIES),
-    .FWD_DEPTH    (FWD_DEPTH),
-    .RSP_DEPTH    (RSP_DEPTH),
-    .DAT_DEPTH    (DAT_DEPTH)
+    .WRITE_ENTRIES(WRITE_ENTRIES)
 ) u_gpu_tu_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -60,7 +54,6 @@ bind shn_gpu_tu shn_gpu_tu_chk #(
     .l1_acc_wmask  (l1_acc_wmask),
     .l1_inv_valid  (l1_inv_valid),
     .l1_inv_ready  (l1_inv_ready),
-    .l1_rsp_valid  (l1_rsp_valid),
     .l1_rsp_install(l1_rsp_install),
     .gtu_proto_err (gtu_proto_err),
     .gtu_up        (gtu_up),

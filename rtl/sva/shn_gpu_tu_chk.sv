@@ -6,10 +6,7 @@ module shn_gpu_tu_chk #(
     parameter LADDR_W       = 42,
     parameter WORDS         = 16,
     parameter MISS_ENTRIES  = 8,
-    parameter WRITE_ENTRIES = 8,
-    parameter FWD_DEPTH     = 2,
-    parameter RSP_DEPTH     = 8,
-    parameter DAT_DEPTH     = 8
+    parameter WRITE_ENTRIES = 8
 ) (
     input wire clk,
     input wire rst_n,

@@ -5,10 +5,7 @@
 module shn_mesi_tu_chk #(
     parameter LADDR_W         = 42,
     parameter LINES_IN_FLIGHT = 4,
-    parameter WB_DEPTH        = 2,
-    parameter FWD_DEPTH       = 4,
-    parameter RSP_DEPTH       = 4,
-    parameter DAT_DEPTH       = 8
+    parameter WB_DEPTH        = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,7 +44,6 @@ module shn_mesi_tu_chk #(
 );
 
   localparam [2:0] FWD_INV = 3'd5;
-  localparam [2:0] FE_CLASS = 3'd1;
   localparam [2:0] FE_SNOOP = 3'd2;
 
   default clocking cb @(posedge clk);
