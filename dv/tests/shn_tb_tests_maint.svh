@@ -667,6 +667,26 @@
       rd(c, la, all_words());
       wait_idle();
     end
+
+    // a command on a line that is fill pending acts after the install
+    begin
+      int lat = g_mem[0].u_mem.rd_lat;
+      g_mem[0].u_mem.rd_lat = 150;
+      for (int k = 0; k < 4; k++) begin
+        bit [45:0] la = line_at(0, set, 50 + k);
+        int action = (k % 2) ? MAINT_INV : MAINT_CLEAN;
+        int r0 = rd_count(la);
+        if (k < 2) rd(b, la, all_words());
+        else ownd(b, la, wbit(k));
+        while (rd_count(la) == r0) @(posedge clk);
+        maint_run($sformatf("%s of a fill-pending line", act_name(action)), action, SCOPE_ADDR, la, 0, 0, 0, 0);
+        wait_idle();
+        expect_unowned("command on a fill-pending line", la, 0);
+        expect_mem_line("command on a fill-pending line", la);
+        expect_resident("command on a fill-pending line", c, la, action == MAINT_CLEAN);
+      end
+      g_mem[0].u_mem.rd_lat = lat;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
