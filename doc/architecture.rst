@@ -199,7 +199,8 @@ are per line. These are the only stalls and bypasses of the slice.
        stops while dp_room is low, so the bank queues never overflow.
    * - S2
      - Issue priority is install and commit passes, then replays, then new
-       requests, then maintenance, oldest first inside each.
+       requests, then maintenance, oldest first inside each. A maintenance
+       pass that has waited MAINT_STARVE cycles goes ahead of all of them.
    * - S3
      - Issue never sends a pass to a set in the cycle after a pass to the
        same set. A younger pass therefore reads the RAMs no earlier than the
@@ -224,10 +225,11 @@ T3 decides from the line state, the owned mask, the sharer vector and the
 named words. It sees no owner IDs, because they live in the data array. The
 cases that need an owner ID are therefore resolved after T3.
 
-* ReqWB clears the owned bits of its named owned words at T3 and holds them.
-  The data unit writes only the words whose stored owner ID is the requester
-  (dp_cmd_own_check), and a word found owned by another client is set owned
-  again by a commit pass before the hold is released.
+* ReqWB clears the owned bits of its named owned words at T3 and holds them,
+  leaving the dirty bit as it is. The data unit writes only the words whose
+  stored owner ID is the requester (dp_cmd_own_check). A commit pass then sets
+  owned again any word found owned by another client, and sets dirty only if
+  a word was written, before the hold is released.
 * ReqS to an O line holds the line. The owner engine reads the owner IDs and
   chooses a forwarded ReqS or RvkO, and a commit pass writes the S state and
   the sharer vector.
@@ -336,9 +338,74 @@ table until the B response. The AW carries the buffer index as its ID.
 
 shn_llc_regs holds the global registers, the per-slice counters and capture
 registers and the interrupt. Slices report events as one-cycle pulses and
-errors with their capture fields. The maintenance sequencer is not yet built.
-When built it will issue operations into the tracker, one at a time per slice,
-at the lowest issue priority.
+errors with their capture fields.
+
+9.1 Command fan-out
+-------------------
+
+An accepted go write captures the command and, in the next cycle, pulses
+mt_start to each slice that runs it: the home slice of the address for an
+address command, every slice otherwise. A pending bit per slice is set with
+the start and cleared by that slice's mt_done pulse, which carries mt_err.
+MAINT_STATUS busy is the OR of the pending bits, and the cycle it falls sets
+done and IRQ_MAINT_DONE.
+
+9.2 Sequencer
+-------------
+
+Each slice has one shn_llc_maint. It turns the command into line operations
+and offers them to the tracker on a valid and ready port, at most
+MAINT_INFLIGHT at a time. An all command steps the set first and the way
+second, so consecutive operations go to different sets and do not meet the
+S3 spacing. The tracker returns one completion per cycle with its error bit,
+and the slice is done when nothing is left to offer and every operation has
+completed.
+
+9.3 Line operations in the tracker
+----------------------------------
+
+A line operation takes a tracker ahead of a general request, under the rule
+that keeps one tracker for ReqWB. It carries the internal opcode OP_MAINT with
+a whole-line word mask, so the hold lookup, parking and replay treat it as a
+request on the whole line. Its passes issue below new requests, and a counter
+lets one through after MAINT_STARVE cycles of waiting. No pass of it is
+reported or counted as a hit or miss.
+
+A set-and-way operation first makes a lookup pass that reads the named way.
+If the way is valid (fill pending included) the pass writes the line address
+into the tracker and the operation replays as an address operation, so every
+later step checks holds on the real line. Nothing searches a RAM. The
+decision at T3 for an address operation is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Line
+     - Action at T3
+   * - Held, or fill pending
+     - Park, as any request
+   * - Absent, or clean and unowned for a clean
+     - Complete
+   * - Owned, for a clean
+     - DK_OWN read and owner-engine job as for a ReqWT with no bytes. The
+       answers go to the line buffer, a commit pass writes them into the
+       array with the line dirty, and the operation replays.
+   * - Dirty, for a clean
+     - Tag written clean with state and sharers kept. DK_VIC read into a
+       victim buffer and written to memory.
+   * - Valid, for an invalidate
+     - Tag written I. The line takes the eviction path of a miss victim:
+       RvkO to each owner into the victim buffer, Inv to every sharer, DK_VIC
+       read when dirty or owned, write to memory.
+
+The operation holds the line and its way from its acting pass until its
+write has had its B response. The victim buffer reports the write-pending
+entry it gave the write, and the tracker waits for that entry's release.
+Keeping the way held means no eviction of the same line can start a second
+write while the first is outstanding, so the memory never sees two writes to
+one line at once. A double error on the victim read is logged with the line
+address as for an eviction, and the granule is written with its WUSER bit.
 
 10 RAMs
 =======

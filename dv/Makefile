@@ -16,7 +16,8 @@ BUILDS := main acc big
 
 SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_llc_ingress_chk.sv \
             rtl/sva/shn_llc_regs_chk.sv rtl/sva/shn_llc_core_chk.sv rtl/sva/shn_llc_data_chk.sv \
-            rtl/sva/shn_llc_miss_chk.sv rtl/sva/shn_bind_core.sv rtl/sva/shn_bind_edge.sv
+            rtl/sva/shn_llc_miss_chk.sv rtl/sva/shn_llc_maint_chk.sv rtl/sva/shn_bind_core.sv \
+            rtl/sva/shn_bind_edge.sv rtl/sva/shn_bind_maint.sv
 SVA_TU   := rtl/sva/shn_mesi_tu_chk.sv rtl/sva/shn_gpu_tu_chk.sv rtl/sva/shn_bind_tu.sv
 
 FLIST_main := rtl/shn_llc_full.f

@@ -204,6 +204,16 @@ module shn_llc #(
   wire [NS*CLIENT_W-1:0] log_proto_client;
   wire [NS*TRK_W-1:0] log_proto_trk;
 
+  // maintenance command fan-out and per-slice completion
+  wire [NS-1:0] mt_start;
+  wire [1:0] mt_action;
+  wire [1:0] mt_scope;
+  wire [LADDR_W-1:0] mt_laddr;
+  wire [SET_W-1:0] mt_set;
+  wire [WAY_W-1:0] mt_way;
+  wire [NS-1:0] mt_done;
+  wire [NS-1:0] mt_err;
+
   // ---------------------------------------------------------------------------
   // Slices
   // ---------------------------------------------------------------------------
@@ -302,7 +312,15 @@ module shn_llc #(
           .log_axi_laddr   (log_axi_laddr[s*LADDR_W+:LADDR_W]),
           .log_proto_valid (log_proto_valid[s]),
           .log_proto_client(log_proto_client[s*CLIENT_W+:CLIENT_W]),
-          .log_proto_trk   (log_proto_trk[s*TRK_W+:TRK_W])
+          .log_proto_trk   (log_proto_trk[s*TRK_W+:TRK_W]),
+          .mt_start        (mt_start[s]),
+          .mt_action       (mt_action),
+          .mt_scope        (mt_scope),
+          .mt_laddr        (mt_laddr),
+          .mt_set          (mt_set),
+          .mt_way          (mt_way),
+          .mt_done         (mt_done[s]),
+          .mt_err          (mt_err[s])
       );
     end
   endgenerate
@@ -357,7 +375,15 @@ module shn_llc #(
       .log_axi_laddr   (log_axi_laddr),
       .log_proto_valid (log_proto_valid),
       .log_proto_client(log_proto_client),
-      .log_proto_trk   (log_proto_trk)
+      .log_proto_trk   (log_proto_trk),
+      .mt_start        (mt_start),
+      .mt_action       (mt_action),
+      .mt_scope        (mt_scope),
+      .mt_laddr        (mt_laddr),
+      .mt_set          (mt_set),
+      .mt_way          (mt_way),
+      .mt_done         (mt_done),
+      .mt_err          (mt_err)
   );
 
 endmodule

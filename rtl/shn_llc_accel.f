@@ -14,6 +14,7 @@ rtl/llc/shn_llc_trk_iss.v
 rtl/llc/shn_llc_trk_hold.v
 rtl/llc/shn_llc_trk_rsp.v
 rtl/llc/shn_llc_trk_age.v
+rtl/llc/shn_llc_trk_mnt.v
 rtl/llc/shn_llc_tp.v
 rtl/llc/shn_llc_tp_t2.v
 rtl/llc/shn_llc_tp_t3.v
@@ -30,6 +31,7 @@ rtl/llc/shn_llc_miss.v
 rtl/llc/shn_llc_vbuf.v
 rtl/llc/shn_llc_axi_rd.v
 rtl/llc/shn_llc_axi_wr.v
+rtl/llc/shn_llc_maint.v
 rtl/llc/shn_llc_regs.v
 rtl/llc/shn_llc_slice.v
 rtl/shn_llc.v

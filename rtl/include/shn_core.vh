@@ -65,4 +65,12 @@ localparam [2:0] DK_WB   = 3'd5;  // writeback owner match
 localparam RS_DAT_DEPTH = 8;  // DAT response queue, whole lines
 localparam OE_DEPTH     = 4;  // owner engine jobs
 localparam SD_DEPTH     = 4;  // Inv fan-out jobs
+// ---------------------------------------------------------------------------
+// Maintenance
+// ---------------------------------------------------------------------------
+// A maintenance line operation sits in a tracker under an opcode that no
+// client request uses.
+localparam [2:0] OP_MAINT     = 3'd7;
+localparam MAINT_STARVE       = 16;
+localparam MAINT_STARVE_W     = 5;
 /* verilator lint_on UNUSEDPARAM */

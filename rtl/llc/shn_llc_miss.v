@@ -35,6 +35,7 @@ module shn_llc_miss #(
     output wire [((NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1)-1:0] ms_vb_free_id,
     input  wire                                                 ms_vb_alloc,
     input  wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_vb_alloc_laddr,
+    output wire [         $clog2(NUM_VBUFS + NUM_TRACKERS)-1:0] ms_vb_alloc_entry,
 
     // victim buffer writes
     input wire                                                 ms_vbw_valid,
@@ -52,6 +53,9 @@ module shn_llc_miss #(
     input  wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_wpt_laddr,
     output wire                                                 ms_wpt_hit,
     output wire                                                 ms_wpt_free,
+    output wire                                                 ms_wpt_done_valid,
+    output wire [         $clog2(NUM_VBUFS + NUM_TRACKERS)-1:0] ms_wpt_done_entry,
+    output wire                                                 ms_wpt_done_err,
 
     // error events
     output wire                                                 ms_rerr_valid,
@@ -187,6 +191,7 @@ module shn_llc_miss #(
       .ms_vb_free_id    (ms_vb_free_id),
       .ms_vb_alloc      (ms_vb_alloc),
       .ms_vb_alloc_laddr(ms_vb_alloc_laddr),
+      .ms_vb_alloc_entry(ms_vb_alloc_entry),
       .ms_vbw_valid     (ms_vbw_valid),
       .ms_vbw_id        (ms_vbw_id),
       .ms_vbw_wmask     (ms_vbw_wmask),
@@ -198,6 +203,9 @@ module shn_llc_miss #(
       .ms_wpt_laddr     (ms_wpt_laddr),
       .ms_wpt_hit       (ms_wpt_hit),
       .ms_wpt_free      (ms_wpt_free),
+      .ms_wpt_done_valid(ms_wpt_done_valid),
+      .ms_wpt_done_entry(ms_wpt_done_entry),
+      .ms_wpt_done_err  (ms_wpt_done_err),
       .ms_werr_valid    (ms_werr_valid),
       .ms_werr_laddr    (ms_werr_laddr),
       .ms_werr_resp     (ms_werr_resp),

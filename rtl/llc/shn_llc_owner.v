@@ -306,7 +306,8 @@ module shn_llc_owner #(
 
   // A request naming a word that its own sender owns is refused before any
   // forward leaves.
-  wire h_err = !empty && !h_vic && (sent_q == {WORDS{1'b0}}) && (is_src != {WORDS{1'b0}});
+  wire h_err = !empty && !h_vic && (h_op != OP_MAINT) && (sent_q == {WORDS{1'b0}}) &&
+      (is_src != {WORDS{1'b0}});
   wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single &&
                  rg_s_capable[lead_owner];
 

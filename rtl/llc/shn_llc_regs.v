@@ -49,11 +49,20 @@ module shn_llc_regs #(
     log_axi_laddr,
     log_proto_valid,
     log_proto_client,
-    log_proto_trk
+    log_proto_trk,
+    mt_start,
+    mt_action,
+    mt_scope,
+    mt_laddr,
+    mt_set,
+    mt_way,
+    mt_done,
+    mt_err
 );
 
   `include "shn_cfg.vh"
   `include "shn_regs.vh"
+  `include "shn_home.vh"
 
   localparam GRAN_IDX_W = $clog2(GRANULES);
   localparam SYND_W = 8;
@@ -107,6 +116,15 @@ module shn_llc_regs #(
   input wire [NUM_SLICES*CLIENT_W-1:0] log_proto_client;
   input wire [NUM_SLICES*TRK_W-1:0] log_proto_trk;
 
+  output reg [NUM_SLICES-1:0] mt_start;
+  output wire [1:0] mt_action;
+  output wire [1:0] mt_scope;
+  output wire [LADDR_W-1:0] mt_laddr;
+  output wire [SET_W-1:0] mt_set;
+  output wire [WAY_W-1:0] mt_way;
+  input wire [NUM_SLICES-1:0] mt_done;
+  input wire [NUM_SLICES-1:0] mt_err;
+
   // ---------------------------------------------------------------------------
   // Field layout
   // ---------------------------------------------------------------------------
@@ -124,6 +142,14 @@ module shn_llc_regs #(
   localparam MAINT_CMD_W = 4;
   localparam MAINT_GO_BIT = 31;
   localparam MAINT_SETWAY_W = 20;
+  localparam MAINT_WAY_LSB = 16;
+  localparam MAINT_ACT_LSB = 0;
+  localparam MAINT_SCOPE_LSB = 2;
+  localparam MST_BUSY = 0;
+  localparam MST_DONE = 1;
+  localparam MST_ERROR = 2;
+  localparam MST_REFUSED = 3;
+  localparam MST_W = 4;
   localparam ADDR_HI_W = PADDR_WIDTH - 32;
 
   localparam CFG_SLICES_LSB = 0;
@@ -137,6 +163,7 @@ module shn_llc_regs #(
   localparam CFG_VBUFS_LSB = 0;
 
   localparam STATUS_INIT_BIT = 0;
+  localparam STATUS_MAINT_BIT = 1;
 
   localparam [31:0] CFG0_VALUE = (NUM_SLICES << CFG_SLICES_LSB) | (NUM_WAYS << CFG_WAYS_LSB) |
       (LINE_BYTES << CFG_LINE_LSB) | (NUM_CLIENTS << CFG_CLIENTS_LSB);
@@ -217,6 +244,104 @@ module shn_llc_regs #(
   wire wr_global = wr_en && (apb_paddr[REG_ADDR_W-1:10] == 2'b00);
 
   wire [NUM_CLIENTS-1:0] s_capable_bits = wr_bits[NUM_CLIENTS-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Maintenance command
+  // ---------------------------------------------------------------------------
+  // A go write is taken only while idle and with defined fields. Any other
+  // write to MAINT_CMD while busy is dropped, so the fields keep the running
+  // command.
+
+  reg [NUM_SLICES-1:0] maint_pend_q;
+  reg maint_busy_q;
+  reg maint_done_q;
+  reg maint_error_q;
+  reg maint_refused_q;
+  reg [1:0] mt_action_q;
+  reg [1:0] mt_scope_q;
+  reg [LADDR_W-1:0] mt_laddr_q;
+  reg [SET_W-1:0] mt_set_q;
+  reg [WAY_W-1:0] mt_way_q;
+
+  wire wr_cmd = wr_global && (reg_addr == REG_MAINT_CMD);
+  wire [MAINT_CMD_W-1:0] cmd_next = (maint_cmd_q & ~wr_bits[MAINT_CMD_W-1:0]) |
+      (apb_pwdata[MAINT_CMD_W-1:0] & wr_bits[MAINT_CMD_W-1:0]);
+  wire [1:0] cmd_action = cmd_next[MAINT_ACT_LSB+:2];
+  wire [1:0] cmd_scope = cmd_next[MAINT_SCOPE_LSB+:2];
+  wire cmd_go = wr_cmd && apb_pwdata[MAINT_GO_BIT] && apb_pstrb[3];
+  wire cmd_legal = ((cmd_action == MAINT_ACT_CLEAN) || (cmd_action == MAINT_ACT_INV)) &&
+      ((cmd_scope == MAINT_SCOPE_ADDR) || (cmd_scope == MAINT_SCOPE_SETWAY) ||
+       (cmd_scope == MAINT_SCOPE_ALL));
+  wire cmd_accept = cmd_go && !maint_busy_q && cmd_legal;
+  wire cmd_refuse = cmd_go && !cmd_accept;
+
+  // home slice of the address, for an address command
+  wire [LADDR_W-1:0] cmd_laddr = {maint_addr_hi_q, maint_addr_lo_q[31:LINE_SHIFT]};
+  wire [45:0] cmd_laddr_wide = {{(46 - LADDR_W) {1'b0}}, cmd_laddr};
+  wire [3:0] cmd_home = shn_home_slice(cmd_laddr_wide);
+
+  reg [NUM_SLICES-1:0] cmd_slices;
+  always @(*) begin : slice_select
+    integer i;
+    for (i = 0; i < NUM_SLICES; i = i + 1) begin
+      cmd_slices[i] = (cmd_scope != MAINT_SCOPE_ADDR) || (cmd_home == i[3:0]);
+    end
+  end
+
+  wire [NUM_SLICES-1:0] maint_pend_next = maint_pend_q & ~mt_done;
+  wire maint_finish = maint_busy_q && (maint_pend_next == {NUM_SLICES{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_pend_q    <= {NUM_SLICES{1'b0}};
+      maint_busy_q    <= 1'b0;
+      maint_done_q    <= 1'b0;
+      maint_error_q   <= 1'b0;
+      maint_refused_q <= 1'b0;
+      mt_start        <= {NUM_SLICES{1'b0}};
+      mt_action_q     <= 2'd0;
+      mt_scope_q      <= 2'd0;
+      mt_laddr_q      <= {LADDR_W{1'b0}};
+      mt_set_q        <= {SET_W{1'b0}};
+      mt_way_q        <= {WAY_W{1'b0}};
+    end else begin
+      mt_start <= cmd_accept ? cmd_slices : {NUM_SLICES{1'b0}};
+      if (cmd_accept) begin
+        maint_pend_q    <= cmd_slices;
+        maint_busy_q    <= 1'b1;
+        maint_done_q    <= 1'b0;
+        maint_error_q   <= 1'b0;
+        maint_refused_q <= 1'b0;
+        mt_action_q     <= cmd_action;
+        mt_scope_q      <= cmd_scope;
+        mt_laddr_q      <= cmd_laddr;
+        mt_set_q        <= maint_setway_q[SET_W-1:0];
+        mt_way_q        <= maint_setway_q[MAINT_WAY_LSB+:WAY_W];
+      end else begin
+        maint_pend_q <= maint_pend_next;
+        maint_error_q <= maint_error_q || (maint_busy_q && ((mt_done & mt_err) != {NUM_SLICES{1'b0}}));
+        if (maint_finish) begin
+          maint_busy_q <= 1'b0;
+          maint_done_q <= 1'b1;
+        end
+        if (cmd_refuse) begin
+          maint_refused_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mt_action = mt_action_q;
+  assign mt_scope  = mt_scope_q;
+  assign mt_laddr  = mt_laddr_q;
+  assign mt_set    = mt_set_q;
+  assign mt_way    = mt_way_q;
+
+  wire [MST_W-1:0] maint_status;
+  assign maint_status[MST_BUSY]    = maint_busy_q;
+  assign maint_status[MST_DONE]    = maint_done_q;
+  assign maint_status[MST_ERROR]   = maint_error_q;
+  assign maint_status[MST_REFUSED] = maint_refused_q;
   wire [IRQ_W-1:0] irq_bits = wr_bits[IRQ_W-1:0];
 
   // interrupt events, any slice
@@ -227,7 +352,7 @@ module shn_llc_regs #(
   assign irq_event[IRQ_AXI_RD_ERR] = |(log_axi_valid & ~log_axi_write);
   assign irq_event[IRQ_AXI_WR_ERR] = |(log_axi_valid & log_axi_write);
   assign irq_event[IRQ_PROTO_ERR]  = |log_proto_valid;
-  assign irq_event[IRQ_MAINT_DONE] = 1'b0;
+  assign irq_event[IRQ_MAINT_DONE] = maint_finish;
 
   wire [IRQ_W-1:0] irq_clear = (wr_global && (reg_addr == REG_IRQ_STATUS)) ?
       (apb_pwdata[IRQ_W-1:0] & irq_bits) : {IRQ_W{1'b0}};
@@ -250,11 +375,8 @@ module shn_llc_regs #(
       if (wr_global && (reg_addr == REG_IRQ_ENABLE)) begin
         irq_enable_q <= (irq_enable_q & ~irq_bits) | (apb_pwdata[IRQ_W-1:0] & irq_bits);
       end
-      // the sequencer is not built, so a write that sets go is ignored
-      if (wr_global && (reg_addr == REG_MAINT_CMD) &&
-          !(apb_pwdata[MAINT_GO_BIT] && apb_pstrb[3])) begin
-        maint_cmd_q <= (maint_cmd_q & ~wr_bits[MAINT_CMD_W-1:0]) |
-            (apb_pwdata[MAINT_CMD_W-1:0] & wr_bits[MAINT_CMD_W-1:0]);
+      if (wr_cmd && !maint_busy_q && (!cmd_go || cmd_accept)) begin
+        maint_cmd_q <= cmd_next;
       end
       if (wr_global && (reg_addr == REG_MAINT_ADDR_LO)) begin
         maint_addr_lo_q <= (maint_addr_lo_q & ~wr_bits) | (apb_pwdata & wr_bits);
@@ -502,7 +624,10 @@ module shn_llc_regs #(
         REG_CFG0:          rd_value = CFG0_VALUE;
         REG_CFG1:          rd_value = CFG1_VALUE;
         REG_CFG2:          rd_value = CFG2_VALUE;
-        REG_STATUS:        rd_value[STATUS_INIT_BIT] = ready_q;
+        REG_STATUS: begin
+          rd_value[STATUS_INIT_BIT]  = ready_q;
+          rd_value[STATUS_MAINT_BIT] = maint_busy_q;
+        end
         REG_S_CAPABLE:     rd_value[NUM_CLIENTS-1:0] = s_capable_q;
         REG_IRQ_STATUS:    rd_value[IRQ_W-1:0] = irq_status_q;
         REG_IRQ_ENABLE:    rd_value[IRQ_W-1:0] = irq_enable_q;
@@ -510,7 +635,7 @@ module shn_llc_regs #(
         REG_MAINT_ADDR_LO: rd_value = maint_addr_lo_q;
         REG_MAINT_ADDR_HI: rd_value[ADDR_HI_W-1:0] = maint_addr_hi_q;
         REG_MAINT_SETWAY:  rd_value[MAINT_SETWAY_W-1:0] = maint_setway_q;
-        REG_MAINT_STATUS:  rd_value = 32'd0;
+        REG_MAINT_STATUS:  rd_value[MST_W-1:0] = maint_status;
         default:           rd_mapped = 1'b0;
       endcase
     end

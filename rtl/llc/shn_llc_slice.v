@@ -94,7 +94,15 @@ module shn_llc_slice #(
     log_axi_laddr,
     log_proto_valid,
     log_proto_client,
-    log_proto_trk
+    log_proto_trk,
+    mt_start,
+    mt_action,
+    mt_scope,
+    mt_laddr,
+    mt_set,
+    mt_way,
+    mt_done,
+    mt_err
 );
 
   `include "shn_msg.vh"
@@ -102,6 +110,8 @@ module shn_llc_slice #(
   `include "shn_core.vh"
 
   localparam NT = NUM_TRACKERS;
+  localparam MAINT_INFLIGHT = (NUM_TRACKERS < 16) ? 2 : 4;
+  localparam WPT_W = $clog2(NUM_VBUFS + NUM_TRACKERS);
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam DP_TAG_W = TRK_W + DK_W;
   localparam GRAN_IDX_W = $clog2(GRANULES);
@@ -190,6 +200,15 @@ module shn_llc_slice #(
   output wire log_proto_valid;
   output wire [CLIENT_W-1:0] log_proto_client;
   output wire [TRK_W-1:0] log_proto_trk;
+
+  input wire mt_start;
+  input wire [1:0] mt_action;
+  input wire [1:0] mt_scope;
+  input wire [LADDR_W-1:0] mt_laddr;
+  input wire [SET_W-1:0] mt_set;
+  input wire [WAY_W-1:0] mt_way;
+  output wire mt_done;
+  output wire mt_err;
 
   // ---------------------------------------------------------------------------
   // Netport and ingress links
@@ -510,6 +529,25 @@ module shn_llc_slice #(
   wire ms_werr_valid;
   wire [LADDR_W-1:0] ms_werr_laddr;
   wire [1:0] ms_werr_resp;
+  wire [WPT_W-1:0] ms_vb_alloc_entry;
+  wire ms_wpt_done_valid;
+  wire [WPT_W-1:0] ms_wpt_done_entry;
+  wire ms_wpt_done_err;
+
+  // maintenance operations
+  wire mn_req_valid;
+  wire mn_req_ready;
+  wire mn_req_inv;
+  wire mn_req_setway;
+  wire [LADDR_W-1:0] mn_req_laddr;
+  wire [WAY_W-1:0] mn_req_way;
+  wire tk_mnt_done_valid;
+  wire tk_mnt_done_err;
+  wire tp_up_resolve;
+  wire [LADDR_W-1:0] tp_up_laddr;
+  wire tk_iss_mnt;
+  wire tk_iss_minv;
+  wire tk_iss_msw;
 
   // ---------------------------------------------------------------------------
   // Network port
@@ -616,6 +654,36 @@ module shn_llc_slice #(
   );
 
   // ---------------------------------------------------------------------------
+  // Maintenance sequencer
+  // ---------------------------------------------------------------------------
+  shn_llc_maint #(
+      .NUM_SETS      (NUM_SETS),
+      .NUM_WAYS      (NUM_WAYS),
+      .LINE_BYTES    (LINE_BYTES),
+      .PADDR_WIDTH   (PADDR_WIDTH),
+      .MAINT_INFLIGHT(MAINT_INFLIGHT)
+  ) u_maint (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mt_start         (mt_start),
+      .mt_action        (mt_action),
+      .mt_scope         (mt_scope),
+      .mt_laddr         (mt_laddr),
+      .mt_set           (mt_set),
+      .mt_way           (mt_way),
+      .mt_done          (mt_done),
+      .mt_err           (mt_err),
+      .mn_req_valid     (mn_req_valid),
+      .mn_req_ready     (mn_req_ready),
+      .mn_req_inv       (mn_req_inv),
+      .mn_req_setway    (mn_req_setway),
+      .mn_req_laddr     (mn_req_laddr),
+      .mn_req_way       (mn_req_way),
+      .tk_mnt_done_valid(tk_mnt_done_valid),
+      .tk_mnt_done_err  (tk_mnt_done_err)
+  );
+
+  // ---------------------------------------------------------------------------
   // Tracker
   // ---------------------------------------------------------------------------
   shn_llc_trk #(
@@ -670,6 +738,9 @@ module shn_llc_slice #(
       .tk_iss_fpois    (tk_iss_fpois),
       .tk_iss_way      (tk_iss_way),
       .tk_iss_apois    (tk_iss_apois),
+      .tk_iss_mnt      (tk_iss_mnt),
+      .tk_iss_minv     (tk_iss_minv),
+      .tk_iss_msw      (tk_iss_msw),
       .tp_t2_valid     (tp_t2_valid),
       .tp_t2_trk       (tp_t2_trk),
       .tp_t2_laddr     (tp_t2_laddr),
@@ -678,6 +749,20 @@ module shn_llc_slice #(
       .tk_t2_dep_line  (tk_t2_dep_line),
       .tk_t2_held_ways (tk_t2_held_ways),
 
+      .mn_req_valid      (mn_req_valid),
+      .mn_req_ready      (mn_req_ready),
+      .mn_req_inv        (mn_req_inv),
+      .mn_req_setway     (mn_req_setway),
+      .mn_req_laddr      (mn_req_laddr),
+      .mn_req_way        (mn_req_way),
+      .tk_mnt_done_valid (tk_mnt_done_valid),
+      .tk_mnt_done_err   (tk_mnt_done_err),
+      .tp_up_resolve     (tp_up_resolve),
+      .tp_up_laddr       (tp_up_laddr),
+      .ms_vb_alloc_entry (ms_vb_alloc_entry),
+      .ms_wpt_done_valid (ms_wpt_done_valid),
+      .ms_wpt_done_entry (ms_wpt_done_entry),
+      .ms_wpt_done_err   (ms_wpt_done_err),
       .tk_hold_vec       (tk_hold_vec),
       .tp_up_valid       (tp_up_valid),
       .tp_up_trk         (tp_up_trk),
@@ -834,6 +919,9 @@ module shn_llc_slice #(
       .tk_iss_fpois    (tk_iss_fpois),
       .tk_iss_way      (tk_iss_way),
       .tk_iss_apois    (tk_iss_apois),
+      .tk_iss_mnt      (tk_iss_mnt),
+      .tk_iss_minv     (tk_iss_minv),
+      .tk_iss_msw      (tk_iss_msw),
       .tp_t1_valid     (tp_t1_valid),
       .tp_t1_set       (tp_t1_set),
       .tp_t2_valid     (tp_t2_valid),
@@ -913,6 +1001,8 @@ module shn_llc_slice #(
       .tp_up_vb_id      (tp_up_vb_id),
       .tp_up_vb_write   (tp_up_vb_write),
       .tp_up_report     (tp_up_report),
+      .tp_up_resolve    (tp_up_resolve),
+      .tp_up_laddr      (tp_up_laddr),
       .tp_resv_iss      (tp_resv_iss),
       .tp_resv_drop     (tp_resv_drop),
       .cm_valid_t3      (cm_valid_t3),
@@ -1246,6 +1336,7 @@ module shn_llc_slice #(
       .ms_vb_free_id    (ms_vb_free_id),
       .ms_vb_alloc      (ms_vb_alloc),
       .ms_vb_alloc_laddr(ms_vb_alloc_laddr),
+      .ms_vb_alloc_entry(ms_vb_alloc_entry),
       .ms_vbw_valid     (ms_vbw_valid),
       .ms_vbw_id        (ms_vbw_id),
       .ms_vbw_wmask     (ms_vbw_wmask),
@@ -1257,6 +1348,9 @@ module shn_llc_slice #(
       .ms_wpt_laddr     (ms_wpt_laddr),
       .ms_wpt_hit       (ms_wpt_hit),
       .ms_wpt_free      (ms_wpt_free),
+      .ms_wpt_done_valid(ms_wpt_done_valid),
+      .ms_wpt_done_entry(ms_wpt_done_entry),
+      .ms_wpt_done_err  (ms_wpt_done_err),
       .ms_rerr_valid    (ms_rerr_valid),
       .ms_rerr_laddr    (ms_rerr_laddr),
       .ms_rerr_resp     (ms_rerr_resp),

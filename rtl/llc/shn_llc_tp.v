@@ -36,6 +36,9 @@ module shn_llc_tp #(
     tk_iss_fpois,
     tk_iss_way,
     tk_iss_apois,
+    tk_iss_mnt,
+    tk_iss_minv,
+    tk_iss_msw,
     tp_t1_valid,
     tp_t1_set,
     tp_t2_valid,
@@ -114,6 +117,8 @@ module shn_llc_tp #(
     tp_up_vb_id,
     tp_up_vb_write,
     tp_up_report,
+    tp_up_resolve,
+    tp_up_laddr,
     tp_resv_iss,
     tp_resv_drop,
     cm_valid_t3,
@@ -170,7 +175,10 @@ module shn_llc_tp #(
   localparam RB_FPOIS = RB_FILL_ERR + 1;
   localparam RB_WAY = RB_FPOIS + GRANULES;
   localparam RB_APOIS = RB_WAY + WAY_W;
-  localparam RB_W = RB_APOIS + GRANULES;
+  localparam RB_MNT = RB_APOIS + GRANULES;
+  localparam RB_MINV = RB_MNT + 1;
+  localparam RB_MSW = RB_MINV + 1;
+  localparam RB_W = RB_MSW + 1;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -200,6 +208,9 @@ module shn_llc_tp #(
   input wire [GRANULES-1:0] tk_iss_fpois;
   input wire [WAY_W-1:0] tk_iss_way;
   input wire [GRANULES-1:0] tk_iss_apois;
+  input wire tk_iss_mnt;
+  input wire tk_iss_minv;
+  input wire tk_iss_msw;
 
   output wire tp_t1_valid;
   output wire [SET_W-1:0] tp_t1_set;
@@ -284,6 +295,8 @@ module shn_llc_tp #(
   output wire [VB_W-1:0] tp_up_vb_id;
   output wire tp_up_vb_write;
   output wire tp_up_report;
+  output wire tp_up_resolve;
+  output wire [LADDR_W-1:0] tp_up_laddr;
 
   output wire tp_resv_iss;
   output wire tp_resv_drop;
@@ -327,6 +340,9 @@ module shn_llc_tp #(
   // Issue to T1
   // ---------------------------------------------------------------------------
   wire [RB_W-1:0] iss_bundle = {
+    tk_iss_msw,
+    tk_iss_minv,
+    tk_iss_mnt,
     tk_iss_apois,
     tk_iss_way,
     tk_iss_fpois,
@@ -546,6 +562,9 @@ module shn_llc_tp #(
       .t3_fpois         (t3_rb_q[RB_FPOIS+:GRANULES]),
       .t3_entry_way     (t3_rb_q[RB_WAY+:WAY_W]),
       .t3_apois         (t3_rb_q[RB_APOIS+:GRANULES]),
+      .t3_mnt           (t3_rb_q[RB_MNT]),
+      .t3_minv          (t3_rb_q[RB_MINV]),
+      .t3_msw           (t3_rb_q[RB_MSW]),
       .t3_hit           (t3_hit),
       .t3_match_way     (t3_match_way),
       .t3_perr          (t3_perr),
@@ -627,6 +646,8 @@ module shn_llc_tp #(
       .tp_up_vb_id      (tp_up_vb_id),
       .tp_up_vb_write   (tp_up_vb_write),
       .tp_up_report     (tp_up_report),
+      .tp_up_resolve    (tp_up_resolve),
+      .tp_up_laddr      (tp_up_laddr),
       .tp_resv_drop     (tp_resv_drop),
       .cm_valid_t3      (cm_valid_t3),
       .cm_trk_t3        (cm_trk_t3),

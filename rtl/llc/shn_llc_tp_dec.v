@@ -25,6 +25,10 @@ module shn_llc_tp_dec #(
     t3_fill_err,
     t3_fpois,
     t3_apois,
+    t3_mnt,
+    t3_minv,
+    t3_msw,
+    t3_way_perr,
     t3_hit,
     t3_perr,
     dep_any,
@@ -80,6 +84,7 @@ module shn_llc_tp_dec #(
     tp_up_vic_act,
     tp_up_vb_valid,
     tp_up_vb_write,
+    tp_up_resolve,
     sd_job_valid,
     sd_job_laddr,
     sd_job_vec,
@@ -118,6 +123,10 @@ module shn_llc_tp_dec #(
   input wire t3_fill_err;
   input wire [GRANULES-1:0] t3_fpois;
   input wire [GRANULES-1:0] t3_apois;
+  input wire t3_mnt;
+  input wire t3_minv;
+  input wire t3_msw;
+  input wire t3_way_perr;
   input wire t3_hit;
   input wire t3_perr;
   input wire dep_any;
@@ -174,6 +183,7 @@ module shn_llc_tp_dec #(
   output reg tp_up_vic_act;
   output reg tp_up_vb_valid;
   output reg tp_up_vb_write;
+  output reg tp_up_resolve;
   output reg sd_job_valid;
   output reg [LADDR_W-1:0] sd_job_laddr;
   output reg [NUM_CLIENTS-1:0] sd_job_vec;
@@ -259,6 +269,11 @@ module shn_llc_tp_dec #(
   wire vic_need_own = vic_valid && (vic_owned != {WORDS{1'b0}});
   wire vic_need_inv = vic_valid && (vic_shr != {NUM_CLIENTS{1'b0}});
 
+  // maintenance: what the line needs
+  wire mnt_need_own = (hit_owned != {WORDS{1'b0}});
+  wire mnt_need_read = hit_dirty || mnt_need_own;
+  wire mnt_need_inv = (hit_shr != {NUM_CLIENTS{1'b0}});
+
   reg [LS_W-1:0] n_state;
   reg [WORDS-1:0] n_owned;
   reg [NUM_CLIENTS-1:0] n_shr;
@@ -339,6 +354,87 @@ module shn_llc_tp_dec #(
     end
   endtask
 
+  // A set-and-way operation first turns into an address operation on the
+  // line it finds, then acts like a whole-line request on that address.
+  task automatic maint_pass;
+    begin
+      if (t3_msw) begin
+        // An invalidate drops a way whose own entry fails parity, which is
+        // the way software clears a set that refuses every request.
+        if (t3_way_perr) begin
+          tp_up_rsp_op  = RSP_ERR;
+          tp_up_rsp_err = ERR_TAG_PAR;
+          if (t3_minv) begin
+            wr_en  = 1'b1;
+            wr_ent = {TE_W{1'b0}};
+            wr_shr = {NUM_CLIENTS{1'b0}};
+          end
+        end else if (hit_state != LS_I) begin
+          tp_up_resolve = 1'b1;
+          tp_up_next    = NX_PARK;
+        end
+      end else if (dep_any || (t3_hit && (hit_state == LS_FILL))) begin
+        do_park(1'b0, 1'b0, 1'b0);
+      end else if (!t3_hit) begin
+        tp_up_next = NX_RSP;
+      end else if (!t3_minv && mnt_need_own) begin
+        // clean of an owned line: revoke into the array first, then replay
+        if (!oe_room) begin
+          do_park(1'b0, 1'b0, 1'b1);
+        end else begin
+          dp_cmd_valid     = 1'b1;
+          dk               = DK_OWN;
+          oe_resv          = 1'b1;
+          tp_up_next       = NX_WAIT;
+          tp_up_after      = AF_COMMIT;
+          tp_up_w_dp       = 1'b1;
+          tp_up_w_own      = 1'b1;
+          tp_up_hold_words = {WORDS{1'b1}};
+          tp_up_fwd_words  = hit_owned;
+          tp_up_way_valid  = 1'b1;
+        end
+      end else if (!t3_minv && !hit_dirty) begin
+        tp_up_next = NX_RSP;
+      end else if (mnt_need_read && t3_wpt) begin
+        do_park(1'b1, 1'b0, 1'b0);
+      end else if (mnt_need_read && !ms_vb_free) begin
+        do_park(1'b0, 1'b1, 1'b0);
+      end else if ((mnt_need_inv && t3_minv && !sd_room) || (mnt_need_own && !oe_room)) begin
+        do_park(1'b0, 1'b0, 1'b1);
+      end else begin
+        // the line goes to a victim buffer as for an eviction
+        wr_en  = 1'b1;
+        wr_way = t3_hit_way;
+        if (t3_minv) begin
+          wr_ent = {TE_W{1'b0}};
+          wr_shr = {NUM_CLIENTS{1'b0}};
+        end else begin
+          wr_ent = make_entry(t3_tag, hit_state, hit_owned, 1'b0);
+        end
+        dp_cmd_valid   = mnt_need_read;
+        dp_cmd_wmask   = {WORDS{1'b1}};
+        dk             = DK_VIC;
+        ms_vb_alloc    = mnt_need_read;
+        oe_resv        = mnt_need_own;
+        sd_job_valid   = t3_minv && mnt_need_inv;
+        sd_job_vec     = hit_shr;
+        tp_up_w_vdp    = mnt_need_read;
+        tp_up_w_own    = mnt_need_own;
+        tp_up_w_inv    = t3_minv && mnt_need_inv;
+        tp_up_vb_valid = mnt_need_read;
+        tp_up_vb_write = mnt_need_read;
+        if (mnt_need_read || mnt_need_own || (t3_minv && mnt_need_inv)) begin
+          tp_up_next       = NX_WAIT;
+          tp_up_hold_words = {WORDS{1'b1}};
+          tp_up_way_valid  = 1'b1;
+          tp_up_vic_act    = 1'b1;
+        end else begin
+          tp_up_next = NX_RSP;
+        end
+      end
+    end
+  endtask
+
   always @(*) begin
     wr_en            = 1'b0;
     wr_way           = t3_hit_way;
@@ -384,6 +480,7 @@ module shn_llc_tp_dec #(
     tp_up_vic_act    = 1'b0;
     tp_up_vb_valid   = 1'b0;
     tp_up_vb_write   = 1'b0;
+    tp_up_resolve    = 1'b0;
 
     sd_job_valid     = 1'b0;
     sd_job_laddr     = t3_laddr;
@@ -396,10 +493,14 @@ module shn_llc_tp_dec #(
     case (t3_pass)
       // -----------------------------------------------------------------------
       PASS_REQ: begin
-        if (t3_perr) begin
+        if (t3_mnt && t3_msw) begin
+          maint_pass;
+        end else if (t3_perr) begin
           tp_up_next    = NX_RSP;
           tp_up_rsp_op  = RSP_ERR;
           tp_up_rsp_err = ERR_TAG_PAR;
+        end else if (t3_mnt) begin
+          maint_pass;
         end else if (dep_any) begin
           do_park(1'b0, 1'b0, 1'b0);
         end else if (t3_hit && (hit_state == LS_FILL)) begin
@@ -473,13 +574,14 @@ module shn_llc_tp_dec #(
 
             default: begin
               // ReqWB: named owned words are cleared now and held until the
-              // data unit reports which of them the sender still owned.
+              // data unit reports which of them the sender still owned. The
+              // commit pass sets dirty only if one of them was written.
               tp_up_rsp_op = RSP_RSPWB;
               if (own_named != {WORDS{1'b0}}) begin
                 n_owned = hit_owned & ~own_named;
                 n_state = line_state(n_owned, hit_shr);
-                n_dirty = 1'b1;
                 hit_write;
+                tp_up_fwd_words  = own_named;
                 dp_cmd_valid     = 1'b1;
                 dp_cmd_op        = DOP_WRITE;
                 dp_cmd_wmask     = own_named;
@@ -599,9 +701,22 @@ module shn_llc_tp_dec #(
             tp_up_next      = (t3_op == REQ_O) ? NX_RSP : NX_DRSP;
             tp_up_rsp_op    = RSP_RSPO;
           end
+          OP_MAINT: begin
+            // revoked words written, then the replay writes the line back
+            n_owned          = hit_owned & ~t3_fwd;
+            n_state          = line_state(n_owned, hit_shr);
+            n_dirty          = 1'b1;
+            dp_cmd_valid     = 1'b1;
+            dp_cmd_wmask     = t3_fwd;
+            dp_cmd_be        = word_bytes(t3_fwd);
+            dp_cmd_wpoison   = word_gran(t3_notown);
+            tp_up_next       = NX_PARK;
+            tp_up_hold_words = {WORDS{1'b1}};
+          end
           default: begin
             n_owned      = hit_owned | t3_wbmiss;
             n_state      = line_state(n_owned, hit_shr);
+            n_dirty      = hit_dirty || ((t3_fwd & ~t3_wbmiss) != {WORDS{1'b0}});
             tp_up_next   = NX_RSP;
             tp_up_rsp_op = RSP_RSPWB;
           end

@@ -35,6 +35,9 @@ module shn_llc_tp_t3 #(
     t3_fpois,
     t3_entry_way,
     t3_apois,
+    t3_mnt,
+    t3_minv,
+    t3_msw,
     t3_hit,
     t3_match_way,
     t3_perr,
@@ -116,6 +119,8 @@ module shn_llc_tp_t3 #(
     tp_up_vb_id,
     tp_up_vb_write,
     tp_up_report,
+    tp_up_resolve,
+    tp_up_laddr,
     tp_resv_drop,
     cm_valid_t3,
     cm_trk_t3,
@@ -172,6 +177,9 @@ module shn_llc_tp_t3 #(
   input wire [GRANULES-1:0] t3_fpois;
   input wire [WAY_W-1:0] t3_entry_way;
   input wire [GRANULES-1:0] t3_apois;
+  input wire t3_mnt;
+  input wire t3_minv;
+  input wire t3_msw;
   input wire t3_hit;
   input wire [WAY_W-1:0] t3_match_way;
   input wire t3_perr;
@@ -254,6 +262,8 @@ module shn_llc_tp_t3 #(
   output wire [VB_W-1:0] tp_up_vb_id;
   output wire tp_up_vb_write;
   output reg tp_up_report;
+  output wire tp_up_resolve;
+  output wire [LADDR_W-1:0] tp_up_laddr;
   output reg tp_resv_drop;
   output wire cm_valid_t3;
   output wire [TRK_W-1:0] cm_trk_t3;
@@ -293,7 +303,8 @@ module shn_llc_tp_t3 #(
   // ---------------------------------------------------------------------------
   wire [SET_W-1:0] t3_set = t3_laddr[SET_W-1:0];
   wire [NUM_CLIENTS-1:0] t3_src_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << t3_src;
-  wire [WAY_W-1:0] t3_hit_way = (t3_pass == PASS_REQ) ? t3_match_way : t3_entry_way;
+  // a set-and-way operation reads the way it names
+  wire [WAY_W-1:0] t3_hit_way = ((t3_pass == PASS_REQ) && !t3_msw) ? t3_match_way : t3_entry_way;
 
   wire [TE_W-1:0] hit_ent = t3_tag_row[t3_hit_way*TE_W+:TE_W];
   wire [WORDS-1:0] hit_owned = hit_ent[TE_OWN_LSB+:WORDS];
@@ -355,6 +366,10 @@ module shn_llc_tp_t3 #(
       .t3_fill_err(t3_fill_err),
       .t3_fpois(t3_fpois),
       .t3_apois(t3_apois),
+      .t3_mnt(t3_mnt),
+      .t3_minv(t3_minv),
+      .t3_msw(t3_msw),
+      .t3_way_perr(^hit_ent),
       .t3_hit(t3_hit),
       .t3_perr(t3_perr),
       .dep_any(dep_any),
@@ -410,6 +425,7 @@ module shn_llc_tp_t3 #(
       .tp_up_vic_act(tp_up_vic_act),
       .tp_up_vb_valid(tp_up_vb_valid),
       .tp_up_vb_write(tp_up_vb_write),
+      .tp_up_resolve(tp_up_resolve),
       .sd_job_valid(sd_job_valid),
       .sd_job_laddr(sd_job_laddr),
       .sd_job_vec(sd_job_vec),
@@ -476,14 +492,19 @@ module shn_llc_tp_t3 #(
   assign tp_up_valid       = t3_valid && !((t3_pass == PASS_INSTALL) && (t3_op == REQ_V));
   assign tp_up_trk         = t3_trk;
   assign tp_up_dep         = t3_dep;
-  assign tp_up_vic_laddr   = {vic_tag, t3_set};
-  assign tp_up_vic_owned   = vic_owned;
   assign tp_up_vb_id       = ms_vb_free_id;
-  assign ms_vb_alloc_laddr = {vic_tag, t3_set};
   assign sd_job_trk        = t3_trk;
 
+  // A maintenance operation evicts its own line, and a set-and-way lookup
+  // hands back the address of the line it found.
+  assign tp_up_vic_laddr   = t3_mnt ? t3_laddr : {vic_tag, t3_set};
+  assign tp_up_vic_owned   = t3_mnt ? hit_owned : vic_owned;
+  assign ms_vb_alloc_laddr = t3_mnt ? t3_laddr : {vic_tag, t3_set};
+  assign tp_up_laddr       = {hit_ent[TAG_W-1:0], t3_set};
+
   always @(*) begin
-    tp_up_report = t3_valid && (t3_pass == PASS_REQ) && !park && !t3_perr && !t3_reported;
+    tp_up_report = t3_valid && (t3_pass == PASS_REQ) && !park && !t3_perr && !t3_reported &&
+                   !t3_mnt;
   end
 
   // The miss unit registers the read address, so AR leaves the cycle after

@@ -54,6 +54,9 @@ module shn_llc_trk #(
     tk_iss_fpois,
     tk_iss_way,
     tk_iss_apois,
+    tk_iss_mnt,
+    tk_iss_minv,
+    tk_iss_msw,
     tp_t2_valid,
     tp_t2_trk,
     tp_t2_laddr,
@@ -61,6 +64,20 @@ module shn_llc_trk #(
     tk_t2_dep,
     tk_t2_dep_line,
     tk_t2_held_ways,
+    mn_req_valid,
+    mn_req_ready,
+    mn_req_inv,
+    mn_req_setway,
+    mn_req_laddr,
+    mn_req_way,
+    tk_mnt_done_valid,
+    tk_mnt_done_err,
+    tp_up_resolve,
+    tp_up_laddr,
+    ms_vb_alloc_entry,
+    ms_wpt_done_valid,
+    ms_wpt_done_entry,
+    ms_wpt_done_err,
     tk_hold_vec,
     tp_up_valid,
     tp_up_trk,
@@ -187,6 +204,7 @@ module shn_llc_trk #(
   localparam NT = NUM_TRACKERS;
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam GRAN_IDX_W = $clog2(GRANULES);
+  localparam WPT_W = $clog2(NUM_VBUFS + NUM_TRACKERS);
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -237,6 +255,9 @@ module shn_llc_trk #(
   output wire [GRANULES-1:0] tk_iss_fpois;
   output wire [WAY_W-1:0] tk_iss_way;
   output wire [GRANULES-1:0] tk_iss_apois;
+  output wire tk_iss_mnt;
+  output wire tk_iss_minv;
+  output wire tk_iss_msw;
 
   input wire tp_t2_valid;
   input wire [TRK_W-1:0] tp_t2_trk;
@@ -246,6 +267,21 @@ module shn_llc_trk #(
   output wire [NT-1:0] tk_t2_dep_line;
   output wire [NT-1:0] tk_hold_vec;
   output wire [NUM_WAYS-1:0] tk_t2_held_ways;
+
+  input wire mn_req_valid;
+  output wire mn_req_ready;
+  input wire mn_req_inv;
+  input wire mn_req_setway;
+  input wire [LADDR_W-1:0] mn_req_laddr;
+  input wire [WAY_W-1:0] mn_req_way;
+  output wire tk_mnt_done_valid;
+  output wire tk_mnt_done_err;
+  input wire tp_up_resolve;
+  input wire [LADDR_W-1:0] tp_up_laddr;
+  input wire [WPT_W-1:0] ms_vb_alloc_entry;
+  input wire ms_wpt_done_valid;
+  input wire [WPT_W-1:0] ms_wpt_done_entry;
+  input wire ms_wpt_done_err;
 
   input wire tp_up_valid;
   input wire [TRK_W-1:0] tp_up_trk;
@@ -414,6 +450,11 @@ module shn_llc_trk #(
   wire [NT*GRANULES-1:0] apois_all;
   wire [NT*WORDS-1:0] vmiss_all;
   wire [NT-1:0] vb_write_all;
+  wire [NT-1:0] mnt_vec;
+  wire [NT-1:0] minv_vec;
+  wire [NT-1:0] msw_vec;
+  wire [NT-1:0] w_b_vec;
+  wire [NT-1:0] mdone_take;
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -428,12 +469,18 @@ module shn_llc_trk #(
   // same cycle, which keeps a miss stream from losing a cycle per line.
   wire frees_now = ((iss_sel & inst_now & opv_vec) != {NT{1'b0}});
 
+  // A maintenance operation is allocated ahead of a general request, under
+  // the same two-free rule.
+  wire gen_room = init_done && (two_free || (any_free && frees_now)) && !ig_wb_valid;
+
   assign ig_wb_ready  = init_done && any_free;
-  assign ig_gen_ready = init_done && (two_free || (any_free && frees_now)) && !ig_wb_valid;
+  assign mn_req_ready = gen_room;
+  assign ig_gen_ready = gen_room && !mn_req_valid;
 
   wire alloc_wb = ig_wb_valid && ig_wb_ready;
+  wire alloc_mnt = mn_req_valid && mn_req_ready;
   wire alloc_gen = ig_gen_valid && ig_gen_ready;
-  wire alloc = alloc_wb || alloc_gen;
+  wire alloc = alloc_wb || alloc_mnt || alloc_gen;
 
   reg [TRK_W-1:0] alloc_idx;
   integer f;
@@ -446,11 +493,33 @@ module shn_llc_trk #(
     end
   end
 
-  wire [2:0] a_op = alloc_wb ? REQ_WB : ig_gen_op;
-  wire [WORDS-1:0] a_wmask = alloc_wb ? ig_wb_wmask : ig_gen_wmask;
-  wire [LADDR_W-1:0] a_laddr = alloc_wb ? ig_wb_laddr : ig_gen_laddr;
-  wire [CLIENT_W-1:0] a_src = alloc_wb ? ig_wb_src : ig_gen_src;
-  wire [7:0] a_txn = alloc_wb ? ig_wb_txn : ig_gen_txn;
+  reg [2:0] a_op;
+  reg [WORDS-1:0] a_wmask;
+  reg [LADDR_W-1:0] a_laddr;
+  reg [CLIENT_W-1:0] a_src;
+  reg [7:0] a_txn;
+
+  always @(*) begin
+    if (alloc_wb) begin
+      a_op    = REQ_WB;
+      a_wmask = ig_wb_wmask;
+      a_laddr = ig_wb_laddr;
+      a_src   = ig_wb_src;
+      a_txn   = ig_wb_txn;
+    end else if (alloc_mnt) begin
+      a_op    = OP_MAINT;
+      a_wmask = {WORDS{1'b1}};
+      a_laddr = mn_req_laddr;
+      a_src   = {CLIENT_W{1'b0}};
+      a_txn   = 8'd0;
+    end else begin
+      a_op    = ig_gen_op;
+      a_wmask = ig_gen_wmask;
+      a_laddr = ig_gen_laddr;
+      a_src   = ig_gen_src;
+      a_txn   = ig_gen_txn;
+    end
+  end
   wire a_payload = (a_op == REQ_WT) || (a_op == REQ_WTDATA) || (a_op == REQ_WB);
 
   // same-client order, waits only for the older request's first issue
@@ -458,7 +527,7 @@ module shn_llc_trk #(
   integer j;
   always @(*) begin
     for (j = 0; j < NT; j = j + 1) begin
-      a_cwait[j] = notiss_vec[j] && !iss_sel[j] &&
+      a_cwait[j] = notiss_vec[j] && !iss_sel[j] && !mnt_vec[j] && !alloc_mnt &&
                    (tk_src_all[j*CLIENT_W+:CLIENT_W] == a_src) &&
                    (tk_laddr_all[j*LADDR_W+:LADDR_W] == a_laddr) &&
                    ((tk_wmask_all[j*WORDS+:WORDS] & a_wmask) != {WORDS{1'b0}});
@@ -490,11 +559,16 @@ module shn_llc_trk #(
       .alloc_amo_op      (alloc_wb ? 3'd0 : ig_gen_amo_op),
       .alloc_amo_size    (alloc_wb ? 1'b0 : ig_gen_amo_size),
       .alloc_cwait       (a_cwait),
+      .alloc_mnt         (alloc_mnt),
+      .alloc_way         (mn_req_way),
       .iss_sel           (iss_sel),
       .rsp_take          (rsp_take),
       .drsp_take         (drsp_take),
       .vdone_gnt         (vdone_gnt),
       .vpz_take          (vpz_take),
+      .mnt_vec           (mnt_vec),
+      .w_b_vec           (w_b_vec),
+      .mdone_take        (mdone_take),
       .tp_up_valid       (tp_up_valid),
       .tp_up_trk         (tp_up_trk),
       .tp_up_next        (tp_up_next),
@@ -522,6 +596,8 @@ module shn_llc_trk #(
       .tp_up_vb_id       (tp_up_vb_id),
       .tp_up_vb_write    (tp_up_vb_write),
       .tp_up_report      (tp_up_report),
+      .tp_up_resolve     (tp_up_resolve),
+      .tp_up_laddr       (tp_up_laddr),
       .dp_res_valid      (dp_res_valid),
       .dp_res_trk        (dp_res_trk),
       .dp_res_kind       (dp_res_kind),
@@ -638,6 +714,9 @@ module shn_llc_trk #(
       .inst_now        (inst_now),
       .replay_ok       (replay_ok),
       .order_ok        (order_ok),
+      .mnt_vec         (mnt_vec),
+      .minv_vec        (minv_vec),
+      .msw_vec         (msw_vec),
       .st_all          (st_all),
       .op_all          (tk_op_all),
       .wmask_all       (tk_wmask_all),
@@ -684,7 +763,52 @@ module shn_llc_trk #(
       .tk_iss_fill_err (tk_iss_fill_err),
       .tk_iss_fpois    (tk_iss_fpois),
       .tk_iss_way      (tk_iss_way),
-      .tk_iss_apois    (tk_iss_apois)
+      .tk_iss_apois    (tk_iss_apois),
+      .tk_iss_mnt      (tk_iss_mnt),
+      .tk_iss_minv     (tk_iss_minv),
+      .tk_iss_msw      (tk_iss_msw)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Maintenance line operations
+  // ---------------------------------------------------------------------------
+  shn_llc_trk_mnt #(
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH),
+      .NUM_VBUFS   (NUM_VBUFS)
+  ) u_mnt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc            (alloc),
+      .alloc_idx        (alloc_idx),
+      .alloc_mnt        (alloc_mnt),
+      .alloc_inv        (mn_req_inv),
+      .alloc_setway     (mn_req_setway),
+      .tp_up_valid      (tp_up_valid),
+      .tp_up_trk        (tp_up_trk),
+      .tp_up_next       (tp_up_next),
+      .tp_up_vb_write   (tp_up_vb_write),
+      .tp_up_resolve    (tp_up_resolve),
+      .ms_vb_alloc_entry(ms_vb_alloc_entry),
+      .ms_wpt_done_valid(ms_wpt_done_valid),
+      .ms_wpt_done_entry(ms_wpt_done_entry),
+      .ms_wpt_done_err  (ms_wpt_done_err),
+      .dp_res_valid     (dp_res_valid),
+      .dp_res_trk       (dp_res_trk),
+      .dp_res_ue        (dp_res_ue),
+      .st_all           (st_all),
+      .rsp_op_all       (rsp_op_all),
+      .mnt_vec          (mnt_vec),
+      .minv_vec         (minv_vec),
+      .msw_vec          (msw_vec),
+      .w_b_vec          (w_b_vec),
+      .mdone_take       (mdone_take),
+      .tk_mnt_done_valid(tk_mnt_done_valid),
+      .tk_mnt_done_err  (tk_mnt_done_err)
   );
 
   // ---------------------------------------------------------------------------

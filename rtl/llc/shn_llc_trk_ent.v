@@ -24,11 +24,16 @@ module shn_llc_trk_ent #(
     alloc_amo_op,
     alloc_amo_size,
     alloc_cwait,
+    alloc_mnt,
+    alloc_way,
     iss_sel,
     rsp_take,
     drsp_take,
     vdone_gnt,
     vpz_take,
+    mnt_vec,
+    w_b_vec,
+    mdone_take,
     tp_up_valid,
     tp_up_trk,
     tp_up_next,
@@ -56,6 +61,8 @@ module shn_llc_trk_ent #(
     tp_up_vb_id,
     tp_up_vb_write,
     tp_up_report,
+    tp_up_resolve,
+    tp_up_laddr,
     dp_res_valid,
     dp_res_trk,
     dp_res_kind,
@@ -164,6 +171,8 @@ module shn_llc_trk_ent #(
   input wire alloc;
   input wire [TRK_W-1:0] alloc_idx;
   input wire alloc_payload;
+  input wire alloc_mnt;
+  input wire [WAY_W-1:0] alloc_way;
   input wire [2:0] alloc_op;
   input wire [WORDS-1:0] alloc_wmask;
   input wire [LADDR_W-1:0] alloc_laddr;
@@ -177,6 +186,9 @@ module shn_llc_trk_ent #(
   input wire [NT-1:0] drsp_take;
   input wire [NT-1:0] vdone_gnt;
   input wire [NT-1:0] vpz_take;
+  input wire [NT-1:0] mnt_vec;
+  input wire [NT-1:0] w_b_vec;
+  input wire [NT-1:0] mdone_take;
 
   input wire tp_up_valid;
   input wire [TRK_W-1:0] tp_up_trk;
@@ -205,6 +217,8 @@ module shn_llc_trk_ent #(
   input wire [VB_W-1:0] tp_up_vb_id;
   input wire tp_up_vb_write;
   input wire tp_up_report;
+  input wire tp_up_resolve;
+  input wire [LADDR_W-1:0] tp_up_laddr;
 
   input wire dp_res_valid;
   input wire [TRK_W-1:0] dp_res_trk;
@@ -382,7 +396,7 @@ module shn_llc_trk_ent #(
       valid_vec[s] = (st_q[s] != TS_FREE);
       hold_vec[s] = (hold_q[s] != {WORDS{1'b0}}) || hvic_q[s];
       notiss_vec[s] = (st_q[s] == TS_PULL) || (st_q[s] == TS_PAYLD) || (st_q[s] == TS_NEW);
-      rsp_req[s] = (st_q[s] == TS_PULL) || (st_q[s] == TS_RSP);
+      rsp_req[s] = ((st_q[s] == TS_PULL) || (st_q[s] == TS_RSP)) && !mnt_vec[s];
       drsp_req[s] = (st_q[s] == TS_DRSP);
       vic_done[s] = vact_q[s] && !w_vdp_q[s] && !w_own_q[s] && !w_inv_q[s] &&
                     (cnt_q[s] == {CNT_W{1'b0}});
@@ -390,7 +404,7 @@ module shn_llc_trk_ent #(
       vpz_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] != {WORDS{1'b0}});
       vdone_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] == {WORDS{1'b0}});
       main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
-                     !w_inv_q[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
+                     !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
                      (!w_fill_q[s] || (bt_valid && bt_last && (bt_trk == s[TRK_W-1:0])));
       opv_vec[s] = (op_q[s] == REQ_V);
       fwd_miss[s] = vact_q[s] ? {WORDS{1'b0}} : (fwd_q[s] & ~rx_q[s] & ~notown_q[s]);
@@ -540,11 +554,10 @@ module shn_llc_trk_ent #(
             end
             DK_OWN:  w_dp_q[i] <= 1'b0;
             DK_WB: begin
+              // the commit pass restores words owned elsewhere and sets dirty
               w_dp_q[i]   <= 1'b0;
               wbmiss_q[i] <= hold_q[i] & ~dp_res_own_match;
-              if ((hold_q[i] & ~dp_res_own_match) != {WORDS{1'b0}}) begin
-                after_q[i] <= AF_COMMIT;
-              end
+              after_q[i]  <= AF_COMMIT;
             end
             DK_VIC:  w_vdp_q[i] <= 1'b0;
             DK_RESP: st_q[i] <= TS_FREE;
@@ -622,7 +635,7 @@ module shn_llc_trk_ent #(
         if (rsp_take[i]) begin
           st_q[i] <= (st_q[i] == TS_PULL) ? TS_PAYLD : TS_FREE;
         end
-        if (drsp_take[i]) begin
+        if (drsp_take[i] || mdone_take[i]) begin
           st_q[i] <= TS_FREE;
         end
 
@@ -649,8 +662,11 @@ module shn_llc_trk_ent #(
           end
           case (tp_up_next)
             NX_PARK: begin
-              st_q[i]        <= TS_PARK;
-              dep_q[i]       <= tp_up_dep & hold_vec;
+              st_q[i]  <= TS_PARK;
+              dep_q[i] <= tp_up_resolve ? {NT{1'b0}} : (tp_up_dep & hold_vec);
+              if (tp_up_resolve) begin
+                laddr_q[i] <= tp_up_laddr;
+              end
               // An event between the T2 lookup and this park already
               // answers the wait, so it is not taken.
               wpt_wait_q[i]  <= tp_up_wpt && !ms_wpt_free && !wpt_free_q;
@@ -700,7 +716,7 @@ module shn_llc_trk_ent #(
               way_valid_q[i] <= 1'b0;
             end
             default: begin
-              st_q[i]        <= TS_FREE;
+              st_q[i]        <= mnt_vec[i] ? TS_RSP : TS_FREE;
               hold_q[i]      <= {WORDS{1'b0}};
               way_valid_q[i] <= 1'b0;
             end
@@ -748,6 +764,9 @@ module shn_llc_trk_ent #(
         apois_q[alloc_idx]      <= {GRANULES{1'b0}};
         vact_q[alloc_idx]       <= 1'b0;
         vb_valid_q[alloc_idx]   <= 1'b0;
+        if (alloc_mnt) begin
+          way_q[alloc_idx] <= alloc_way;
+        end
       end
     end
   end

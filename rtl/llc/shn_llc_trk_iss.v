@@ -22,6 +22,9 @@ module shn_llc_trk_iss #(
     inst_now,
     replay_ok,
     order_ok,
+    mnt_vec,
+    minv_vec,
+    msw_vec,
     st_all,
     op_all,
     wmask_all,
@@ -68,7 +71,10 @@ module shn_llc_trk_iss #(
     tk_iss_fill_err,
     tk_iss_fpois,
     tk_iss_way,
-    tk_iss_apois
+    tk_iss_apois,
+    tk_iss_mnt,
+    tk_iss_minv,
+    tk_iss_msw
 );
 
   `include "shn_msg.vh"
@@ -92,6 +98,9 @@ module shn_llc_trk_iss #(
   input wire [NT-1:0] inst_now;
   input wire [NT-1:0] replay_ok;
   input wire [NT-1:0] order_ok;
+  input wire [NT-1:0] mnt_vec;
+  input wire [NT-1:0] minv_vec;
+  input wire [NT-1:0] msw_vec;
   input wire [NT*TS_W-1:0] st_all;
   input wire [NT*3-1:0] op_all;
   input wire [NT*WORDS-1:0] wmask_all;
@@ -140,6 +149,9 @@ module shn_llc_trk_iss #(
   output reg [GRANULES-1:0] tk_iss_fpois;
   output reg [WAY_W-1:0] tk_iss_way;
   output reg [GRANULES-1:0] tk_iss_apois;
+  output wire tk_iss_mnt;
+  output wire tk_iss_minv;
+  output wire tk_iss_msw;
 
   function automatic needs_dat;
     input [2:0] op;
@@ -155,6 +167,9 @@ module shn_llc_trk_iss #(
   // cycle.
 
   reg [NT-1:0] set_ok;
+  reg [NT-1:0] cand_pass_all;
+  reg [NT-1:0] cand_replay_all;
+  reg [NT-1:0] cand_new_all;
   reg [NT-1:0] cand_pass;
   reg [NT-1:0] cand_replay;
   reg [NT-1:0] cand_new;
@@ -167,11 +182,40 @@ module shn_llc_trk_iss #(
       cand_st = st_all[c*TS_W+:TS_W];
       cand_op = op_all[c*3+:3];
       set_ok[c] = !tp_t1_valid || (laddr_all[c*LADDR_W+:SET_W] != tp_t1_set);
-      cand_pass[c] = ((cand_st == TS_COMMIT) || inst_now[c]) && set_ok[c];
-      cand_replay[c] = (cand_st == TS_PARK) && replay_ok[c] && set_ok[c] &&
-                       (rs_dat_room || !needs_dat(cand_op));
-      cand_new[c] = (cand_st == TS_NEW) && order_ok[c] && set_ok[c] &&
+      cand_pass_all[c] = ((cand_st == TS_COMMIT) || inst_now[c]) && set_ok[c];
+      cand_replay_all[c] = (cand_st == TS_PARK) && replay_ok[c] && set_ok[c] &&
+                           (rs_dat_room || !needs_dat(cand_op));
+      cand_new_all[c] = (cand_st == TS_NEW) && order_ok[c] && set_ok[c] &&
           (rs_dat_room || !needs_dat(cand_op));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance priority
+  // ---------------------------------------------------------------------------
+  // Maintenance passes go only when no other pass can, except that after
+  // MAINT_STARVE cycles of waiting one goes ahead of every other class.
+
+  wire [NT-1:0] cand_any = cand_pass_all | cand_replay_all | cand_new_all;
+  wire mnt_wait = ((cand_any & mnt_vec) != {NT{1'b0}});
+  wire other_wait = ((cand_any & ~mnt_vec) != {NT{1'b0}});
+  reg [MAINT_STARVE_W-1:0] starve_q;
+  wire mnt_force = (starve_q == MAINT_STARVE[MAINT_STARVE_W-1:0]);
+  wire [NT-1:0] cand_mask = mnt_force ? mnt_vec : (other_wait ? ~mnt_vec : {NT{1'b1}});
+
+  always @(*) begin
+    cand_pass   = cand_pass_all & cand_mask;
+    cand_replay = cand_replay_all & cand_mask;
+    cand_new    = cand_new_all & cand_mask;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_q <= {MAINT_STARVE_W{1'b0}};
+    end else if (!enable || !mnt_wait || ((iss_sel & mnt_vec) != {NT{1'b0}})) begin
+      starve_q <= {MAINT_STARVE_W{1'b0}};
+    end else if (!mnt_force) begin
+      starve_q <= starve_q + {{(MAINT_STARVE_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -241,5 +285,9 @@ module shn_llc_trk_iss #(
     tk_iss_way   = way_all[tk_iss_trk*WAY_W+:WAY_W];
     tk_iss_apois = apois_all[tk_iss_trk*GRANULES+:GRANULES];
   end
+
+  assign tk_iss_mnt  = mnt_vec[tk_iss_trk];
+  assign tk_iss_minv = minv_vec[tk_iss_trk];
+  assign tk_iss_msw  = msw_vec[tk_iss_trk];
 
 endmodule

@@ -16,6 +16,7 @@ module shn_llc_vbuf #(
     output reg  [((NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1)-1:0] ms_vb_free_id,
     input  wire                                                 ms_vb_alloc,
     input  wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_vb_alloc_laddr,
+    output wire [         $clog2(NUM_VBUFS + NUM_TRACKERS)-1:0] ms_vb_alloc_entry,
 
     // buffer writes
     input wire                                                 ms_vbw_valid,
@@ -33,6 +34,11 @@ module shn_llc_vbuf #(
     input  wire [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] ms_wpt_laddr,
     output reg                                                  ms_wpt_hit,
     output wire                                                 ms_wpt_free,
+
+    // table entry released by its B response
+    output wire                                        ms_wpt_done_valid,
+    output wire [$clog2(NUM_VBUFS + NUM_TRACKERS)-1:0] ms_wpt_done_entry,
+    output wire                                        ms_wpt_done_err,
 
     // write error event
     output wire                                                 ms_werr_valid,
@@ -110,6 +116,7 @@ module shn_llc_vbuf #(
   end
 
   assign ms_vb_free = !(&ms_vb_busy_q) && !(&ms_wpt_valid_q);
+  assign ms_vb_alloc_entry = ms_wpt_free_idx;
 
   // ---------------------------------------------------------------------------
   // Buffer state
@@ -341,16 +348,25 @@ module shn_llc_vbuf #(
   // ---------------------------------------------------------------------------
 
   reg               ms_wpt_free_q;
+  reg               ms_wpt_done_valid_q;
+  reg [  WPT_W-1:0] ms_wpt_done_entry_q;
+  reg               ms_wpt_done_err_q;
   reg               ms_werr_valid_q;
   reg [LADDR_W-1:0] ms_werr_laddr_q;
   reg [        1:0] ms_werr_resp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_wpt_free_q   <= 1'b0;
-      ms_werr_valid_q <= 1'b0;
+      ms_wpt_free_q       <= 1'b0;
+      ms_wpt_done_valid_q <= 1'b0;
+      ms_wpt_done_entry_q <= {WPT_W{1'b0}};
+      ms_wpt_done_err_q   <= 1'b0;
+      ms_werr_valid_q     <= 1'b0;
     end else begin
-      ms_wpt_free_q   <= ms_drop || ms_b_valid;
+      ms_wpt_done_valid_q <= ms_b_valid;
+      ms_wpt_done_entry_q <= ms_b_entry;
+      ms_wpt_done_err_q <= ms_b_valid && (ms_b_resp != AXI_RESP_OKAY);
+      ms_wpt_free_q <= ms_drop || ms_b_valid;
       ms_werr_valid_q <= ms_b_valid && (ms_b_resp != AXI_RESP_OKAY);
     end
   end
@@ -362,9 +378,13 @@ module shn_llc_vbuf #(
     end
   end
 
-  assign ms_wpt_free   = ms_wpt_free_q;
+  assign ms_wpt_free = ms_wpt_free_q;
+
+  assign ms_wpt_done_valid = ms_wpt_done_valid_q;
+  assign ms_wpt_done_entry = ms_wpt_done_entry_q;
+  assign ms_wpt_done_err = ms_wpt_done_err_q;
   assign ms_werr_valid = ms_werr_valid_q;
   assign ms_werr_laddr = ms_werr_laddr_q;
-  assign ms_werr_resp  = ms_werr_resp_q;
+  assign ms_werr_resp = ms_werr_resp_q;
 
 endmodule

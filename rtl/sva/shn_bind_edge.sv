@@ -136,5 +136,11 @@ bind shn_llc_regs shn_llc_regs_chk #(
     .init_done   (init_done),
     .irq_status_q(irq_status_q),
     .irq_enable_q(irq_enable_q),
-    .irq_event   (irq_event)
+    .irq_event   (irq_event),
+    .mt_start    (mt_start),
+    .mt_done     (mt_done),
+    .maint_pend_q(maint_pend_q),
+    .maint_busy_q(maint_busy_q),
+    .maint_done_q(maint_done_q),
+    .cmd_accept  (cmd_accept)
 );

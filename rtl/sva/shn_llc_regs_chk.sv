@@ -22,7 +22,13 @@ module shn_llc_regs_chk #(
     input wire [NUM_SLICES-1:0] init_done,
     input wire [  IRQ_BITS-1:0] irq_status_q,
     input wire [  IRQ_BITS-1:0] irq_enable_q,
-    input wire [  IRQ_BITS-1:0] irq_event
+    input wire [  IRQ_BITS-1:0] irq_event,
+    input wire [NUM_SLICES-1:0] mt_start,
+    input wire [NUM_SLICES-1:0] mt_done,
+    input wire [NUM_SLICES-1:0] maint_pend_q,
+    input wire                  maint_busy_q,
+    input wire                  maint_done_q,
+    input wire                  cmd_accept
 );
 
   reg armed_q;
@@ -112,5 +118,39 @@ module shn_llc_regs_chk #(
       else $error("regs: IRQ_STATUS bit %0d set without an event", b);
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Maintenance command
+  // ---------------------------------------------------------------------------
+
+  a_maint_start_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) mt_start != {NUM_SLICES{1'b0}} |-> $past(
+      cmd_accept
+  ))
+  else $error("regs: maintenance start without an accepted go write");
+
+  a_maint_accept_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_accept |-> !maint_busy_q)
+  else $error("regs: go write accepted while a command runs");
+
+  a_maint_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mt_done & ~maint_pend_q) == {NUM_SLICES{1'b0}})
+  else $error("regs: slice reported done for a command it was not given");
+
+  a_maint_pending_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_pend_q != {NUM_SLICES{1'b0}} |-> maint_busy_q)
+  else $error("regs: slice pending while MAINT_STATUS busy is clear");
+
+  a_maint_busy_xor_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(maint_busy_q && maint_done_q))
+  else $error("regs: MAINT_STATUS busy and done both set");
+
+  a_maint_irq_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done_q && !$past(
+      maint_done_q
+  ) |-> irq_status_q[IRQ_BITS-1])
+  else $error("regs: command finished without IRQ_MAINT_DONE");
 
 endmodule

@@ -141,6 +141,15 @@ module tb_regs;
 
   initial for (int e = 0; e < NUM_EV; e++) ev[e] = '0;
 
+  wire [NUM_SLICES-1:0] mt_start;
+  wire [1:0] mt_action;
+  wire [1:0] mt_scope;
+  wire [LADDR_W-1:0] mt_laddr;
+  wire [SET_W-1:0] mt_set;
+  wire [WAY_W-1:0] mt_way;
+  logic [NUM_SLICES-1:0] mt_done = '0;
+  logic [NUM_SLICES-1:0] mt_err = '0;
+
   shn_llc_regs #(
       .NUM_SLICES     (NUM_SLICES),
       .NUM_SETS       (NUM_SETS),
@@ -188,7 +197,15 @@ module tb_regs;
       .log_axi_laddr   (axi_laddr),
       .log_proto_valid (ev[EV_PROTO]),
       .log_proto_client(proto_client),
-      .log_proto_trk   (proto_trk)
+      .log_proto_trk   (proto_trk),
+      .mt_start        (mt_start),
+      .mt_action       (mt_action),
+      .mt_scope        (mt_scope),
+      .mt_laddr        (mt_laddr),
+      .mt_set          (mt_set),
+      .mt_way          (mt_way),
+      .mt_done         (mt_done),
+      .mt_err          (mt_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -409,11 +426,12 @@ module tb_regs;
     check(A_MAINT_CMD, 32'h0000_000E, "MAINT_CMD");
     wr(A_MAINT_ADDR_LO, 32'h0000_1100, 4'b0010);
     check(A_MAINT_ADDR_LO, 32'hDEAD_11EF, "MAINT_ADDR_LO with strobes");
-    // go is not built: such a write has no effect
-    wr(A_MAINT_CMD, 32'h8000_0005);
-    check(A_MAINT_CMD, 32'h0000_000E, "MAINT_CMD after a go write");
-    check(A_MAINT_STATUS, 32'h0, "MAINT_STATUS after a go write");
-    check(A_STATUS, 32'h1, "STATUS after a go write");
+    // go with the upper strobe low is no go
+    wr(A_MAINT_CMD, 32'h8000_0005, 4'b0111);
+    check(A_MAINT_CMD, 32'h0000_0005, "MAINT_CMD after go without its strobe");
+    check(A_MAINT_STATUS, 32'h0, "MAINT_STATUS after go without its strobe");
+    wr(A_MAINT_CMD, 32'h0000_000E);
+    check(A_MAINT_CMD, 32'h0000_000E, "MAINT_CMD rewritten");
     wr(A_MAINT_CMD, 32'h0000_0005);
     check(A_MAINT_CMD, 32'h0000_0005, "MAINT_CMD rewritten");
   endtask
@@ -727,6 +745,210 @@ module tb_regs;
     wr(A_IRQ_ENABLE, 32'h0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Maintenance
+  // ---------------------------------------------------------------------------
+  // Each slice model answers a start with done after its own delay. A slice
+  // with hold set stays busy until hold is cleared.
+
+  int mt_delay[NUM_SLICES];
+  bit mt_hold[NUM_SLICES];
+  bit mt_fail[NUM_SLICES];
+  int mt_starts[NUM_SLICES];
+  bit mt_running[NUM_SLICES];
+  logic [1:0] mt_seen_action;
+  logic [1:0] mt_seen_scope;
+  logic [LADDR_W-1:0] mt_seen_laddr;
+  logic [SET_W-1:0] mt_seen_set;
+  logic [WAY_W-1:0] mt_seen_way;
+
+  initial begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      mt_delay[s] = 5;
+      mt_hold[s] = 1'b0;
+      mt_fail[s] = 1'b0;
+      mt_starts[s] = 0;
+      mt_running[s] = 1'b0;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_SLICES; g++) begin : g_mt_model
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        mt_running[g] = 1'b0;
+      end else if (mt_start[g]) begin
+        if (mt_running[g]) fail($sformatf("slice %0d started while running", g));
+        mt_starts[g]++;
+        mt_running[g] = 1'b1;
+        mt_seen_action = mt_action;
+        mt_seen_scope = mt_scope;
+        mt_seen_laddr = mt_laddr;
+        mt_seen_set = mt_set;
+        mt_seen_way = mt_way;
+        fork
+          begin
+            repeat (mt_delay[g]) @(posedge clk);
+            while (mt_hold[g]) @(posedge clk);
+            if (rst_n && mt_running[g]) begin
+              mt_done[g] <= 1'b1;
+              mt_err[g] <= mt_fail[g];
+              mt_running[g] = 1'b0;
+              @(posedge clk);
+              mt_done[g] <= 1'b0;
+              mt_err[g] <= 1'b0;
+            end
+          end
+        join_none
+      end
+    end
+  end
+
+  // home slice of a line address, section 5 of the specification
+  function automatic int home_of(logic [LADDR_W-1:0] laddr);
+    logic [3:0] fold = 4'd0;
+    logic [47:0] wide = 48'(laddr);
+    for (int n = 0; n < 12; n++) fold ^= wide[n*4+:4];
+    return int'(fold) % NUM_SLICES;
+  endfunction
+
+  task automatic wait_maint_idle(string what);
+    logic [31:0] data;
+    int polls = 0;
+    do begin
+      rd(A_MAINT_STATUS, data);
+      polls++;
+    end while (data[0] && polls < 200);
+    if (data[0]) fail({what, ": command never finished"});
+  endtask
+
+  task automatic clear_starts();
+    for (int s = 0; s < NUM_SLICES; s++) mt_starts[s] = 0;
+  endtask
+
+  task automatic test_maint();
+    logic [31:0] data;
+    logic [63:0] byte_addr;
+    logic [LADDR_W-1:0] laddr;
+    int home;
+
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    wr(A_IRQ_ENABLE, 32'h0);
+    check(A_MAINT_STATUS, 32'h0, "MAINT_STATUS idle");
+    check(A_STATUS, 32'h1, "STATUS idle");
+
+    // address clean goes to the home slice only
+    for (int i = 0; i < 3 * NUM_SLICES; i++) begin
+      byte_addr = {$urandom, $urandom};
+      byte_addr = byte_addr & ((64'd1 << PADDR_WIDTH) - 1);
+      laddr = LADDR_W'(byte_addr >> LINE_SHIFT);
+      home = home_of(laddr);
+      clear_starts();
+      wr(A_MAINT_ADDR_LO, byte_addr[31:0]);
+      wr(A_MAINT_ADDR_HI, byte_addr[63:32]);
+      mt_delay[home] = 20;
+      wr(A_MAINT_CMD, 32'h8000_0001);
+      check(A_MAINT_STATUS, 32'h1, "MAINT_STATUS busy after an address clean");
+      check(A_STATUS, 32'h3, "STATUS with a command running");
+      check(A_MAINT_CMD, 32'h0000_0001, "MAINT_CMD reads back without go");
+      wait_maint_idle("address clean");
+      check(A_MAINT_STATUS, 32'h2, "MAINT_STATUS done after an address clean");
+      check(A_STATUS, 32'h1, "STATUS after the command");
+      for (int s = 0; s < NUM_SLICES; s++)
+      if (mt_starts[s] != ((s == home) ? 1 : 0))
+        fail($sformatf("address command: slice %0d started %0d times, home %0d", s, mt_starts[s],
+                       home));
+      if (mt_seen_action !== 2'd1 || mt_seen_scope !== 2'd0 || mt_seen_laddr !== laddr)
+        fail("address command fields at the slice");
+      mt_delay[home] = 5;
+    end
+    check(A_IRQ_STATUS, 32'h40, "IRQ_MAINT_DONE after a command");
+    wr(A_IRQ_STATUS, 32'h40);
+
+    // set-and-way invalidate goes to every slice and ends with the last one
+    clear_starts();
+    wr(A_MAINT_SETWAY, 32'hFFF5_A5A5);
+    for (int s = 0; s < NUM_SLICES; s++) mt_delay[s] = 10 + 17 * s;
+    mt_fail[NUM_SLICES-1] = 1'b1;
+    wr(A_IRQ_ENABLE, 32'h40);
+    wr(A_MAINT_CMD, 32'h8000_0006);
+    check(A_MAINT_STATUS, 32'h1, "MAINT_STATUS busy after a set-and-way command");
+    if (irq) fail("irq while the command runs");
+    wait_maint_idle("set-and-way invalidate");
+    check(A_MAINT_STATUS, 32'h6, "MAINT_STATUS done with error");
+    for (int s = 0; s < NUM_SLICES; s++)
+    if (mt_starts[s] != 1) fail($sformatf("set-and-way command: slice %0d not started once", s));
+    if (mt_seen_action !== 2'd2 || mt_seen_scope !== 2'd1 ||
+        mt_seen_set !== SET_W'(32'h0000_A5A5) || mt_seen_way !== WAY_W'(32'h5))
+      fail("set-and-way command fields at the slice");
+    cycles(2);
+    if (!irq) fail("irq low with IRQ_MAINT_DONE enabled");
+    wr(A_IRQ_STATUS, 32'h40);
+    wr(A_IRQ_ENABLE, 32'h0);
+    mt_fail[NUM_SLICES-1] = 1'b0;
+
+    // a go write while busy is refused and changes nothing else
+    clear_starts();
+    for (int s = 0; s < NUM_SLICES; s++) mt_hold[s] = 1'b1;
+    wr(A_MAINT_CMD, 32'h8000_000A);
+    check(A_MAINT_STATUS, 32'h1, "MAINT_STATUS busy, error of the last command cleared");
+    wr(A_MAINT_CMD, 32'h8000_0001);
+    check(A_MAINT_STATUS, 32'h9, "MAINT_STATUS busy and refused");
+    check(A_MAINT_CMD, 32'h0000_000A, "MAINT_CMD kept after a refused go");
+    wr(A_MAINT_CMD, 32'h0000_0005);
+    check(A_MAINT_CMD, 32'h0000_000A, "MAINT_CMD kept after a write while busy");
+    for (int s = 0; s < NUM_SLICES - 1; s++) mt_hold[s] = 1'b0;
+    cycles(30);
+    check(A_MAINT_STATUS, 32'h9, "MAINT_STATUS busy until the last slice");
+    mt_hold[NUM_SLICES-1] = 1'b0;
+    wait_maint_idle("all clean");
+    check(A_MAINT_STATUS, 32'hA, "MAINT_STATUS done and refused");
+    for (int s = 0; s < NUM_SLICES; s++)
+    if (mt_starts[s] != 1) fail($sformatf("all command: slice %0d not started once", s));
+    if (mt_seen_action !== 2'd2 || mt_seen_scope !== 2'd2) fail("all command fields at the slice");
+
+    // reserved fields are refused while idle
+    wr(A_IRQ_STATUS, 32'h40);
+    clear_starts();
+    wr(A_MAINT_CMD, 32'h8000_0004);
+    check(A_MAINT_STATUS, 32'hA, "MAINT_STATUS after a refused reserved action");
+    check(A_MAINT_CMD, 32'h0000_000A, "MAINT_CMD kept after a reserved action");
+    wr(A_MAINT_CMD, 32'h8000_000D);
+    wr(A_MAINT_CMD, 32'h8000_0007);
+    check(A_MAINT_STATUS, 32'hA, "MAINT_STATUS after refused reserved fields");
+    check(A_IRQ_STATUS, 32'h0, "no IRQ_MAINT_DONE for a refused command");
+    cycles(10);
+    for (int s = 0; s < NUM_SLICES; s++)
+    if (mt_starts[s] != 0) fail($sformatf("refused command started slice %0d", s));
+
+    // the next accepted go clears done, error and refused
+    wr(A_MAINT_CMD, 32'h8000_0005);
+    check(A_MAINT_STATUS, 32'h1, "MAINT_STATUS busy, flags cleared");
+    wait_maint_idle("set-and-way clean");
+    check(A_MAINT_STATUS, 32'h2, "MAINT_STATUS done");
+    wr(A_IRQ_STATUS, 32'h40);
+
+    // reset with a command running
+    mt_hold[0] = 1'b1;
+    wr(A_MAINT_CMD, 32'h8000_0009);
+    check(A_MAINT_STATUS, 32'h1, "MAINT_STATUS busy before reset");
+    cycles(3);
+    rst_n <= 1'b0;
+    cycles(2);
+    mt_hold[0] = 1'b0;
+    reset_and_first_access();
+    check(A_MAINT_STATUS, 32'h0, "MAINT_STATUS after reset in a command");
+    check(A_STATUS, 32'h1, "STATUS after reset in a command");
+    check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset in a command");
+    check(A_MAINT_CMD, 32'h0, "MAINT_CMD after reset");
+    clear_starts();
+    wr(A_MAINT_CMD, 32'h8000_0009);
+    wait_maint_idle("all invalidate after reset");
+    check(A_MAINT_STATUS, 32'h2, "MAINT_STATUS done after reset");
+    for (int s = 0; s < NUM_SLICES; s++)
+    if (mt_starts[s] != 1) fail($sformatf("command after reset: slice %0d not started once", s));
+    wr(A_IRQ_STATUS, 32'h40);
+  endtask
+
   // reset in mid-traffic returns every register to its reset value
   task automatic test_reset();
     logic [31:0] data;
@@ -769,6 +991,7 @@ module tb_regs;
     test_counters();
     test_capture();
     test_interrupt();
+    test_maint();
     test_reset();
 
     $display("regs: %0d register checks", checks);

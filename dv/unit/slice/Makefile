@@ -7,7 +7,8 @@ BUILD     ?= $(ROOT)/build/unit_slice
 VERILATOR ?= verilator
 
 RTL_FILES := $(wildcard $(ROOT)/rtl/common/*.v) $(wildcard $(ROOT)/rtl/llc/*.v)
-SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv
+SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv \
+             $(ROOT)/rtl/sva/shn_llc_maint_chk.sv $(ROOT)/rtl/sva/shn_bind_maint.sv
 TB_FILES  := tb_slice.sv
 
 VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \

@@ -108,6 +108,15 @@ module tb_slice;
   wire [CLIENT_W-1:0] log_proto_client;
   wire [TRK_W-1:0] log_proto_trk;
 
+  logic mt_start = 1'b0;
+  logic [1:0] mt_action = '0;
+  logic [1:0] mt_scope = '0;
+  logic [LADDR_W-1:0] mt_laddr = '0;
+  logic [SET_W-1:0] mt_set = '0;
+  logic [WAY_W-1:0] mt_way = '0;
+  wire mt_done;
+  wire mt_err;
+
   shn_llc_slice #(
       .SLICE_ID    (0),
       .NUM_SLICES  (NUM_SLICES),
@@ -196,7 +205,15 @@ module tb_slice;
       .log_axi_laddr   (log_axi_laddr),
       .log_proto_valid (log_proto_valid),
       .log_proto_client(log_proto_client),
-      .log_proto_trk   (log_proto_trk)
+      .log_proto_trk   (log_proto_trk),
+      .mt_start        (mt_start),
+      .mt_action       (mt_action),
+      .mt_scope        (mt_scope),
+      .mt_laddr        (mt_laddr),
+      .mt_set          (mt_set),
+      .mt_way          (mt_way),
+      .mt_done         (mt_done),
+      .mt_err          (mt_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -224,6 +241,11 @@ module tb_slice;
   logic [1:0] rd_err_resp;
   int axi_reads = 0;
   int axi_writes = 0;
+  int poison_beats = 0;
+  logic [LADDR_W-1:0] ue_laddr_seen;
+  int rvk_events = 0;
+  int inv_events = 0;
+  logic [LADDR_W-1:0] written_lines[$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -519,6 +541,8 @@ module tb_slice;
       automatic logic [5:0] trk = lnk_fwd_flit[FWD_TRK_LSB+:6];
       automatic bit any_owned = 1'b0;
       fwd_count[op]++;
+      if ($test$plusargs("trace_fwd"))
+        $display("[%0d] fwd op %0d to %0d line %0h words %h trk %0d", cycle, op, c, la, words, trk);
       for (int w = 0; w < WORDS; w++) if (words[w] && owns(c, la, w)) any_owned = 1'b1;
       case (op)
         FWD_INV: send_rsp(c, RSP_INVACK, trk, words);
@@ -548,10 +572,15 @@ module tb_slice;
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (log_proto_valid) proto_logs++;
+    if (ev_rvk) rvk_events++;
+    if (ev_inv) inv_events++;
     if (ev_hit) hit_events++;
     if (ev_miss) miss_events++;
     if (log_ce_valid) ce_logs++;
-    if (log_ue_valid) ue_logs++;
+    if (log_ue_valid) begin
+      ue_logs++;
+      ue_laddr_seen = log_ecc_laddr;
+    end
     if (log_tpar_valid) begin
       tpar_logs++;
       tpar_set = log_tpar_set;
@@ -631,6 +660,7 @@ module tb_slice;
       aw_q.push_back(LADDR_W'(axi_awaddr >> LINE_SHIFT));
       awid_q.push_back(axi_awid);
     end
+    if (axi_wvalid && axi_wuser != 4'd0) poison_beats++;
     if (axi_wvalid) begin
       for (int b = 0; b < 32; b++) begin
         if (axi_wstrb[b]) w_line[w_beat*256+b*8+:8] = axi_wdata[b*8+:8];
@@ -641,6 +671,7 @@ module tb_slice;
         automatic line_t old = mem_line(la);
         for (int b = 0; b < LINE_BYTES; b++) old[b*8+:8] = w_line[b*8+:8];
         mem[la] = old;
+        written_lines.push_back(la);
         b_q.push_back(awid_q.pop_front());
         w_beat = 0;
         axi_writes++;
@@ -734,6 +765,65 @@ module tb_slice;
     `FLIP_IN_BANK(3)
     if (found != 1) fail($sformatf("backdoor: marker %08h found %0d times", marker, found));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Maintenance commands and tag backdoor
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] M_CLEAN = 2'd1;
+  localparam logic [1:0] M_INV = 2'd2;
+  localparam logic [1:0] M_ADDR = 2'd0;
+  localparam logic [1:0] M_SETWAY = 2'd1;
+  localparam logic [1:0] M_ALL = 2'd2;
+  localparam TE_W = LADDR_W - SET_W + WORDS + 3 + 2;
+
+  task automatic maint(input logic [1:0] action, input logic [1:0] scope,
+                       input logic [LADDR_W-1:0] la, input int set, input int way,
+                       output bit err, output int took);
+    int t = 0;
+    @(posedge clk);
+    mt_start  <= 1'b1;
+    mt_action <= action;
+    mt_scope  <= scope;
+    mt_laddr  <= la;
+    mt_set    <= SET_W'(set);
+    mt_way    <= WAY_W'(way);
+    @(posedge clk);
+    mt_start <= 1'b0;
+    while (!mt_done && t < 20 * TIMEOUT) begin
+      @(posedge clk);
+      t++;
+    end
+    if (!mt_done) fail("maintenance command never finished");
+    err  = mt_err;
+    took = t;
+  endtask
+
+  // tag entry of a present line, or state I when absent
+  function automatic logic [TE_W-1:0] tag_entry(input logic [LADDR_W-1:0] la);
+    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.u_tag_ram.mem[la[SET_W-1:0]];
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (row[w*TE_W+LADDR_W-SET_W+WORDS+:3] != 3'd0 &&
+          row[w*TE_W+:LADDR_W-SET_W] == la[LADDR_W-1:SET_W])
+        return row[w*TE_W+:TE_W];
+    end
+    return '0;
+  endfunction
+
+  function automatic bit line_dirty(input logic [LADDR_W-1:0] la);
+    logic [TE_W-1:0] e = tag_entry(la);
+    return e[LADDR_W-SET_W+WORDS+3];
+  endfunction
+
+  function automatic logic [2:0] line_state(input logic [LADDR_W-1:0] la);
+    logic [TE_W-1:0] e = tag_entry(la);
+    return e[LADDR_W-SET_W+WORDS+:3];
+  endfunction
+
+  function automatic int writes_of(input logic [LADDR_W-1:0] la);
+    int n = 0;
+    foreach (written_lines[i]) if (written_lines[i] == la) n++;
+    return n;
+  endfunction
 
 `ifndef SLICE_PERF
   // ---------------------------------------------------------------------------
@@ -1343,6 +1433,198 @@ module tb_slice;
                        word_of(rs.data, 1)));
       else if (proto_logs != logs0) fail("ReqS behind a word hold: unexpected owner answer");
       else $display("[%0d] ok   ReqS waits for a word hold on its line", cycle);
+    end
+
+    // 33: a ReqWB naming a word owned by another client writes nothing and
+    // leaves the line clean
+    begin
+      logic [LADDR_W-1:0] lw = 'h45C;
+      line_t d = '0;
+      expect_word(0, lw, 4, mem_line(lw) [4*32+:32], "ReqWB dirty: fill");
+      take_owner(0, lw, 4, 32'hB0B0_0004);
+      d[4*32+:32] = 32'hDEAD_0004;
+      do_req(1, REQ_WB, lw, wbit(4), d, word_bytes(wbit(4)), r);
+      if (r.rsp_op !== RSP_RSPWB) fail("ReqWB of a word owned elsewhere: no RspWB");
+      if (line_dirty(lw)) fail("ReqWB of a word owned elsewhere set dirty");
+      else if (line_state(lw) != 3'd3) fail("ReqWB of a word owned elsewhere: line not O");
+      else $display("[%0d] ok   ReqWB of a word owned elsewhere leaves the line clean", cycle);
+      // its owner's ReqWB writes and sets dirty
+      d[4*32+:32] = 32'hB0B0_1004;
+      do_req(0, REQ_WB, lw, wbit(4), d, word_bytes(wbit(4)), r);
+      owned_data[0][lw].delete(4);
+      if (!line_dirty(lw)) fail("owner ReqWB did not set dirty");
+      expect_word(2, lw, 4, 32'hB0B0_1004, "ReqWB dirty: owner data");
+    end
+
+    // 34: clean by address of a dirty line writes it once and keeps it
+    begin
+      logic [LADDR_W-1:0] lc = 'h461;
+      bit err;
+      int took;
+      int reads0;
+      write_word(0, lc, 1, 32'hC1EA_0001, 4'hF);
+      reads0 = axi_reads;
+      maint(M_CLEAN, M_ADDR, lc, 0, 0, err, took);
+      if (err) fail("clean of a dirty line reported an error");
+      if (writes_of(lc) != 1 || mem_line(lc) [1*32+:32] !== 32'hC1EA_0001)
+        fail($sformatf("clean of a dirty line: %0d writes, memory %08h", writes_of(lc),
+                       mem_line(lc) [1*32+:32]));
+      if (line_dirty(lc) || line_state(lc) != 3'd1) fail("clean left the line dirty or not V");
+      maint(M_CLEAN, M_ADDR, lc, 0, 0, err, took);
+      if (writes_of(lc) != 1) fail("clean of a clean line wrote it");
+      expect_word(1, lc, 1, 32'hC1EA_0001, "clean keeps the line");
+      if (axi_reads != reads0) fail("read after clean missed");
+      else $display("[%0d] ok   clean by address writes a dirty line once", cycle);
+    end
+
+    // 35: clean waits for the B response of its write
+    begin
+      logic [LADDR_W-1:0] lb2 = 'h472;
+      bit err;
+      int took;
+      write_word(0, lb2, 0, 32'hB0FF_0000, 4'hF);
+      hold_b = 1'b1;
+      fork
+        maint(M_CLEAN, M_ADDR, lb2, 0, 0, err, took);
+        begin
+          repeat (300) @(posedge clk);
+          if (writes_of(lb2) != 1) fail("clean under held B: no write");
+          if (mt_done) fail("clean reported done before its B response");
+          hold_b = 1'b0;
+        end
+      join
+      if (took < 300) fail($sformatf("clean finished after %0d cycles with B held", took));
+      else $display("[%0d] ok   clean reports done after the B response", cycle);
+    end
+
+    // 36: clean of an owned line revokes it and keeps the line valid
+    begin
+      logic [LADDR_W-1:0] lo = 'h483;
+      bit err;
+      int took;
+      int rvk0;
+      int cnt0;
+      rvk0 = fwd_count[FWD_RVKO];
+      cnt0 = rvk_events;
+      expect_word(0, lo, 6, mem_line(lo) [6*32+:32], "clean owned: fill");
+      take_owner(1, lo, 6, 32'h0E0E_0006);
+      take_owner(2, lo, 7, 32'h0E0E_0007);
+      maint(M_CLEAN, M_ADDR, lo, 0, 0, err, took);
+      if (err) fail("clean of an owned line reported an error");
+      if (fwd_count[FWD_RVKO] != rvk0 + 2 || rvk_events != cnt0 + 2)
+        fail($sformatf("clean of an owned line sent %0d RvkO, counted %0d",
+                       fwd_count[FWD_RVKO] - rvk0, rvk_events - cnt0));
+      if (mem_line(lo) [6*32+:32] !== 32'h0E0E_0006 || mem_line(lo) [7*32+:32] !== 32'h0E0E_0007)
+        fail("clean of an owned line: revoked words not in memory");
+      if (line_state(lo) != 3'd1 || line_dirty(lo)) fail("clean of an owned line: not V clean");
+      expect_word(3, lo, 7, 32'h0E0E_0007, "clean owned: revoked word in the array");
+    end
+
+    // 37: invalidate by address of an owned, shared or dirty line
+    begin
+      logic [LADDR_W-1:0] li = 'h494;
+      bit err;
+      int took;
+      int reads0;
+      int inv0;
+      inv0 = inv_events;
+      take_owner(1, li, 2, 32'h1A1A_0002);
+      maint(M_INV, M_ADDR, li, 0, 0, err, took);
+      if (line_state(li) != 3'd0) fail("invalidate left the owned line present");
+      if (mem_line(li) [2*32+:32] !== 32'h1A1A_0002) fail("invalidate lost the owned word");
+      reads0 = axi_reads;
+      expect_word(0, li, 2, 32'h1A1A_0002, "invalidate owned: refetched");
+      if (axi_reads != reads0 + 1) fail("read after invalidate did not miss");
+      if (SHARERS != 0) begin
+        do_req(1, REQ_S, li, '1, '0, '0, r);
+        do_req(2, REQ_S, li, '1, '0, '0, r);
+        maint(M_INV, M_ADDR, li, 0, 0, err, took);
+        if (inv_events != inv0 + 2) fail($sformatf("invalidate sent %0d Inv", inv_events - inv0));
+        if (line_state(li) != 3'd0) fail("invalidate left the shared line present");
+      end
+      write_word(3, li, 9, 32'h1A1A_0009, 4'hF);
+      maint(M_INV, M_ADDR, li, 0, 0, err, took);
+      if (mem_line(li) [9*32+:32] !== 32'h1A1A_0009) fail("invalidate lost a dirty word");
+      else if (err) fail("invalidate reported an error");
+      else $display("[%0d] ok   invalidate by address revokes, invalidates and drops", cycle);
+    end
+
+    // 38: double error on a maintenance victim read
+    begin
+      logic [LADDR_W-1:0] le = 'h4A5;
+      bit err;
+      int took;
+      int ue0;
+      int pz0;
+      ue0 = ue_logs;
+      pz0 = poison_beats;
+      write_word(0, le, 3, 32'h5EC0_DE03, 4'hF);
+      read_word(0, le, 3, v);
+      repeat (10) @(posedge clk);
+      flip_data_bit(32'h5EC0_DE03, 3, 1);
+      flip_data_bit(32'h5EC0_DE01, 3, 5);
+      maint(M_CLEAN, M_ADDR, le, 0, 0, err, took);
+      if (!err) fail("double error on a clean: no error reported");
+      if (ue_logs == ue0) fail("double error on a clean: not logged");
+      if (ue_laddr_seen !== le) fail("double error on a clean: wrong address captured");
+      if (poison_beats == pz0) fail("double error on a clean: written without poison");
+      else $display("[%0d] ok   double error on a clean is logged and written poisoned", cycle);
+    end
+
+    // 39: walk of every set and way, then set-and-way invalidate
+    begin
+      bit err;
+      int took;
+      logic [LADDR_W-1:0] lines[6] = '{'h501, 'h512, 'h523, 'h534, 'h545, 'h556};
+      foreach (lines[i]) write_word(i % NUM_CLIENTS, lines[i], i, 32'hA110_0000 + i, 4'hF);
+      maint(M_CLEAN, M_ALL, '0, 0, 0, err, took);
+      foreach (lines[i]) begin
+        if (writes_of(lines[i]) != 1) fail($sformatf("all clean: line %0h written %0d times",
+                                                     lines[i], writes_of(lines[i])));
+        if (line_dirty(lines[i])) fail($sformatf("all clean: line %0h still dirty", lines[i]));
+      end
+      maint(M_CLEAN, M_ALL, '0, 0, 0, err, took);
+      $display("[%0d] ok   all clean of %0d clean ways took %0d cycles", cycle,
+               NUM_SETS * NUM_WAYS, took);
+      if (took > 8 * NUM_SETS * NUM_WAYS) fail("all clean slower than one way per 8 cycles");
+      for (int w = 0; w < NUM_WAYS; w++) maint(M_INV, M_SETWAY, '0, 'h1, w, err, took);
+      if (line_state('h501) != 3'd0) fail("set-and-way invalidate left line 501 present");
+      maint(M_INV, M_ALL, '0, 0, 0, err, took);
+      foreach (lines[i]) if (line_state(lines[i]) != 3'd0) fail("all invalidate left a line");
+      if (err) fail("all invalidate reported an error");
+      expect_word(0, 'h534, 3, 32'hA110_0003, "all invalidate: data in memory");
+    end
+
+    // 40: set-and-way invalidate clears a way with a tag parity error
+    begin
+      logic [LADDR_W-1:0] lq = 'h70D;
+      bit err;
+      int took;
+      expect_word(0, lq, 0, mem_line(lq) [31:0], "parity recovery: fill");
+      dut.u_tp.u_tag_ram.mem[lq[SET_W-1:0]][TE_W+1] ^= 1'b1;
+      maint(M_CLEAN, M_SETWAY, '0, int'(lq[SET_W-1:0]), 1, err, took);
+      if (!err) fail("clean of a way with a parity error: no error");
+      do_req(0, REQ_V, lq, wbit(0), '0, '0, r);
+      if (r.rsp_op !== RSP_ERR || r.err !== ERR_TAG_PAR) fail("parity error gone after a clean");
+      maint(M_INV, M_SETWAY, '0, int'(lq[SET_W-1:0]), 1, err, took);
+      if (!err) fail("invalidate of a way with a parity error: no error");
+      expect_word(0, lq, 0, mem_line(lq) [31:0], "ReqV after set-and-way invalidate of a bad way");
+    end
+
+    // 41: a walk under traffic
+    begin
+      bit err;
+      int took;
+      int txns[8];
+      fork
+        maint(M_CLEAN, M_ALL, '0, 0, 0, err, took);
+        for (int k = 0; k < 8; k++) begin
+          write_word(k % NUM_CLIENTS, LADDR_W'('h600 + k * 17), k, 32'h7AF0_0000 + k, 4'hF);
+        end
+      join
+      for (int k = 0; k < 8; k++)
+        expect_word((k + 1) % NUM_CLIENTS, LADDR_W'('h600 + k * 17), k, 32'h7AF0_0000 + k,
+                    "write during a walk");
     end
 
     // every commit report counts once as a hit or a miss
