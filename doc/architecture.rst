@@ -399,6 +399,11 @@ decision at T3 for an address operation is listed below.
        RvkO to each owner into the victim buffer, Inv to every sharer, DK_VIC
        read when dirty or owned, write to memory.
 
+After the commit pass of a clean's revocation the operation keeps its line
+hold and replays without looking at other holds. Any request parked on the line
+is waiting for it, and counting such a parked request's hold would let the two
+wait for each other.
+
 The operation holds the line and its way from its acting pass until its
 write has had its B response. The victim buffer reports the write-pending
 entry it gave the write, and the tracker waits for that entry's release.

@@ -548,6 +548,7 @@ module shn_llc_slice #(
   wire tk_iss_mnt;
   wire tk_iss_minv;
   wire tk_iss_msw;
+  wire tk_iss_mheld;
 
   // ---------------------------------------------------------------------------
   // Network port
@@ -741,6 +742,7 @@ module shn_llc_slice #(
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
       .tk_iss_msw      (tk_iss_msw),
+      .tk_iss_mheld    (tk_iss_mheld),
       .tp_t2_valid     (tp_t2_valid),
       .tp_t2_trk       (tp_t2_trk),
       .tp_t2_laddr     (tp_t2_laddr),
@@ -922,6 +924,7 @@ module shn_llc_slice #(
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
       .tk_iss_msw      (tk_iss_msw),
+      .tk_iss_mheld    (tk_iss_mheld),
       .tp_t1_valid     (tp_t1_valid),
       .tp_t1_set       (tp_t1_set),
       .tp_t2_valid     (tp_t2_valid),

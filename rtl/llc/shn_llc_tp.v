@@ -39,6 +39,7 @@ module shn_llc_tp #(
     tk_iss_mnt,
     tk_iss_minv,
     tk_iss_msw,
+    tk_iss_mheld,
     tp_t1_valid,
     tp_t1_set,
     tp_t2_valid,
@@ -178,7 +179,8 @@ module shn_llc_tp #(
   localparam RB_MNT = RB_APOIS + GRANULES;
   localparam RB_MINV = RB_MNT + 1;
   localparam RB_MSW = RB_MINV + 1;
-  localparam RB_W = RB_MSW + 1;
+  localparam RB_MHELD = RB_MSW + 1;
+  localparam RB_W = RB_MHELD + 1;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -211,6 +213,7 @@ module shn_llc_tp #(
   input wire tk_iss_mnt;
   input wire tk_iss_minv;
   input wire tk_iss_msw;
+  input wire tk_iss_mheld;
 
   output wire tp_t1_valid;
   output wire [SET_W-1:0] tp_t1_set;
@@ -340,6 +343,7 @@ module shn_llc_tp #(
   // Issue to T1
   // ---------------------------------------------------------------------------
   wire [RB_W-1:0] iss_bundle = {
+    tk_iss_mheld,
     tk_iss_msw,
     tk_iss_minv,
     tk_iss_mnt,
@@ -565,6 +569,7 @@ module shn_llc_tp #(
       .t3_mnt           (t3_rb_q[RB_MNT]),
       .t3_minv          (t3_rb_q[RB_MINV]),
       .t3_msw           (t3_rb_q[RB_MSW]),
+      .t3_mheld         (t3_rb_q[RB_MHELD]),
       .t3_hit           (t3_hit),
       .t3_match_way     (t3_match_way),
       .t3_perr          (t3_perr),

@@ -25,6 +25,7 @@ module shn_llc_trk_iss #(
     mnt_vec,
     minv_vec,
     msw_vec,
+    mheld_vec,
     st_all,
     op_all,
     wmask_all,
@@ -74,7 +75,8 @@ module shn_llc_trk_iss #(
     tk_iss_apois,
     tk_iss_mnt,
     tk_iss_minv,
-    tk_iss_msw
+    tk_iss_msw,
+    tk_iss_mheld
 );
 
   `include "shn_msg.vh"
@@ -101,6 +103,7 @@ module shn_llc_trk_iss #(
   input wire [NT-1:0] mnt_vec;
   input wire [NT-1:0] minv_vec;
   input wire [NT-1:0] msw_vec;
+  input wire [NT-1:0] mheld_vec;
   input wire [NT*TS_W-1:0] st_all;
   input wire [NT*3-1:0] op_all;
   input wire [NT*WORDS-1:0] wmask_all;
@@ -152,6 +155,7 @@ module shn_llc_trk_iss #(
   output wire tk_iss_mnt;
   output wire tk_iss_minv;
   output wire tk_iss_msw;
+  output wire tk_iss_mheld;
 
   function automatic needs_dat;
     input [2:0] op;
@@ -286,8 +290,9 @@ module shn_llc_trk_iss #(
     tk_iss_apois = apois_all[tk_iss_trk*GRANULES+:GRANULES];
   end
 
-  assign tk_iss_mnt  = mnt_vec[tk_iss_trk];
-  assign tk_iss_minv = minv_vec[tk_iss_trk];
-  assign tk_iss_msw  = msw_vec[tk_iss_trk];
+  assign tk_iss_mnt   = mnt_vec[tk_iss_trk];
+  assign tk_iss_minv  = minv_vec[tk_iss_trk];
+  assign tk_iss_msw   = msw_vec[tk_iss_trk];
+  assign tk_iss_mheld = mheld_vec[tk_iss_trk];
 
 endmodule
