@@ -2523,9 +2523,9 @@ memory.
 
 Within a slice each line operation is a tracker request whose footprint is
 the whole line. It parks behind any hold on the line like any request, holds
-the whole line from its acting pass until its AXI write has had its B
-response, or until its pass if it writes nothing, and its way is never chosen
-as a victim while it holds. Requests that meet its hold park. The order
+the whole line from its acting pass until every Inv ack and revocation answer
+it waits for has arrived and its AXI write, if any, has had its B response. Its
+way is never chosen as a victim while it holds. Requests that meet its hold park. The order
 between a line operation and a request to the line is their T3 order and is
 free. A request that passes after an invalidate finds the line I and misses,
 and its fill waits for the write-pending table, so it reads the written data.

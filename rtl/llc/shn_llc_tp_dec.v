@@ -372,6 +372,9 @@ module shn_llc_tp_dec #(
         end else if (hit_state != LS_I) begin
           tp_up_resolve = 1'b1;
           tp_up_next    = NX_PARK;
+        end else if (t3_perr) begin
+          tp_up_rsp_op  = RSP_ERR;
+          tp_up_rsp_err = ERR_TAG_PAR;
         end
       end else if (dep_any || (t3_hit && (hit_state == LS_FILL))) begin
         do_park(1'b0, 1'b0, 1'b0);
