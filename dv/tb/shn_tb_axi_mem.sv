@@ -203,6 +203,7 @@ module shn_tb_axi_mem #(
         a.beat0 = longint'(awaddr >> 5);
         a.len = int'(awlen) + 1;
         aw_q.push_back(a);
+        if (cfg_verbose) $display("[%0d] axi%0d AW id %0d addr %0h", cycle, SLICE, awid, awaddr);
         pend_wr[line] = pend_wr.exists(line) ? pend_wr[line] + 1 : 1;
         wr_bursts++;
         axi_wr_open[SLICE]++;

@@ -1121,6 +1121,7 @@ package shn_tb_pkg;
       end
       o = fout[client][i];
       fout[client].delete(i);
+      note($sformatf("answer c%0d -> s%0d trk%0d rsp op%0d L%0h", client, slice, trk, op, o.laddr));
       case (op)
         RSP_INVACK: begin
           if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].inv_wait > 0) begin
@@ -1179,6 +1180,7 @@ package shn_tb_pkg;
       end
       if (f[DAT_LAST_LSB]) begin
         fout_t o = fout[client][i];
+        note($sformatf("answer c%0d -> s%0d trk%0d FwdData L%0h", client, slice, trk, o.laddr));
         // named words without data count as not owned
         for (int w = 0; w < int'(cfg_words); w++) begin
           if (o.mask[w] && !o.seen[w]) begin

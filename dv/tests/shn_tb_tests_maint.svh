@@ -276,6 +276,7 @@
       apb_wr(REG_MAINT_ADDR_HI, ba[63:32]);
     end
     if (scope == SCOPE_SETWAY) apb_wr(REG_MAINT_SETWAY, (32'(way) << 16) | 32'(set));
+    note($sformatf("maintenance %s scope %0d line %0h set %0d way %0d", act_name(action), scope, la, set, way));
     apb_wr(REG_MAINT_CMD, maint_word(action, scope));
   endtask
 
