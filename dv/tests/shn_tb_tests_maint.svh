@@ -926,6 +926,30 @@
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // test_maint_walk_rate: walk speed over ways that need nothing
+  // ---------------------------------------------------------------------------
+  task automatic test_maint_walk_rate();
+    longint unsigned t0, t1;
+    int limit = NUM_SETS * NUM_WAYS * ((MAINT_INFLIGHT == 4) ? 4 : 8);
+    logic [31:0] st;
+    real per_way;
+    // clean lines in a few sets, so the walk meets valid ways that need nothing
+    for (int i = 0; i < 8; i++) rd(acc_id(0), line_at(i % NS, i % NUM_SETS, 9), wbit(0));
+    wait_idle();
+    u_apb.write(REG_MAINT_CMD, maint_word(MAINT_CLEAN, SCOPE_ALL));
+    t0 = shn_tb_pkg::cycle;
+    do u_apb.read(REG_MAINT_STATUS, st); while (st[MST_BUSY] && shn_tb_pkg::cycle - t0 < longint'(maint_limit()));
+    t1 = shn_tb_pkg::cycle;
+    checks++;
+    if (!st[MST_DONE]) fail($sformatf("clean all over clean lines not done (MAINT_STATUS %08h)", st));
+    per_way = real'(t1 - t0) / real'(NUM_SETS * NUM_WAYS);
+    figure = $sformatf("%0d cycles for %0d ways per slice, %.2f cycles per way (limit %0d)", t1 - t0,
+                       NUM_SETS * NUM_WAYS, per_way, (MAINT_INFLIGHT == 4) ? 4 : 8);
+    if (t1 - t0 > longint'(limit)) figure_fail = 1;
+    apb_wr(REG_IRQ_STATUS, 32'd1 << IRQ_MAINT_DONE);
+  endtask
+
   `SHN_TB_TEST("test_maint_addr",            test_maint_addr)
   `SHN_TB_TEST("test_maint_setway",          test_maint_setway)
   `SHN_TB_TEST("test_maint_all",             test_maint_all)
@@ -934,6 +958,7 @@
   `SHN_TB_TEST("test_maint_ecc",             test_maint_ecc)
   `SHN_TB_TEST("test_maint_reset",           test_maint_reset)
   `SHN_TB_TEST("test_maint_walk_random",     test_maint_walk_random)
+  `SHN_TB_TEST("test_maint_walk_rate",       test_maint_walk_rate)
   `SHN_TB_TEST("test_err_owned_data",        test_err_owned_data)
   `SHN_TB_TEST("test_wb_during_fill",        test_wb_during_fill)
   `SHN_TB_TEST("test_evict_shared_mesi",     test_evict_shared_mesi)
