@@ -868,12 +868,16 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // test_maint_walk_random: walks under traffic of every client kind
+  // test_maint_walk_random, test_maint_walk_shared: walks under traffic
   // ---------------------------------------------------------------------------
   // MESI evictions are left out of the traffic while commands run, because
-  // shn_mesi_tu's answer to an RvkO that crosses its ReqWB is a known failure
-  // of test_random.
+  // shn_mesi_tu's answer to an RvkO or forward that crosses its ReqWB is a
+  // known failure of test_random. A forward for part of a MESI line also makes
+  // the unit write the rest back, so with apart set the MESI clients work on
+  // lines of their own, which other clients never touch. The shared variant
+  // runs every client on one pool.
   bit walk_on = 0;
+  bit walk_apart = 1;
 
   task automatic walk_traffic(int ops, int lines, int sets);
     int left [NC];
@@ -887,12 +891,19 @@
         if (left[c] > 0 && cmd_q[c].size() < 4) begin
           random_cmd(c, 1);
           if (c < NUM_MESI && cmd_q[c][$].kind == CMD_EVICT) cmd_q[c][$].kind = CMD_READ;
+          if (c < NUM_MESI && walk_apart && cmd_q[c][$].kind != CMD_FENCE)
+            cmd_q[c][$].laddr = line_at(c % NS, (c + 3 * $urandom_range(3)) % NUM_SETS, 70 + $urandom_range(2));
           left[c]--;
         end
         if (left[c] > 0) more = 1;
       end
     end while (more);
     wait_idle();
+  endtask
+
+  task automatic test_maint_walk_shared();
+    walk_apart = 0;
+    test_maint_walk_random();
   endtask
 
   task automatic test_maint_walk_random();
@@ -959,6 +970,7 @@
   `SHN_TB_TEST("test_maint_reset",           test_maint_reset)
   `SHN_TB_TEST("test_maint_walk_random",     test_maint_walk_random)
   `SHN_TB_TEST("test_maint_walk_rate",       test_maint_walk_rate)
+  `SHN_TB_TEST("test_maint_walk_shared",     test_maint_walk_shared)
   `SHN_TB_TEST("test_err_owned_data",        test_err_owned_data)
   `SHN_TB_TEST("test_wb_during_fill",        test_wb_during_fill)
   `SHN_TB_TEST("test_evict_shared_mesi",     test_evict_shared_mesi)
