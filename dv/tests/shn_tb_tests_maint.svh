@@ -908,6 +908,8 @@
 
   task automatic test_maint_walk_random();
     int ops = 300;
+    int done_cmds = 0;
+    longint unsigned f0 = n_maint_fwd;
     void'($value$plusargs("ops=%d", ops));
     fork
       walk_traffic(ops, 24, NUM_SETS < 8 ? NUM_SETS : 8);
@@ -923,10 +925,15 @@
           maint_wait($sformatf("command %0d action %0d scope %0d under traffic", k, action, scope), 0, st);
           checks++;
           if (st[MST_ERROR] || st[MST_REFUSED]) fail($sformatf("command %0d: MAINT_STATUS %08h", k, st));
+          done_cmds++;
           if (all_idle()) walk_on = 0;
         end
       end
     join
+    figure = $sformatf("%0d commands under traffic, %0d maintenance RvkO and Inv", done_cmds, n_maint_fwd - f0);
+    checks++;
+    if (done_cmds == 0) fail("no command ran under traffic");
+
     // a clean of everything, then memory must hold every word the model has
     wait_idle();
     maint_run("clean all after the traffic", MAINT_CLEAN, SCOPE_ALL, 0, 0, 0, 1, 0);
