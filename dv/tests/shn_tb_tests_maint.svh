@@ -916,11 +916,12 @@
       begin
         walk_on = 1;
         for (int k = 0; walk_on && k < 40; k++) begin
-          int action = $urandom_range(MAINT_CLEAN, MAINT_INV);
-          int scope = $urandom_range(0, 2);
+          // the first two are an invalidate all and a clean all
+          int action = (k < 2) ? MAINT_INV - k : $urandom_range(MAINT_CLEAN, MAINT_INV);
+          int scope = (k < 2) ? SCOPE_ALL : $urandom_range(0, 2);
           bit [45:0] la = pool.size() > 0 ? pool[$urandom_range(pool.size() - 1)] : 0;
           logic [31:0] st;
-          cycles($urandom_range(0, 60));
+          cycles($urandom_range(0, 20));
           maint_go(action, scope, la, int'(set_of(la)), $urandom_range(NUM_WAYS - 1));
           maint_wait($sformatf("command %0d action %0d scope %0d under traffic", k, action, scope), 0, st);
           checks++;
