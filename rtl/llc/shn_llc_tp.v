@@ -342,7 +342,25 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // Issue to T1
   // ---------------------------------------------------------------------------
-  wire [RB_W-1:0] iss_bundle = {
+  // The tracker presents the pass kind, opcode and line address in the issue
+  // cycle and the other fields in T1, where they join the registered head.
+  localparam HEAD_W = TRK_W + PASS_W + 1 + 3 + LADDR_W;
+
+  reg t1_valid_q;
+  reg t2_valid_q;
+  reg t3_valid_q;
+  reg [HEAD_W-1:0] t1_head_q;
+  reg [RB_W-1:0] t2_rb_q;
+  reg [RB_W-1:0] t3_rb_q;
+
+  wire [TRK_W-1:0] t1_trk;
+  wire [PASS_W-1:0] t1_pass;
+  wire t1_replay;
+  wire [2:0] t1_op;
+  wire [LADDR_W-1:0] t1_laddr;
+  assign {t1_laddr, t1_op, t1_replay, t1_pass, t1_trk} = t1_head_q;
+
+  wire [RB_W-1:0] t1_bundle = {
     tk_iss_mheld,
     tk_iss_msw,
     tk_iss_minv,
@@ -360,28 +378,21 @@ module shn_llc_tp #(
     tk_iss_amo_size,
     tk_iss_amo_op,
     tk_iss_src,
-    tk_iss_laddr,
+    t1_laddr,
     tk_iss_wmask,
-    tk_iss_op,
+    t1_op,
     tk_iss_reported,
-    tk_iss_replay,
-    tk_iss_pass,
-    tk_iss_trk
+    t1_replay,
+    t1_pass,
+    t1_trk
   };
-
-  reg t1_valid_q;
-  reg t2_valid_q;
-  reg t3_valid_q;
-  reg [RB_W-1:0] t1_rb_q;
-  reg [RB_W-1:0] t2_rb_q;
-  reg [RB_W-1:0] t3_rb_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t1_valid_q <= 1'b0;
       t2_valid_q <= 1'b0;
       t3_valid_q <= 1'b0;
-      t1_rb_q    <= {RB_W{1'b0}};
+      t1_head_q  <= {HEAD_W{1'b0}};
       t2_rb_q    <= {RB_W{1'b0}};
       t3_rb_q    <= {RB_W{1'b0}};
     end else begin
@@ -389,10 +400,10 @@ module shn_llc_tp #(
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
       if (tk_iss_valid) begin
-        t1_rb_q <= iss_bundle;
+        t1_head_q <= {tk_iss_laddr, tk_iss_op, tk_iss_replay, tk_iss_pass, tk_iss_trk};
       end
       if (t1_valid_q) begin
-        t2_rb_q <= t1_rb_q;
+        t2_rb_q <= t1_bundle;
       end
       if (t2_valid_q) begin
         t3_rb_q <= t2_rb_q;
@@ -408,10 +419,39 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // T1: RAM reads
   // ---------------------------------------------------------------------------
-  wire [SET_W-1:0] t1_set = t1_rb_q[RB_LADDR+:SET_W];
+  wire [SET_W-1:0] t1_set = t1_laddr[SET_W-1:0];
 
   assign tp_t1_valid = t1_valid_q;
   assign tp_t1_set   = t1_set;
+
+  // The set index is registered once more for each group of eight tag ways,
+  // for the PLRU RAM and for the sharer RAM. One flop for all of them would
+  // drive the read address pins of every tag, PLRU and sharer macro. The
+  // copies are kept apart in synthesis, which would otherwise merge them.
+  localparam TAG_GROUPS = (NUM_WAYS > 8) ? NUM_WAYS / 8 : 1;
+  localparam GROUP_W = TAG_ROW_W / TAG_GROUPS;
+  wire [SET_W-1:0] iss_set = tk_iss_laddr[SET_W-1:0];
+
+  reg  [SET_W-1:0] plru_rset_q;
+  reg  [SET_W-1:0] shr_rset_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_rset_q <= {SET_W{1'b0}};
+    end else if (tk_iss_valid) begin
+      plru_rset_q <= iss_set;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shr_rset_q <= {SET_W{1'b0}};
+    end else if (tk_iss_valid) begin
+      shr_rset_q <= iss_set;
+    end
+  end
 
   wire tag_we;
   wire [SET_W-1:0] tag_wset;
@@ -420,20 +460,36 @@ module shn_llc_tp #(
   wire [TAG_ROW_W-1:0] tag_rrow;
   wire [PLRU_W-1:0] plru_rrow;
 
-  shn_ram_1r1w #(
-      .DEPTH  (NUM_SETS),
-      .WIDTH  (TAG_ROW_W),
-      .WMASK_W(1)
-  ) u_tag_ram (
-      .clk  (clk),
-      .re   (t1_valid_q),
-      .raddr(t1_set),
-      .rdata(tag_rrow),
-      .we   (tag_we),
-      .waddr(tag_wset),
-      .wdata(tag_wrow),
-      .wmask(1'b1)
-  );
+  genvar group;
+  generate
+    for (group = 0; group < TAG_GROUPS; group = group + 1) begin : g_tag
+      reg [SET_W-1:0] rset_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rset_q <= {SET_W{1'b0}};
+        end else if (tk_iss_valid) begin
+          rset_q <= iss_set;
+        end
+      end
+
+      shn_ram_1r1w #(
+          .DEPTH  (NUM_SETS),
+          .WIDTH  (GROUP_W),
+          .WMASK_W(1)
+      ) u_tag_ram (
+          .clk  (clk),
+          .re   (t1_valid_q),
+          .raddr(rset_q),
+          .rdata(tag_rrow[group*GROUP_W+:GROUP_W]),
+          .we   (tag_we),
+          .waddr(tag_wset),
+          .wdata(tag_wrow[group*GROUP_W+:GROUP_W]),
+          .wmask(1'b1)
+      );
+    end
+  endgenerate
 
   shn_ram_1r1w #(
       .DEPTH  (NUM_SETS),
@@ -442,7 +498,7 @@ module shn_llc_tp #(
   ) u_plru_ram (
       .clk  (clk),
       .re   (t1_valid_q),
-      .raddr(t1_set),
+      .raddr(plru_rset_q),
       .rdata(plru_rrow),
       .we   (tag_we),
       .waddr(tag_wset),
@@ -451,7 +507,7 @@ module shn_llc_tp #(
   );
 
   assign sd_rd_en  = t1_valid_q;
-  assign sd_rd_set = t1_set;
+  assign sd_rd_set = shr_rset_q;
 
   // ---------------------------------------------------------------------------
   // T2
