@@ -276,6 +276,7 @@
       apb_wr(REG_MAINT_ADDR_HI, ba[63:32]);
     end
     if (scope == SCOPE_SETWAY) apb_wr(REG_MAINT_SETWAY, (32'(way) << 16) | 32'(set));
+    note($sformatf("maintenance %s scope %0d line %0h set %0d way %0d", act_name(action), scope, la, set, way));
     apb_wr(REG_MAINT_CMD, maint_word(action, scope));
   endtask
 
@@ -667,6 +668,26 @@
       rd(c, la, all_words());
       wait_idle();
     end
+
+    // a command on a line that is fill pending acts after the install
+    begin
+      int lat = g_mem[0].u_mem.rd_lat;
+      g_mem[0].u_mem.rd_lat = 150;
+      for (int k = 0; k < 4; k++) begin
+        bit [45:0] la = line_at(0, set, 50 + k);
+        int action = (k % 2) ? MAINT_INV : MAINT_CLEAN;
+        int r0 = rd_count(la);
+        if (k < 2) rd(b, la, all_words());
+        else ownd(b, la, wbit(k));
+        while (rd_count(la) == r0) @(posedge clk);
+        maint_run($sformatf("%s of a fill-pending line", act_name(action)), action, SCOPE_ADDR, la, 0, 0, 0, 0);
+        wait_idle();
+        expect_unowned("command on a fill-pending line", la, 0);
+        expect_mem_line("command on a fill-pending line", la);
+        expect_resident("command on a fill-pending line", c, la, action == MAINT_CLEAN);
+      end
+      g_mem[0].u_mem.rd_lat = lat;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -847,12 +868,16 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // test_maint_walk_random: walks under traffic of every client kind
+  // test_maint_walk_random, test_maint_walk_shared: walks under traffic
   // ---------------------------------------------------------------------------
   // MESI evictions are left out of the traffic while commands run, because
-  // shn_mesi_tu's answer to an RvkO that crosses its ReqWB is a known failure
-  // of test_random.
+  // shn_mesi_tu's answer to an RvkO or forward that crosses its ReqWB is a
+  // known failure of test_random. A forward for part of a MESI line also makes
+  // the unit write the rest back, so with apart set the MESI clients work on
+  // lines of their own, which other clients never touch. The shared variant
+  // runs every client on one pool.
   bit walk_on = 0;
+  bit walk_apart = 1;
 
   task automatic walk_traffic(int ops, int lines, int sets);
     int left [NC];
@@ -866,6 +891,8 @@
         if (left[c] > 0 && cmd_q[c].size() < 4) begin
           random_cmd(c, 1);
           if (c < NUM_MESI && cmd_q[c][$].kind == CMD_EVICT) cmd_q[c][$].kind = CMD_READ;
+          if (c < NUM_MESI && walk_apart && cmd_q[c][$].kind != CMD_FENCE)
+            cmd_q[c][$].laddr = line_at(c % NS, (c + 3 * $urandom_range(3)) % NUM_SETS, 70 + $urandom_range(2));
           left[c]--;
         end
         if (left[c] > 0) more = 1;
@@ -874,27 +901,40 @@
     wait_idle();
   endtask
 
+  task automatic test_maint_walk_shared();
+    walk_apart = 0;
+    test_maint_walk_random();
+  endtask
+
   task automatic test_maint_walk_random();
     int ops = 300;
+    int done_cmds = 0;
+    longint unsigned f0 = n_maint_fwd;
     void'($value$plusargs("ops=%d", ops));
     fork
       walk_traffic(ops, 24, NUM_SETS < 8 ? NUM_SETS : 8);
       begin
         walk_on = 1;
         for (int k = 0; walk_on && k < 40; k++) begin
-          int action = $urandom_range(MAINT_CLEAN, MAINT_INV);
-          int scope = $urandom_range(0, 2);
+          // the first two are an invalidate all and a clean all
+          int action = (k < 2) ? MAINT_INV - k : $urandom_range(MAINT_CLEAN, MAINT_INV);
+          int scope = (k < 2) ? SCOPE_ALL : $urandom_range(0, 2);
           bit [45:0] la = pool.size() > 0 ? pool[$urandom_range(pool.size() - 1)] : 0;
           logic [31:0] st;
-          cycles($urandom_range(0, 60));
+          cycles($urandom_range(0, 20));
           maint_go(action, scope, la, int'(set_of(la)), $urandom_range(NUM_WAYS - 1));
           maint_wait($sformatf("command %0d action %0d scope %0d under traffic", k, action, scope), 0, st);
           checks++;
           if (st[MST_ERROR] || st[MST_REFUSED]) fail($sformatf("command %0d: MAINT_STATUS %08h", k, st));
+          done_cmds++;
           if (all_idle()) walk_on = 0;
         end
       end
     join
+    figure = $sformatf("%0d commands under traffic, %0d maintenance RvkO and Inv", done_cmds, n_maint_fwd - f0);
+    checks++;
+    if (done_cmds == 0) fail("no command ran under traffic");
+
     // a clean of everything, then memory must hold every word the model has
     wait_idle();
     maint_run("clean all after the traffic", MAINT_CLEAN, SCOPE_ALL, 0, 0, 0, 1, 0);
@@ -905,6 +945,30 @@
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // test_maint_walk_rate: walk speed over ways that need nothing
+  // ---------------------------------------------------------------------------
+  task automatic test_maint_walk_rate();
+    longint unsigned t0, t1;
+    int limit = NUM_SETS * NUM_WAYS * ((MAINT_INFLIGHT == 4) ? 4 : 8);
+    logic [31:0] st;
+    real per_way;
+    // clean lines in a few sets, so the walk meets valid ways that need nothing
+    for (int i = 0; i < 8; i++) rd(acc_id(0), line_at(i % NS, i % NUM_SETS, 9), wbit(0));
+    wait_idle();
+    u_apb.write(REG_MAINT_CMD, maint_word(MAINT_CLEAN, SCOPE_ALL));
+    t0 = shn_tb_pkg::cycle;
+    do u_apb.read(REG_MAINT_STATUS, st); while (st[MST_BUSY] && shn_tb_pkg::cycle - t0 < longint'(maint_limit()));
+    t1 = shn_tb_pkg::cycle;
+    checks++;
+    if (!st[MST_DONE]) fail($sformatf("clean all over clean lines not done (MAINT_STATUS %08h)", st));
+    per_way = real'(t1 - t0) / real'(NUM_SETS * NUM_WAYS);
+    figure = $sformatf("%0d cycles for %0d ways per slice, %.2f cycles per way (limit %0d)", t1 - t0,
+                       NUM_SETS * NUM_WAYS, per_way, (MAINT_INFLIGHT == 4) ? 4 : 8);
+    if (t1 - t0 > longint'(limit)) figure_fail = 1;
+    apb_wr(REG_IRQ_STATUS, 32'd1 << IRQ_MAINT_DONE);
+  endtask
+
   `SHN_TB_TEST("test_maint_addr",            test_maint_addr)
   `SHN_TB_TEST("test_maint_setway",          test_maint_setway)
   `SHN_TB_TEST("test_maint_all",             test_maint_all)
@@ -913,6 +977,8 @@
   `SHN_TB_TEST("test_maint_ecc",             test_maint_ecc)
   `SHN_TB_TEST("test_maint_reset",           test_maint_reset)
   `SHN_TB_TEST("test_maint_walk_random",     test_maint_walk_random)
+  `SHN_TB_TEST("test_maint_walk_rate",       test_maint_walk_rate)
+  `SHN_TB_TEST("test_maint_walk_shared",     test_maint_walk_shared)
   `SHN_TB_TEST("test_err_owned_data",        test_err_owned_data)
   `SHN_TB_TEST("test_wb_during_fill",        test_wb_during_fill)
   `SHN_TB_TEST("test_evict_shared_mesi",     test_evict_shared_mesi)
