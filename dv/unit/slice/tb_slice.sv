@@ -802,7 +802,7 @@ module tb_slice;
 
   // tag entry of a present line, or state I when absent
   function automatic logic [TE_W-1:0] tag_entry(input logic [LADDR_W-1:0] la);
-    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.u_tag_ram.mem[la[SET_W-1:0]];
+    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.g_tag[0].u_tag_ram.mem[la[SET_W-1:0]];
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (row[w*TE_W+LADDR_W-SET_W+WORDS+:3] != 3'd0 &&
           row[w*TE_W+:LADDR_W-SET_W] == la[LADDR_W-1:SET_W])
@@ -1603,7 +1603,7 @@ module tb_slice;
       bit err;
       int took;
       expect_word(0, lq, 0, mem_line(lq) [31:0], "parity recovery: fill");
-      dut.u_tp.u_tag_ram.mem[lq[SET_W-1:0]][TE_W+1] ^= 1'b1;
+      dut.u_tp.g_tag[0].u_tag_ram.mem[lq[SET_W-1:0]][TE_W+1] ^= 1'b1;
       maint(M_CLEAN, M_SETWAY, '0, int'(lq[SET_W-1:0]), 1, err, took);
       if (!err) fail("clean of a way with a parity error: no error");
       do_req(0, REQ_V, lq, wbit(0), '0, '0, r);
