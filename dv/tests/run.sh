@@ -17,6 +17,21 @@ lines() {
     awk -v only="${ONLY:-}" 'only == "" || $3 == only'
 }
 
+# A known failure names a build and a test, then optionally plusargs that the
+# list line must carry (such as +seed=21), then its reason.
+known_reason() {
+  awk -v b="$1" -v t="$2" -v args=" $3 " '
+    /^[[:space:]]*(#|$)/ || $1 != b || $2 != t { next }
+    {
+      i = 3
+      while (i <= NF && $i ~ /^\+/) { if (index(args, " " $i " ") == 0) next; i++ }
+      r = ""
+      for (; i <= NF; i++) r = r (r == "" ? "" : " ") $i
+      print r
+      exit
+    }' "$known" 2>/dev/null
+}
+
 case "$mode" in
 
   # Random and target tests run for minutes and the others for seconds. They
@@ -47,7 +62,7 @@ case "$mode" in
     fail=0
     while read -r n b t rest; do
       res=$(cat "$out/$n.res" 2>/dev/null || echo "FAIL $b $t $rest (not run)")
-      reason=$(grep -E "^$b +$t( |$)" "$known" 2>/dev/null | head -1 | sed -E "s/^$b +$t +//")
+      reason=$(known_reason "$b" "$t" "$rest")
       case "$res" in
         PASS*) echo "$res" ;;
         *) if [ -n "$reason" ]; then echo "$res [known: $reason]"; else echo "$res"; fail=1; fi ;;
