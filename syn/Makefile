@@ -25,7 +25,8 @@ GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 
 
 # Slice units, largest first so that two jobs finish close together
 SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
-                shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress
+                shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
+                shn_llc_maint
 SYNTH_JOBS   ?= 2
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
