@@ -52,6 +52,9 @@ SystemVerilog under Verilator.
   and unsigned min and max, 32 and 64 bits).
 - Victim buffers that free on their last write beat, a write-pending table,
   and a 256-bit AXI4 master with per-granule poison on WUSER and RUSER.
+- Maintenance commands (clean and invalidate, by address, by set and way, and
+  all) run in each slice as low-priority tracker requests that reuse the
+  eviction path, with busy, done, error and refused status and an interrupt.
 - APB4 register block with configuration, event counters, first-error capture
   and an interrupt. C header in `sw/shn_llc_regs.h`.
 - Two shipped builds from one RTL: the full heterogeneous home
@@ -101,7 +104,7 @@ for the bandwidth figure.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
-| Accepted requests per cycle per slice, uniform random hit mix | >= 0.85 | 0.997 | `make test` (test_target_throughput) |
+| Accepted requests per cycle per slice, uniform random hit mix | >= 0.85 | 0.854 | `make test` (test_target_throughput) |
 | Read hit to an unowned word, acceptance to first data flit, unloaded | <= 16 cycles | 12 cycles | `make test` (test_target_latency) |
 | Revocations for disjoint-word ReqO by two accelerators | 0 | 0 | `make test` (test_target_norvk) |
 | Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.74 cycles (one GPU unit) | `make test` (test_target_amo) |
@@ -113,11 +116,13 @@ Other results:
 |---|---|---|
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Formal proofs (FIFO, arbiter, network port, victim buffers, tracker age order) | 7 proofs pass, 6 unbounded, 1 bounded at depth 12 | `make formal` |
-| Unit and top-level tests, all builds, two jobs | pass apart from the known failures; 3,214 CPU-seconds (67 minutes wall on a machine with a load average of 12 to 45 on 8 cores) | `make test` |
+| Formal proofs (FIFO, arbiter, network port, victim buffers, tracker age order) | 7 proofs pass, 6 unbounded, 1 bounded at depth 12 | `make formal` (not run since the link block moved) |
+| Unit and top-level tests, all five builds | pass apart from the known failures; 13.5 minutes with 8 jobs on 8 cores, 61.5 CPU-minutes | `make test` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
-| Synthesis per unit at full size, ASAP7 slow corner, 400 MHz | register block, ingress, netport, sharer directory, line buffers, owner engine and response builder meet timing (worst +720 ps); tag pipeline fails by 540 ps | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
+| Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
+| Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 24 killed by their tests, 2 waived as unobservable, 4 survive (listed below) | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
@@ -126,59 +131,69 @@ Other results:
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- The MESI translation unit does not answer a forward or RvkO that crosses its
-  own outstanding ReqWB, so the slice deadlocks on that line. The top-level
-  tests test_random (main build), test_r6_wb_credit_starvation and
-  test_s5_one_sided_link_reset fail on it and are listed in
+- The MESI translation unit can still stop taking forwards. A forward that
+  takes part of a line needs a writeback buffer for the rest, and a ReqWB can
+  wait for forwards sent after any number of such takes. Once more than
+  FWD_DEPTH + HOLD_DEPTH of them wait, the unit holds the FWD channel. The
+  long test_random runs on the main build (seeds 21 to 24) hang on it and
+  are listed in `dv/tests/known_failures.txt`. The fix is expected in the
+  home, which could forward every word that a line-granular owner holds.
+- test_maint_walk_random on the wide build (seed 7) hangs: a tracker of slice
+  0 stays busy after maintenance RvkOs on lines with client requests in
+  flight. It passed before the last merges of the tracker, translation-unit
+  and owner-engine changes and its cause has not been found. It is listed in
   `dv/tests/known_failures.txt`.
-- test_reset_mid_traffic (main build) deadlocks since the slice number became
-  a port: requests wait on owners until a tracker times out. Its cause is not
-  yet found, and it is listed in `dv/tests/known_failures.txt`.
-- Maintenance operations (clean and invalidate by address, by set and way, and
-  all) are not built. Their registers read back and a command has no effect.
-- `make synth` does not complete. The full slice did not finish technology
-  mapping in 90 minutes, so the slice, the tracker, the data unit and every
-  path between units are untimed, and the eight-slice total is not formed.
-  Per unit, the tag pipeline fails 400 MHz by 540 ps on a 64-pin fan-out of
-  the sharer read address register.
+- Throughput under the uniform mix fell from 0.997 to 0.854 requests per
+  cycle, just above the 0.85 target, because a ReqWB that names an owned
+  word now takes a commit pass so that it sets dirty only for written words.
+- `make synth` completes, but one slice fails 400 MHz with -1,455 ps worst
+  slack and 21,581 failing endpoints. The worst paths run in one cycle from
+  the data unit's result register into the tracker's entry state (92
+  stages), and from the tag pipeline through tracker issue, the response
+  builder and the line-buffer grant back into the tracker. Fixing the tag
+  pipeline's set-index fan-out took the slice from -2,477 ps to this figure.
+  The tracker is mapped without ABC's choice rounds, which did not finish on
+  it, so its slack is pessimistic.
 - `make pnr` has routed only the ingress unit. The network port did not finish
   detailed routing, and the line buffers and sharer directory stop at clock
   tree synthesis on hold repair of macro inputs driven straight from unit
   inputs. The other units have not been laid out, and no netlist-level top
   test has run (the gate-level reset check ran on a reduced configuration).
-- Two flop arrays exceed 4,096 bits outside the RAM wrappers: the result
-  buffer of the data unit (8,192 bits) and the DAT queue of the response
-  builder (4,464 bits). Synthesis admits them by raising its memory limit.
-- Loop variables shared between always blocks in the tracker, the data unit
-  and the response builder appear as multiply driven nets in the synthesis
-  flow, although `make elab` passes.
-- `make test` needs about 54 CPU-minutes, which is about 27 minutes on two
-  cores, against an aim of ten minutes. The five top-level Verilator builds
-  take 69% of it and the 16-slice build alone 20 CPU-minutes, because its
-  slice model is 145 MB of C++ against 22 MB in the 2-slice build. The unit
-  testbenches take 30% and the top-level runs 1.4%.
-- Coverage is not yet part of CI. Its steps, run one by one on a testbench a
-  little older than the one committed, gave 98.8% of RTL lines and 98.6% of
-  branches, but 4 of the 49 cover points were not hit (ERR_OWNED for
-  ReqWT+data and for ReqO+data, ReqWB on a line being filled, Inv of a
-  victim's sharers). `make coverage` has not been run end to end.
-- The victim-buffer proof is bounded at depth 12, and tracker hold exclusivity
-  is checked only by simulation assertions, not proved. Under a load average
-  near 40 three network-port proofs ran past their first 240-second limit;
-  the limit is now 900 seconds, and a proof that reaches it still fails.
-- A ReqWB sets the dirty bit at T3 even when none of its words turns out to
-  be owned by the sender, which can cause an unneeded write-back.
-- shn_gpu_tu.v (about 710 lines of logic) and shn_mesi_tu.v (about 650) are
-  over the 600-line split guide. Their link and credit block is the same in
-  both and is the piece to move out.
-- Four planted faults survive their tests and are listed in
-  `dv/mutants/known_survivors.tsv`: the line-wide hold dependency (no test
-  yet separates it from the word dependency), an S and V swap in the line
-  state (equivalent by reading, no eqy proof run), the forward and Inv
-  alternation on the FWD output (fairness is not measured) and a writeback
-  buffer of the MESI translation unit reserved by reset (capacity after reset
-  is not measured).
-- `make -C dv lint` reports 23 unused-signal and unused-parameter warnings in
-  the bound checkers.
-- Poison and RspErr on writebacks through the MESI translation unit, and
-  malformed home messages, are only lightly tested.
+- `make test` took 13.5 minutes with 8 jobs on 8 cores and 61.5 CPU-minutes,
+  which is about 31 minutes on two cores, against an aim of ten minutes. The
+  five top-level Verilator builds take most of it and the 16-slice build
+  alone about 20 CPU-minutes, because its slice model is 145 MB of C++.
+- Coverage is not part of CI and `make coverage` has not been run end to end.
+  The four cover points that no test reached before (ERR_OWNED for
+  ReqWT+data and ReqO+data, ReqWB on a line being filled, Inv of a victim's
+  sharers) now have directed tests, and four maintenance cover points were
+  added, but none of them has been measured.
+- `make formal` was not run after the link-ready and credit block moved into
+  the shared `shn_link_credit` module. The victim-buffer proof is bounded at
+  depth 12, and tracker hold exclusivity is checked only by simulation
+  assertions.
+- The Murphi models do not contain maintenance operations (a line operation
+  holding the line until its B response, a clean replaying past requests
+  parked behind it), so that ordering has not been model-checked. The
+  message model runs took 134 and 235 CPU-seconds, single-threaded, on a
+  loaded machine, close to the five-minute limit.
+- The translation units now share the network port's credit block, which has
+  a combinational path from the peer's link-ready input to the credit
+  outputs.
+- The MESI L1 port has no poison bit on a PutM or a snoop answer, so a line
+  installed poisoned and written back loses its poison. The specification
+  does not say what follows an RspErr on a ReqWB: the home keeps the words
+  owned while the L1 has dropped the line.
+- An atomic that replays after its revocation commit uses the same pattern
+  as the clean that deadlocked against a parked ReqWB, which is fixed. No test
+  places a payload request behind such an atomic.
+- Tag parity errors are injected only by the slice testbench. The top-level
+  tests reach the data array alone through their backdoor.
+- Planted fault 9 (forward and Inv alternation on the FWD output) is still in
+  `dv/mutants/known_survivors.tsv`. test_tu_fwd_inv_fairness measures the
+  alternation but has not been run against that fault. The maintenance
+  sequencer and the new tracker and translation-unit files carry no planted
+  faults yet.
+- The data unit's result buffer is held in flops (20,480 bits per slice with
+  64-byte lines), which is double its earlier size. A macro would need the
+  head read started one cycle early.
