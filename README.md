@@ -116,7 +116,7 @@ Other results:
 |---|---|---|
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Formal proofs (FIFO, arbiter, network port, victim buffers, tracker age order) | 7 proofs pass, 6 unbounded, 1 bounded at depth 12 | `make formal` (not run since the link block moved) |
+| Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
 | Unit and top-level tests, all five builds | pass apart from the known failures; 13.5 minutes with 8 jobs on 8 cores, 61.5 CPU-minutes | `make test` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
@@ -168,10 +168,8 @@ found by a probe, with its reason.
   ReqWT+data and ReqO+data, ReqWB on a line being filled, Inv of a victim's
   sharers) now have directed tests, and four maintenance cover points were
   added, but none of them has been measured.
-- `make formal` was not run after the link-ready and credit block moved into
-  the shared `shn_link_credit` module. The victim-buffer proof is bounded at
-  depth 12, and tracker hold exclusivity is checked only by simulation
-  assertions.
+- `make formal` is outside CI. The victim-buffer proof is bounded at depth
+  12, and tracker hold exclusivity is checked only by simulation assertions.
 - The Murphi models do not contain maintenance operations (a line operation
   holding the line until its B response, a clean replaying past requests
   parked behind it), so that ordering has not been model-checked. The
