@@ -188,11 +188,12 @@ found by a probe, with its reason.
   places a payload request behind such an atomic.
 - Tag parity errors are injected only by the slice testbench. The top-level
   tests reach the data array alone through their backdoor.
-- Planted fault 9 (forward and Inv alternation on the FWD output) is still in
-  `dv/mutants/known_survivors.tsv`. test_tu_fwd_inv_fairness measures the
-  alternation but has not been run against that fault. The maintenance
-  sequencer and the new tracker and translation-unit files carry no planted
-  faults yet.
+- Planted fault 9 (forward and Inv alternation on the FWD output) survives
+  and is listed in `dv/mutants/known_survivors.tsv`. test_tu_fwd_inv_fairness
+  measures the alternation and passes with the fault in place, because the
+  turn then also flips in idle cycles and both kinds stay inside the bound.
+  The maintenance sequencer and the new tracker and translation-unit files
+  carry no planted faults yet.
 - The data unit's result buffer is held in flops (20,480 bits per slice with
   64-byte lines), which is double its earlier size. A macro would need the
   head read started one cycle early.
