@@ -154,12 +154,40 @@ def synth_report(build, units):
         paths = build / block / "paths.txt"
         lines = paths.read_text().splitlines()[1:] if paths.exists() else []
         failed |= not lines
-        print(f"Ten worst endpoints of {title} (slack ps, stages, start unit, end unit)")
-        for line in lines[:10]:
+        # Bits of one register or macro pin bus count as one path.
+        print(f"Ten worst paths of {title}, one per start and end bus "
+              "(slack ps, stages, start unit, end unit)")
+        seen = set()
+        for line in lines:
             slack, stages, start, end = line.split()[:4]
+            key = (re.sub(r"\[\d+\]", "[]", start), re.sub(r"\[\d+\]", "[]", end))
+            if key in seen:
+                continue
+            seen.add(key)
             print(f"{float(slack):>9.1f} {int(stages):>4}  {unit_of(start):<22} {unit_of(end):<22}"
                   f" {start} -> {end}")
+            if len(seen) == 10:
+                break
         print()
+
+        pairs = {}
+        for line in lines:
+            slack, stages, start, end = line.split()[:4]
+            if float(slack) >= 0:
+                continue
+            key = (unit_of(start), unit_of(end))
+            worst, count, deepest, example = pairs.get(key, (0.0, 0, 0, ""))
+            if float(slack) < worst:
+                example = f"{start} -> {end}"
+            pairs[key] = (min(worst, float(slack)), count + 1, max(deepest, int(stages)),
+                          example)
+        if pairs:
+            print(f"Failing endpoints of {title} by start and end unit "
+                  "(worst slack ps, endpoints, most stages)")
+            for (start, end), (worst, count, deepest, example) in \
+                    sorted(pairs.items(), key=lambda item: item[1][0]):
+                print(f"{start:<22} {end:<22} {worst:>9.1f} {count:>7} {deepest:>5}  {example}")
+            print()
 
     print("make synth: " + ("FAIL" if failed else "pass"))
     return 1 if failed else 0

@@ -49,10 +49,16 @@ set sta_recovery_removal_checks_enabled 0
 set worst [sta::worst_slack -max]
 set tns   [sta::total_negative_slack -max]
 
+# Every failing endpoint is listed, or the 1,000 worst when none fails.
+set path_ends [find_timing_paths -path_delay max -group_path_count 200000 \
+                 -endpoint_path_count 1 -sort_by_slack -slack_max 0]
+if {[llength $path_ends] < 1000} {
+  set path_ends [find_timing_paths -path_delay max -group_path_count 1000 \
+                   -endpoint_path_count 1 -sort_by_slack]
+}
 set fh [open $out/paths.txt w]
 puts $fh [format "%-10s %-8s %-70s %s" slack stages startpoint endpoint]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 1000 \
-                    -endpoint_path_count 1 -sort_by_slack] {
+foreach path_end $path_ends {
   set slack [sta::format_time [$path_end slack] 1]
   # The pins run from the endpoint back to the clock source. The launching
   # flop's clock pin names a register startpoint, and every cell output
@@ -84,9 +90,9 @@ close $fh
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/worst_paths.txt
 
-# The slice is timed whole from its netlist. The full build holds eight
-# copies of it, which together do not fit in memory, so the top level is
-# timed against a model of the slice boundary written here.
+# The slice is timed whole from its netlist. Eight copies of it would need
+# eight times its memory, so the full build is timed against a model of
+# the slice boundary written here.
 if {[info exists ::env(STA_MODEL)] && $::env(STA_MODEL) ne ""} {
   write_timing_model -library_name $::env(STA_TOP) $::env(STA_MODEL)
 }
