@@ -149,10 +149,11 @@ found by a probe, with its reason.
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
 - `make synth` completes, but one slice fails 400 MHz with -1,455 ps worst
-  slack and 21,581 failing endpoints. The worst paths run in one cycle from
-  the data unit's result register into the tracker's entry state (92
-  stages), and from the tag pipeline through tracker issue, the response
-  builder and the line-buffer grant back into the tracker. Fixing the tag
+  slack and 21,581 failing endpoints. The 1,000 worst paths all start at the
+  data unit's result register (dp_res_tag) and end, 76 to 92 stages later,
+  in the tracker's entry state, the line buffers, the response builder and
+  the tag pipeline's set registers, so the result must be registered before
+  it fans out into the other units. Fixing the tag
   pipeline's set-index fan-out took the slice from -2,477 ps to this figure.
   The tracker is mapped without ABC's choice rounds, which did not finish on
   it, so its slack is pessimistic.
