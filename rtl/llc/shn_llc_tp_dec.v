@@ -385,19 +385,9 @@ module shn_llc_tp_dec #(
         tp_up_next = NX_RSP;
       end else if (!t3_minv && mnt_need_own) begin
         // clean of an owned line: revoke into the array first, then replay
-        if (!oe_room) begin
-          do_park(1'b0, 1'b0, 1'b1);
-        end else begin
-          dp_cmd_valid     = 1'b1;
-          dk               = DK_OWN;
-          oe_resv          = 1'b1;
-          tp_up_next       = NX_WAIT;
-          tp_up_after      = AF_COMMIT;
-          tp_up_w_dp       = 1'b1;
-          tp_up_w_own      = 1'b1;
-          tp_up_hold_words = {WORDS{1'b1}};
-          tp_up_fwd_words  = hit_owned;
-          tp_up_way_valid  = 1'b1;
+        do_forward(DK_OWN, AF_COMMIT, {WORDS{1'b1}}, hit_owned);
+        if (oe_room) begin
+          tp_up_way_valid = 1'b1;
         end
       end else if (!t3_minv && !hit_dirty) begin
         tp_up_next = NX_RSP;
