@@ -343,7 +343,11 @@ when the chunk arrives in the same cycle.
 A fill is requested the cycle after the miss's T3 pass, once the write-pending
 table has no entry for the line. The AR carries the tracker index as its ID.
 Beats go to the core in R order. A ReqV's response leaves from the beats as
-they arrive, and an install pass writes the line after the last beat. After a
+they arrive, and an install pass writes the line after the last beat. The
+install pass may issue in the cycle of the last beat only when that beat is
+certain to be taken, which is known from registers (DAT credit present and no
+data result writing the line buffer). Otherwise it issues in the next cycle,
+because the beat grant itself comes too late to feed the issue pick. After a
 read error the miss unit marks the failing beat and every later beat of the
 burst as failed and reports one error at the last beat.
 

@@ -64,6 +64,7 @@ module shn_llc_resp #(
     bt_poison,
     bt_err,
     bt_last,
+    bt_last_sure,
     tk_rsp_valid,
     tk_rsp_ready,
     tk_rsp_op,
@@ -152,6 +153,7 @@ module shn_llc_resp #(
   output wire [3:0] bt_poison;
   output wire bt_err;
   output wire bt_last;
+  output wire bt_last_sure;
 
   input wire tk_rsp_valid;
   output wire tk_rsp_ready;
@@ -238,6 +240,10 @@ module shn_llc_resp #(
   // One line buffer read is in flight at a time. Its data goes into the queue
   // the cycle after the read, or waits in a skid register when a data result
   // takes the queue input in that cycle.
+  //
+  // A waiting line buffer read keeps the last free entry from issue, so its
+  // room check uses registers only. Checking it against the issue of the same
+  // cycle put the whole issue pick in front of the line buffer grant.
 
   reg lbr_pend_q;
   reg [ENT_W-LINE_W-1:0] lbr_info_q;
@@ -250,10 +256,13 @@ module shn_llc_resp #(
                           {{(SUM_W - 1) {1'b0}}, lbr_pend_q} +
                           {{(SUM_W - 1) {1'b0}}, skid_valid_q};
 
-  assign rs_dat_room = (used < RS_DAT_DEPTH);
+  wire lbr_wait = tk_drsp_valid && !lbr_pend_q && !skid_valid_q;
 
-  wire lbr_room = (used + {{(SUM_W - 1) {1'b0}}, tp_resv_iss}) < RS_DAT_DEPTH;
-  assign lb_rb_valid   = tk_drsp_valid && lbr_room && !lbr_pend_q && !skid_valid_q;
+  wire room_one = (used < RS_DAT_DEPTH);
+  wire room_two = (used < RS_DAT_DEPTH - 1);
+
+  assign rs_dat_room   = lbr_wait ? room_two : room_one;
+  assign lb_rb_valid   = lbr_wait && room_one;
   assign lb_rb_trk     = tk_drsp_trk;
   assign tk_drsp_ready = lb_rb_gnt;
 
@@ -446,6 +455,12 @@ module shn_llc_resp #(
   assign bt_poison = ms_beat_poison;
   assign bt_err    = ms_beat_err;
   assign bt_last   = ms_beat_last;
+
+  // A last beat that is taken for certain, found from registers only: DAT
+  // credit is there and no data result writes the line buffer. The tracker
+  // issues the install pass on it in the same cycle, because the beat grant
+  // itself comes too late to feed the issue pick.
+  assign bt_last_sure = ms_beat_valid && ms_beat_last && np_dato_ready && !lb_dpw_valid;
 
   wire [DAT_W-1:0] b_flit = {
     ms_beat_data,

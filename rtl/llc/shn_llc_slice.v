@@ -432,6 +432,7 @@ module shn_llc_slice #(
   wire [3:0] bt_poison;
   wire bt_err;
   wire bt_last;
+  wire bt_last_sure;
 
   // ---------------------------------------------------------------------------
   // Line buffer links
@@ -838,6 +839,7 @@ module shn_llc_slice #(
       .bt_poison         (bt_poison),
       .bt_err            (bt_err),
       .bt_last           (bt_last),
+      .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
       .ms_vb_done_valid  (ms_vb_done_valid),
@@ -1258,6 +1260,7 @@ module shn_llc_slice #(
       .bt_poison     (bt_poison),
       .bt_err        (bt_err),
       .bt_last       (bt_last),
+      .bt_last_sure  (bt_last_sure),
       .tk_rsp_valid  (tk_rsp_valid),
       .tk_rsp_ready  (tk_rsp_ready),
       .tk_rsp_op     (tk_rsp_op),

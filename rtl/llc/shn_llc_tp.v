@@ -453,8 +453,36 @@ module shn_llc_tp #(
     end
   end
 
+  // The write set is registered per group as well, one cycle ahead: the walk
+  // set until the walk ends, then the set that enters T3. A mux on init_done
+  // in front of the write address pins drives every macro from one gate.
+  wire [SET_W-1:0] t3_set = t3_rb_q[RB_LADDR+:SET_W];
+  wire walk_ends = init_done_q || (init_set_q == LAST_SET);
+  wire [SET_W-1:0] t3_set_next = t2_valid_q ? t2_rb_q[RB_LADDR+:SET_W] : t3_set;
+  wire [SET_W-1:0] wset_next = walk_ends ? t3_set_next : init_set_q + 1'b1;
+
+  reg [SET_W-1:0] plru_wset_q;
+  reg [SET_W-1:0] shr_wset_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_wset_q <= {SET_W{1'b0}};
+    end else begin
+      plru_wset_q <= wset_next;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shr_wset_q <= {SET_W{1'b0}};
+    end else begin
+      shr_wset_q <= wset_next;
+    end
+  end
+
   wire tag_we;
-  wire [SET_W-1:0] tag_wset;
   wire [TAG_ROW_W-1:0] tag_wrow;
   wire [PLRU_W-1:0] plru_wrow;
   wire [TAG_ROW_W-1:0] tag_rrow;
@@ -464,6 +492,7 @@ module shn_llc_tp #(
   generate
     for (group = 0; group < TAG_GROUPS; group = group + 1) begin : g_tag
       reg [SET_W-1:0] rset_q;
+      reg [SET_W-1:0] wset_q;
 
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
@@ -471,6 +500,15 @@ module shn_llc_tp #(
           rset_q <= {SET_W{1'b0}};
         end else if (tk_iss_valid) begin
           rset_q <= iss_set;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wset_q <= {SET_W{1'b0}};
+        end else begin
+          wset_q <= wset_next;
         end
       end
 
@@ -484,7 +522,7 @@ module shn_llc_tp #(
           .raddr(rset_q),
           .rdata(tag_rrow[group*GROUP_W+:GROUP_W]),
           .we   (tag_we),
-          .waddr(tag_wset),
+          .waddr(wset_q),
           .wdata(tag_wrow[group*GROUP_W+:GROUP_W]),
           .wmask(1'b1)
       );
@@ -501,7 +539,7 @@ module shn_llc_tp #(
       .raddr(plru_rset_q),
       .rdata(plru_rrow),
       .we   (tag_we),
-      .waddr(tag_wset),
+      .waddr(plru_wset_q),
       .wdata(plru_wrow),
       .wmask(1'b1)
   );
@@ -587,7 +625,6 @@ module shn_llc_tp #(
   wire [TAG_ROW_W-1:0] n_tag_row;
   wire [PLRU_W-1:0] n_plru_row;
   wire [SHR_ROW_W-1:0] n_shr_row;
-  wire [SET_W-1:0] t3_set = t3_rb_q[RB_LADDR+:SET_W];
 
   shn_llc_tp_t3 #(
       .NUM_SETS    (NUM_SETS),
@@ -729,11 +766,10 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // The walk after reset clears every set before the first request issues.
   assign tag_we    = !init_done_q || t3_write;
-  assign tag_wset  = init_done_q ? t3_set : init_set_q;
   assign tag_wrow  = init_done_q ? n_tag_row : {TAG_ROW_W{1'b0}};
   assign plru_wrow = init_done_q ? n_plru_row : {PLRU_W{1'b0}};
   assign sd_wr_en  = tag_we;
-  assign sd_wr_set = tag_wset;
+  assign sd_wr_set = shr_wset_q;
   assign sd_wr_row = init_done_q ? n_shr_row : {SHR_ROW_W{1'b0}};
 
 endmodule

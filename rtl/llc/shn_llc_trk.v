@@ -151,6 +151,7 @@ module shn_llc_trk #(
     bt_poison,
     bt_err,
     bt_last,
+    bt_last_sure,
     ms_wpt_free,
     ms_vb_free,
     ms_vb_done_valid,
@@ -359,6 +360,7 @@ module shn_llc_trk #(
   input wire [3:0] bt_poison;
   input wire bt_err;
   input wire bt_last;
+  input wire bt_last_sure;
 
   input wire ms_wpt_free;
   input wire ms_vb_free;
@@ -641,6 +643,7 @@ module shn_llc_trk #(
       .bt_poison         (bt_poison),
       .bt_err            (bt_err),
       .bt_last           (bt_last),
+      .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
       .free_vec          (free_vec),

@@ -103,6 +103,7 @@ module shn_llc_trk_ent #(
     bt_poison,
     bt_err,
     bt_last,
+    bt_last_sure,
     ms_wpt_free,
     ms_vb_free,
     free_vec,
@@ -262,6 +263,7 @@ module shn_llc_trk_ent #(
   input wire [3:0] bt_poison;
   input wire bt_err;
   input wire bt_last;
+  input wire bt_last_sure;
   input wire ms_wpt_free;
   input wire ms_vb_free;
 
@@ -405,7 +407,7 @@ module shn_llc_trk_ent #(
       vdone_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] == {WORDS{1'b0}});
       main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
                      !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
-                     (!w_fill_q[s] || (bt_valid && bt_last && (bt_trk == s[TRK_W-1:0])));
+                     (!w_fill_q[s] || (bt_last_sure && (bt_trk == s[TRK_W-1:0])));
       opv_vec[s] = (op_q[s] == REQ_V);
       fwd_miss[s] = vact_q[s] ? {WORDS{1'b0}} : (fwd_q[s] & ~rx_q[s] & ~notown_q[s]);
       inst_now[s] = (st_q[s] == TS_INSTALL) ||

@@ -48,7 +48,7 @@ module shn_llc_trk_hold #(
   input wire [NT*WAY_W-1:0] way_all;
   output reg [NT-1:0] tk_t2_dep;
   output reg [NT-1:0] tk_t2_dep_line;
-  output reg [NUM_WAYS-1:0] tk_t2_held_ways;
+  output wire [NUM_WAYS-1:0] tk_t2_held_ways;
 
   // ---------------------------------------------------------------------------
   // Hold lookup
@@ -64,7 +64,6 @@ module shn_llc_trk_hold #(
   always @(*) begin
     tk_t2_dep = {NT{1'b0}};
     tk_t2_dep_line = {NT{1'b0}};
-    tk_t2_held_ways = {NUM_WAYS{1'b0}};
     for (i = 0; i < NT; i = i + 1) begin
       ent_laddr = laddr_all[i*LADDR_W+:LADDR_W];
       ent_hold  = hold_all[i*WORDS+:WORDS];
@@ -80,11 +79,35 @@ module shn_llc_trk_hold #(
           tk_t2_dep[i] = 1'b1;
           tk_t2_dep_line[i] = 1'b1;
         end
-        if (way_valid_all[i] && (ent_laddr[SET_W-1:0] == tp_t2_laddr[SET_W-1:0])) begin
-          tk_t2_held_ways[way_all[i*WAY_W+:WAY_W]] = 1'b1;
-        end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Held ways
+  // ---------------------------------------------------------------------------
+  // Each way is the OR of one column of entry matches, so the reduction is a
+  // tree. Setting the way bit entry by entry chains all the entries in series.
+
+  reg [NUM_WAYS*NT-1:0] way_hit;
+  integer e;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin
+      for (e = 0; e < NT; e = e + 1) begin
+        way_hit[w*NT+e] = tp_t2_valid && (e[TRK_W-1:0] != tp_t2_trk) && way_valid_all[e] &&
+                        (laddr_all[e*LADDR_W+:SET_W] == tp_t2_laddr[SET_W-1:0]) &&
+                        (way_all[e*WAY_W+:WAY_W] == w[WAY_W-1:0]);
+      end
+    end
+  end
+
+  genvar way_gen;
+  generate
+    for (way_gen = 0; way_gen < NUM_WAYS; way_gen = way_gen + 1) begin : g_held
+      assign tk_t2_held_ways[way_gen] = |way_hit[way_gen*NT+:NT];
+    end
+  endgenerate
 
 endmodule

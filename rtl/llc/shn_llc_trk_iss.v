@@ -122,13 +122,13 @@ module shn_llc_trk_iss #(
   output wire [NT-1:0] iss_sel;
 
   output wire tk_iss_valid;
-  output reg [TRK_W-1:0] tk_iss_trk;
-  output reg [PASS_W-1:0] tk_iss_pass;
-  output reg tk_iss_replay;
+  output wire [TRK_W-1:0] tk_iss_trk;
+  output wire [PASS_W-1:0] tk_iss_pass;
+  output wire tk_iss_replay;
   output reg tk_iss_reported;
-  output reg [2:0] tk_iss_op;
+  output wire [2:0] tk_iss_op;
   output reg [WORDS-1:0] tk_iss_wmask;
-  output reg [LADDR_W-1:0] tk_iss_laddr;
+  output wire [LADDR_W-1:0] tk_iss_laddr;
   output reg [CLIENT_W-1:0] tk_iss_src;
   output reg [2:0] tk_iss_amo_op;
   output reg tk_iss_amo_size;
@@ -237,34 +237,45 @@ module shn_llc_trk_iss #(
   // the response reservation and the RAM read addresses need them then.
   assign tk_iss_valid = (iss_sel != {NT{1'b0}});
 
-  reg head_commit;
-  reg head_install;
+  // The pick is one-hot, so every head bit is the OR of its column under the
+  // pick, built as a tree. An OR accumulated entry by entry chains all the
+  // entries in series behind the age order.
+  localparam HEAD_W = TRK_W + 3 + LADDR_W + 3;
+
+  reg [HEAD_W-1:0] head_ent;
+  reg [HEAD_W*NT-1:0] head_col;
   integer k;
+  integer hb;
+
   always @(*) begin
-    tk_iss_trk    = {TRK_W{1'b0}};
-    tk_iss_op     = 3'd0;
-    tk_iss_laddr  = {LADDR_W{1'b0}};
-    tk_iss_replay = 1'b0;
-    head_commit   = 1'b0;
-    head_install  = 1'b0;
     for (k = 0; k < NT; k = k + 1) begin
-      if (iss_sel[k]) begin
-        tk_iss_trk    = tk_iss_trk | k[TRK_W-1:0];
-        tk_iss_op     = tk_iss_op | op_all[k*3+:3];
-        tk_iss_laddr  = tk_iss_laddr | laddr_all[k*LADDR_W+:LADDR_W];
-        tk_iss_replay = tk_iss_replay || (st_all[k*TS_W+:TS_W] == TS_PARK);
-        head_commit   = head_commit || (st_all[k*TS_W+:TS_W] == TS_COMMIT);
-        head_install  = head_install || inst_now[k];
+      head_ent = {
+        inst_now[k],
+        st_all[k*TS_W+:TS_W] == TS_COMMIT,
+        st_all[k*TS_W+:TS_W] == TS_PARK,
+        laddr_all[k*LADDR_W+:LADDR_W],
+        op_all[k*3+:3],
+        k[TRK_W-1:0]
+      };
+      for (hb = 0; hb < HEAD_W; hb = hb + 1) begin
+        head_col[hb*NT+k] = iss_sel[k] && head_ent[hb];
       end
     end
-    if (head_commit) begin
-      tk_iss_pass = PASS_COMMIT;
-    end else if (head_install) begin
-      tk_iss_pass = PASS_INSTALL;
-    end else begin
-      tk_iss_pass = PASS_REQ;
-    end
   end
+
+  wire [HEAD_W-1:0] head;
+  genvar head_gen;
+  generate
+    for (head_gen = 0; head_gen < HEAD_W; head_gen = head_gen + 1) begin : g_head
+      assign head[head_gen] = |head_col[head_gen*NT+:NT];
+    end
+  endgenerate
+
+  wire head_install;
+  wire head_commit;
+
+  assign {head_install, head_commit, tk_iss_replay, tk_iss_laddr, tk_iss_op, tk_iss_trk} = head;
+  assign tk_iss_pass = head_commit ? PASS_COMMIT : (head_install ? PASS_INSTALL : PASS_REQ);
 
   // ---------------------------------------------------------------------------
   // Issue body
