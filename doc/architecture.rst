@@ -177,6 +177,12 @@ T1 through the registered pick, so the wide field mux does not follow the age
 order in one cycle. The entry cannot change in between, because a freed entry
 is written again no earlier than the end of T1.
 
+A request that is answered with data issues only while the DAT queue of the
+response builder has a free entry, which issue reserves. A line buffer
+response waiting for its read keeps the last free entry, so that issue waits
+a cycle rather than the read. The read is then checked against registers
+only, and the issue pick does not reach the line buffer grant.
+
 4 Tag pipeline
 ==============
 

@@ -121,9 +121,9 @@ Other results:
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
-| Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
-| Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,853,607 cells, 707,858 flops, 1,864 macros, 738,376 um2 cell area; one slice 728,408 cells, 87,985 flops, 233 macros | `make synth` |
+| Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +151 ps, none of 148,127 endpoints failing | `make synth` |
+| Setup timing of the top level and register block with eight slice models | +835 ps | `make synth` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests, 2 waived as unobservable, 1 survives (listed below) | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
@@ -148,15 +148,6 @@ found by a probe, with its reason.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
-- `make synth` completes, but one slice fails 400 MHz with -1,455 ps worst
-  slack and 21,581 failing endpoints. The 1,000 worst paths all start at the
-  data unit's result register (dp_res_tag) and end, 76 to 92 stages later,
-  in the tracker's entry state, the line buffers, the response builder and
-  the tag pipeline's set registers, so the result must be registered before
-  it fans out into the other units. Fixing the tag
-  pipeline's set-index fan-out took the slice from -2,477 ps to this figure.
-  The tracker is mapped without ABC's choice rounds, which did not finish on
-  it, so its slack is pessimistic.
 - `make pnr` has routed only the ingress unit. The network port did not finish
   detailed routing, and the line buffers and sharer directory stop at clock
   tree synthesis on hold repair of macro inputs driven straight from unit
