@@ -103,7 +103,7 @@ formal:
 	$(MAKE) --no-print-directory -C formal all BUILD=$(BUILD)/formal
 
 coverage:
-	$(MAKE) --no-print-directory -C dv/coverage all BUILD=$(BUILD)/coverage
+	$(MAKE) --no-print-directory -C dv/coverage all BUILD=$(BUILD)/coverage JOBS=$(JOBS)
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -1,12 +1,13 @@
 # ============================================================================
 # summary.awk : line and branch coverage of the RTL per file
 # ============================================================================
-# Inputs are exclusions.txt and a merged verilator_coverage data file, and
-# listed names the RTL files of the file lists. A file with no always block or
-# branch (shn_llc.v, shn_llc_miss.v) has no coverage points and is listed as
-# such. A line
-# counts as hit when any block spanning it ran in any instance, and a branch
-# point (if, else, case item) when it ran in any instance.
+# Inputs are exclusions.txt and a merged verilator_coverage data file. listed
+# names the RTL files of the file lists and the include files, whose functions
+# are compiled into every module that includes them, and structural those of them with no
+# always block, initial block or function, which have no coverage points. Any
+# other listed file without points fails the run. A line counts as hit when any
+# block spanning it ran in any instance, and a branch point (if, else, case
+# item) when it ran in any instance.
 
 function excluded(file, line,    i) {
   for (i = 1; i <= nexcl; i++)
@@ -31,8 +32,12 @@ FNR == NR {
   next
 }
 
+/^#/ { next }
+
+!/^C '.*' [0-9]+$/ { printf "coverage: unparsed line %d of %s\n", FNR, FILENAME; bad = 1; next }
+
 # coverage points
-/^C '/ {
+{
   count = $NF + 0
   key = $0
   sub(/^C '/, "", key)
@@ -44,7 +49,15 @@ FNR == NR {
     kv[pair[1]] = pair[2]
   }
   file = kv["f"]
-  if (file !~ /^rtl\/.*\.v$/) next
+  if (file !~ /^rtl\/.*\.vh?$/) next
+  starts[file, kv["l"] + 0] = 1
+  if (index(" " listed " ", " " file " ") == 0) { unlisted[file] = 1; next }
+  if (kv["page"] !~ /^v_(line|branch)\//) {
+    if (!(kv["page"] in odd_page)) printf "coverage: unexpected point type %s in %s\n", kv["page"], file
+    odd_page[kv["page"]] = 1
+    bad = 1
+    next
+  }
   files[file] = 1
 
   # lines spanned by the point
@@ -74,9 +87,15 @@ END {
   for (k in branch_hit) { split(k, p, SUBSEP); branches_all[p[1]]++; branches_hit[p[1]] += branch_hit[k] }
 
   printf "%-36s %15s %8s %15s %8s\n", "RTL file", "lines", "", "branches", ""
+  ns = split(structural, plain, " ")
+  for (i = 1; i <= ns; i++) is_plain[plain[i]] = 1
   nl = split(listed, want, " ")
-  for (i = 1; i <= nl; i++)
-    if (!(want[i] in files)) { files[want[i]] = 1; no_points[want[i]] = 1 }
+  for (i = 1; i <= nl; i++) {
+    if (want[i] in files) continue
+    files[want[i]] = 1
+    no_points[want[i]] = 1
+    if (!(want[i] in is_plain)) missing[++nmissing] = want[i]
+  }
   nf = 0
   for (f in files) order[++nf] = f
   for (i = 1; i <= nf; i++)
@@ -102,11 +121,24 @@ END {
   for (k in excl_lines) ne++
   printf "excluded lines: %d\n", ne
 
+  # an exclusion starts where a coverage point starts, so one left behind
+  # by a moved line is found
+  for (i = 1; i <= nexcl; i++)
+    if (excl_used[i] && !((excl_file[i], excl_first[i]) in starts)) {
+      printf "coverage: exclusion %s %d-%d does not start at a coverage point\n", excl_file[i], excl_first[i],
+        excl_last[i]
+      bad = 1
+    }
   for (i = 1; i <= nexcl; i++)
     if (!excl_used[i]) {
       printf "coverage: exclusion %s %d-%d matches no coverage point\n", excl_file[i], excl_first[i], excl_last[i]
       bad = 1
     }
+  for (i = 1; i <= nmissing; i++) {
+    printf "coverage: %s has procedural code but no coverage data\n", missing[i]
+    bad = 1
+  }
+  for (f in unlisted) printf "not counted, in neither file list: %s\n", f
   if (nf == 0) { print "coverage: no RTL coverage data"; bad = 1 }
   if (line_pct < threshold)   { printf "coverage: line coverage %.1f%% is below %d%%\n", line_pct, threshold; bad = 1 }
   if (branch_pct < threshold) { printf "coverage: branch coverage %.1f%% is below %d%%\n", branch_pct, threshold; bad = 1 }
