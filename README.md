@@ -85,7 +85,7 @@ Other targets:
 | `make elab` | Yosys (read_slang) on each build: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests, fixed seeds, assertions on |
 | `make formal` | SymbiYosys proofs of `formal/` (outside CI) |
-| `make coverage` | line and branch coverage of the RTL over the tests (outside CI) |
+| `make coverage` | line and branch coverage of the RTL and the cover points over the unit and top-level tests (outside CI) |
 | `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
 | `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
@@ -124,6 +124,7 @@ Other results:
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
+| Coverage over 41 unit runs and 84 of the 90 test list lines (the other 6 hang, see below) | lines 2,760 of 2,797 (98.7%), branches 877 of 888 (98.8%), cover points 59 of 59 (53 home action and maintenance, 6 in the checkers), toggle not collected. 69 minutes and 69 CPU-minutes with 2 jobs from a clean build, 5 minutes when the builds are reused | `make coverage` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests, 2 waived as unobservable, 1 survives (listed below) | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
@@ -166,11 +167,23 @@ found by a probe, with its reason.
   which is about 31 minutes on two cores, against an aim of ten minutes. The
   five top-level Verilator builds take most of it and the 16-slice build
   alone about 20 CPU-minutes, because its slice model is 145 MB of C++.
-- Coverage is not part of CI and `make coverage` has not been run end to end.
-  The four cover points that no test reached before (ERR_OWNED for
-  ReqWT+data and ReqO+data, ReqWB on a line being filled, Inv of a victim's
-  sharers) now have directed tests, and four maintenance cover points were
-  added, but none of them has been measured.
+- Coverage is not part of CI. `make coverage` measured 98.7% of lines and
+  98.8% of branches and hit all 59 cover points, the four older ones
+  (ERR_OWNED for ReqWT+data and ReqO+data, ReqWB on a line being filled, Inv
+  of a victim's sharers) and the four maintenance ones included, so no new
+  test was needed. Most of the 37 uncovered lines are a constant function
+  that runs only at elaboration (shn_home_table), parks for lack of
+  owner-engine room, poison of an atomic result and a victim word answered
+  with NotOwner. Six list lines, all known failures, stop on an assertion
+  and leave no coverage data, so the figures leave them out and the target
+  lists them. Toggle coverage is not collected.
+- Three list lines hang in the coverage builds only, where the coverage
+  switches change Verilator's process order and so the stimulus: main
+  test_random seed 1 (the first ReqWT and atomic miss to one line never
+  complete), main test_reset_mid_traffic and slices16 test_random seed 5 (a
+  MESI ReqWB that is never committed, as in the seeds 21 to 24). They pass in
+  `make test` and are listed in `dv/tests/known_failures.txt` with the
+  +coverage plusarg that only `make coverage` adds.
 - `make formal` is outside CI. The victim-buffer proof is bounded at depth
   12, and tracker hold exclusivity is checked only by simulation assertions.
 - The Murphi models do not contain maintenance operations (a line operation
