@@ -1,5 +1,5 @@
 # ============================================================================
-# points.awk : hit counts of the cover points, with the tests that hit them
+# points.awk : cover point hits and the runs that hit them
 # ============================================================================
 # Inputs, in order: the test list, the sources that hold cover properties
 # (named relative to the repository), then the coverage files of the unit runs and of the list lines (each named
