@@ -622,12 +622,12 @@
   task automatic test_maint_race();
     int a = acc_id(0), b = acc_id(1), c = acc_id(2);
     int set = 32 % NUM_SETS;
-    for (int k = 0; k < 24; k++) begin
+    for (int k = 0; k < 32; k++) begin
       bit [45:0] la = line_at(0, set, k % 6);
       int action = (k % 2) ? MAINT_INV : MAINT_CLEAN;
-      int race = (k / 2) % 3;
+      int race = (k / 2) % 4;
       bit [31:0] m = 32'h0000_000F << (4 * (k % 3));
-      string rn = (race == 0) ? "ReqO" : (race == 1) ? "ReqWB" : "ReqS";
+      string rn = (race == 0) ? "ReqO+data" : (race == 1) ? "ReqWB" : (race == 2) ? "ReqS" : "ReqO";
       string what = $sformatf("round %0d: %s racing %s", k, act_name(action), rn);
       int w0;
       ownd(a, la, m);
@@ -644,11 +644,14 @@
           case (race)
             0: ownd(b, la, m | (m << 1));
             1: wb(a, la, m);
-            default: if (SHARERS_EN) share(c, la); else rd(c, la, all_words());
+            2: if (SHARERS_EN) share(c, la); else rd(c, la, all_words());
+            default: own(b, la, m | (m << 1));
           endcase
         end
       join
       wait_idle();
+      // ReqO+data and ReqS bring no new data, so memory holds every word in either order
+      if (race == 0 || race == 2) expect_mem_line(what, la);
       // a clean that raced a ReqWB leaves the line clean, whichever passed first
       if (race == 1) begin
         expect_mem_line(what, la);
@@ -745,8 +748,14 @@
     checks++;
     if (st != 32'hA) fail($sformatf("MAINT_STATUS %08h at the end of the command, done and refused expected", st));
 
+    for (int i = 0; i < 16; i++) expect_mem_line("clean all after refused writes", line_at(i % NS, i % NUM_SETS, 5));
+
     // the next accepted go clears refused and done
     maint_run("invalidate all", MAINT_INV, SCOPE_ALL, 0, 0, 0, 1, 0);
+    for (int i = 0; i < 16; i++) begin
+      expect_mem_line("invalidate all", line_at(i % NS, i % NUM_SETS, 5));
+      expect_unowned("invalidate all", line_at(i % NS, i % NUM_SETS, 5), 1);
+    end
   endtask
 
   task automatic expect_irq_bit(string what, int bit_no, bit want);
@@ -865,6 +874,27 @@
     maint_run("clean all right after reset", MAINT_CLEAN, SCOPE_ALL, 0, 0, 0, 1, 0);
     for (int i = 0; i < 8; i++) rd(a, line_at(i % NS, i % NUM_SETS, 7), all_words());
     wait_idle();
+
+    // an invalidate all from the first cycle after reset, with writes as soon
+    // as the links are up; a quiet clean then leaves every word in memory
+    rst_n = 0;
+    u_net.observe = 0;
+    cycles(2);
+    forget_state();
+    cycles(6);
+    @(negedge clk);
+    rst_n = 1;
+    u_net.observe = 1;
+    fork
+      maint_run("invalidate all right after reset under writes", MAINT_INV, SCOPE_ALL, 0, 0, 0, 0, 0);
+      begin
+        wait_links();
+        for (int i = 0; i < 8; i++) wr(a, line_at(i % NS, i % NUM_SETS, 7), wbit(i + 1));
+      end
+    join
+    wait_idle();
+    maint_run("clean all after the writes", MAINT_CLEAN, SCOPE_ALL, 0, 0, 0, 1, 0);
+    for (int i = 0; i < 8; i++) expect_mem_line("clean all after the writes", line_at(i % NS, i % NUM_SETS, 7));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -969,6 +999,245 @@
     apb_wr(REG_IRQ_STATUS, 32'd1 << IRQ_MAINT_DONE);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // test_race_amo_parked: payload requests parked behind a revoking atomic
+  // ---------------------------------------------------------------------------
+  localparam int PK_AMO   = 0;
+  localparam int PK_ODATA = 1;
+  localparam int PK_WB    = 2;
+  localparam int PK_WT    = 3;
+  localparam int PK_AMO2  = 4;
+  localparam int PK_KINDS = 5;
+
+  function automatic string pk_name(int kind);
+    case (kind)
+      PK_AMO:   return "ReqWT+data";
+      PK_ODATA: return "ReqO+data";
+      PK_WB:    return "owner ReqWB";
+      PK_AMO2:  return "ReqWT+data, behind a second atomic of the requester";
+      default:  return "ReqWT";
+    endcase
+  endfunction
+
+  function automatic bit [63:0] pair_get(bit [45:0] la, int w, bit size);
+    return size ? {sh_get(la, w + 1), sh_get(la, w)} : {32'd0, sh_get(la, w)};
+  endfunction
+
+  // Every round: a owns the atomic's words and one more and has written them,
+  // b's atomic revokes them, and a payload request to the same words arrives
+  // once the RvkO is on the link, so it parks behind the atomic's hold. Three
+  // rounds in four also run a clean or an invalidate of the line, or of all,
+  // at a random offset or, in odd rounds, once the RvkO is on the link while
+  // the owner holds its answer. The final values are computed here.
+  task automatic test_race_amo_parked();
+    int a = acc_id(0), c = acc_id(2);
+    int set = 34 % NUM_SETS;
+    int rounds = 48;
+    void'($value$plusargs("ops=%d", rounds));
+    for (int k = 0; k < rounds; k++) begin
+      bit [45:0] la = line_at(k % NS, set, (k / NS) % 3);
+      int kind = (NUM_ACC < 3) ? PK_WB : k % PK_KINDS;
+      int with_maint = (k / PK_KINDS) % 4;
+      int m_action = (with_maint == 1 || (with_maint == 3 && k % 8 < 4)) ? MAINT_CLEAN : MAINT_INV;
+      int b = (NUM_GPU > 0 && k % 3 == 1) ? gpu_id(k) : acc_id(1);
+      bit size = (k % 5 == 2 || k % 5 == 4) ? AMO_SIZE_64 : AMO_SIZE_32;
+      int w = size ? 2 * ((k / 2) % (WORDS / 2)) : (3 * k) % WORDS;
+      bit [31:0] am = size ? (wbit(w) | wbit(w + 1)) : wbit(w);
+      int wx = (w + 2) % WORDS;
+      bit [31:0] om = am | wbit(wx);
+      bit [2:0] op = 3'(k % 7), op2 = 3'((k + 3) % 7);
+      bit [63:0] opd = {$urandom(), $urandom()}, opd2 = {$urandom(), $urandom()};
+      bit [63:0] cmp, cmp2, want, v0, got;
+      bit [31:0] wt_val = $urandom();
+      bit [31:0] x_want, y_want;
+      int wy = (w + 5) % WORDS;
+      longint unsigned r0;
+      int n = 0;
+      string what = $sformatf("round %0d: %0d-bit atomic parking %s%s%s", k, size ? 64 : 32, pk_name(kind),
+                              (with_maint == 0) ? "" : (m_action == MAINT_CLEAN) ? " with a clean" : " with an invalidate",
+                              (with_maint == 3) ? " of all" : "");
+
+      ownd(a, la, om);
+      fence(a);
+      lwr(a, la, om);
+      wait_idle();
+
+      // expected words after both requests, from the owner's values
+      v0 = pair_get(la, w, size);
+      x_want = sh_get(la, wx);
+      y_want = amo_apply(op2, AMO_SIZE_32, {32'd0, sh_get(la, wy)}, opd2, {32'd0, sh_get(la, wy)}) & 32'hFFFF_FFFF;
+      cmp = (k % 2) ? v0 : ~v0;
+      want = amo_apply(op, size, v0, opd, cmp);
+      cmp2 = (k % 4 < 2) ? want : opd2;
+      case (kind)
+        PK_AMO, PK_AMO2: want = amo_apply(op2, size, want, opd2, cmp2);
+        PK_WT: want = size ? {want[63:32], wt_val} : {32'd0, wt_val};
+        default: ;
+      endcase
+
+      knob_fwd_delay[a] = (with_maint != 0 && k % 2) ? $urandom_range(30, 60) : $urandom_range(0, 60);
+      r0 = n_rvk;
+      mark();
+      fork
+        begin
+          amo(b, la, w, op, size, opd, cmp);
+          if (kind == PK_AMO2) amo(b, la, wy, op2, AMO_SIZE_32, opd2, {32'd0, sh_get(la, wy)});
+        end
+        begin
+          while (n_rvk == r0 && n++ < 4000) @(posedge clk);
+          cycles($urandom_range(0, 30));
+          case (kind)
+            PK_AMO, PK_AMO2: amo(c, la, w, op2, size, opd2, cmp2);
+            PK_ODATA: ownd(c, la, am);
+            PK_WB:    wb(a, la, om);
+            default:  cmd_maker::put_word(c, la, w, wt_val);
+          endcase
+        end
+        begin
+          int n2 = 0;
+          if (with_maint != 0) begin
+            if (k % 2) begin
+              while (n_rvk == r0 && n2++ < 4000) @(posedge clk);
+              cycles($urandom_range(0, 8));
+            end else begin
+              cycles($urandom_range(0, 60));
+            end
+            maint_run(what, m_action, (with_maint == 3) ? SCOPE_ALL : SCOPE_ADDR, la, 0, 0, 0, 0);
+          end
+        end
+      join
+      wait_idle();
+      knob_fwd_delay[a] = 0;
+      checks++;
+      if (n_rvk == r0) fail($sformatf("%s: no RvkO for the atomic", what));
+
+      // only the atomic's RvkO when no command ran: the parked request finds its words unowned
+      if (with_maint == 0) expect_msgs(what, 1, 1, 0);
+
+      // the parked request saw the atomic's result
+      checks++;
+      if (pair_get(la, w, size) != want)
+        fail($sformatf("%s: line %0h word %0d holds %0h, expected %0h", what, la, w, pair_get(la, w, size), want));
+      // a command after the ReqO+data may have revoked it again
+      checks++;
+      if (kind == PK_ODATA) begin
+        for (int i = 0; i < 2; i++)
+          if (am[(w + i) % WORDS] && own_get(la, w + i) != c && !(with_maint != 0 && own_get(la, w + i) < 0))
+            fail($sformatf("%s: line %0h word %0d owned by %0d, the parked ReqO+data's sender is %0d", what, la,
+                           w + i, own_get(la, w + i), c));
+      end else begin
+        for (int i = 0; i < 2; i++)
+          if (am[(w + i) % WORDS] && own_get(la, w + i) >= 0)
+            fail($sformatf("%s: line %0h word %0d still owned by %0d after the atomic", what, la, w + i,
+                           own_get(la, w + i)));
+      end
+      checks++;
+      if (sh_get(la, wx) != x_want)
+        fail($sformatf("%s: line %0h word %0d, not named by the atomic, changed", what, la, wx));
+      checks++;
+      if (kind == PK_AMO2 && sh_get(la, wy) != y_want)
+        fail($sformatf("%s: line %0h word %0d holds %08h after the second atomic, computed %08h", what, la, wy,
+                       sh_get(la, wy), y_want));
+
+      // owners write back, then a quiet clean puts every word in memory
+      for (int i = 0; i < NC; i++) cmd_maker::put(i, CMD_FLUSH, 0, 0);
+      wait_idle();
+      maint_run({what, ", clean after the flush"}, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0, 1, 0);
+      wait_idle();
+      expect_unowned(what, la, 0);
+      expect_mem_line(what, la);
+      got = size ? {mem_peek_word(la, w + 1), mem_peek_word(la, w)} : {32'd0, mem_peek_word(la, w)};
+      checks++;
+      if (got != want)
+        fail($sformatf("%s: memory of line %0h word %0d holds %0h, computed %0h", what, la, w, got, want));
+      rd(acc_id(1), la, all_words());
+      wait_idle();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // test_maint_gpu_acquire: a command meets GPU acquires and MESI sharers
+  // ---------------------------------------------------------------------------
+  // A GPU-written line is shared by both MESI clients and cached by a GPU L1.
+  // An invalidate (every fourth round a clean) by address then races an
+  // acquire and reload by that GPU, and in some rounds a GPU store that sends
+  // Inv to the sharers, a MESI re-read or a MESI write. Rounds without a racing
+  // write check memory as soon as the command is done.
+  task automatic test_maint_gpu_acquire();
+    int set = 35 % NUM_SETS;
+    int wr_lat = g_mem[0].u_mem.wr_lat;
+    if (NUM_GPU < 2 || NUM_MESI < 2 || !SHARERS_EN) begin
+      fail("test needs two GPU and two MESI clients and the sharer directory");
+      return;
+    end
+    for (int k = 0; k < 24; k++) begin
+      bit [45:0] la = line_at(k % NS, set, (k / NS) % 4);
+      int g = gpu_id(k), h = gpu_id(k + 1);
+      int action = (k % 4 == 3) ? MAINT_CLEAN : MAINT_INV;
+      int w = (5 * k) % WORDS;
+      int race = (k / 4) % 3;
+      bit writes = (race == 1) || (k % 2 == 1);
+      string what = $sformatf("round %0d: %s meeting a GPU acquire%s%s", k, act_name(action),
+                              (race == 1) ? " and a MESI write" : (race == 2) ? " and a MESI read" : "",
+                              (k % 2) ? " and a GPU store" : "");
+      bit [31:0] shr;
+
+      wr(h, la, wbit(w) | wbit((w + 7) % WORDS));
+      cmd_maker::put(h, CMD_RELEASE, 0, 0);
+      wait_idle();
+      rd(mesi_id(0), la, wbit(0));
+      rd(mesi_id(1), la, wbit(1));
+      rd(g, la, all_words());
+      wait_idle();
+      shr = shr_get(la);
+      checks++;
+      if (shr != 32'h3) fail($sformatf("%s: sharers %0h before the command", what, shr));
+
+      fork
+        begin
+          cycles($urandom_range(0, 16));
+          maint_run(what, action, SCOPE_ADDR, la, 0, 0, 0, 0);
+        end
+        begin
+          cycles($urandom_range(0, 16));
+          if (k % 2) begin
+            wr(h, la, wbit((w + 3) % WORDS));
+            cmd_maker::put(h, CMD_RELEASE, 0, 0);
+          end
+          cmd_maker::put(g, CMD_ACQUIRE, 0, 0);
+          rd(g, la, all_words());
+        end
+        begin
+          cycles($urandom_range(0, 16));
+          if (race == 1) wr(mesi_id(1), la, wbit((w + 5) % WORDS));
+          if (race == 2) rd(mesi_id(0), la, all_words());
+        end
+      join
+      wait_idle();
+
+      if (!writes) begin
+        expect_mem_line(what, la);
+        checks++;
+        if (action == MAINT_INV && race == 0 && (shr_get(la) != 0 || bel_s.exists(longint'(la))))
+          fail($sformatf("%s: sharers %0h left after an invalidate with no racing ReqS", what, shr_get(la)));
+      end
+
+      // a later acquire must see every write, and memory every word after a quiet clean
+      cmd_maker::put(g, CMD_ACQUIRE, 0, 0);
+      rd(g, la, all_words());
+      for (int i = 0; i < NUM_MESI; i++) cmd_maker::put(mesi_id(i), CMD_FLUSH, 0, 0);
+      wait_idle();
+
+      // on slice 0 the write response comes late, and done must still wait for it
+      if (home_of(la) == 0) g_mem[0].u_mem.wr_lat = 150;
+      maint_run({what, ", clean after the race"}, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0, 1, 0);
+      g_mem[0].u_mem.wr_lat = wr_lat;
+      wait_idle();
+      expect_unowned({what, ", clean after the race"}, la, 0);
+      expect_mem_line({what, ", clean after the race"}, la);
+    end
+  endtask
+
   `SHN_TB_TEST("test_maint_addr",            test_maint_addr)
   `SHN_TB_TEST("test_maint_setway",          test_maint_setway)
   `SHN_TB_TEST("test_maint_all",             test_maint_all)
@@ -983,3 +1252,5 @@
   `SHN_TB_TEST("test_wb_during_fill",        test_wb_during_fill)
   `SHN_TB_TEST("test_evict_shared_mesi",     test_evict_shared_mesi)
   `SHN_TB_TEST("test_wb_dirty_only_written", test_wb_dirty_only_written)
+  `SHN_TB_TEST("test_race_amo_parked",       test_race_amo_parked)
+  `SHN_TB_TEST("test_maint_gpu_acquire",     test_maint_gpu_acquire)

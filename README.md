@@ -185,9 +185,19 @@ found by a probe, with its reason.
   installed poisoned and written back loses its poison. The specification
   does not say what follows an RspErr on a ReqWB: the home keeps the words
   owned while the L1 has dropped the line.
-- An atomic that replays after its revocation commit uses the same pattern
-  as the clean that deadlocked against a parked ReqWB, which is fixed. No test
-  places a payload request behind such an atomic.
+- test_race_amo_parked places a ReqWT+data, a ReqO+data, a ReqWT or the
+  owner's ReqWB behind an atomic that revokes an owned word, with and without
+  a clean or an invalidate, and passes. The random walks still hang on an
+  atomic that has had its RvkO answer or its fill and never completes (main
+  test_maint_walk_random seeds 7 and 54), so the directed orders do not
+  reach that fault.
+- Seed sweeps of test_maint_walk_random (seeds 1 to 60) fail on every build:
+  main 14 and acc 18 with the list's stress switches, big 11 with its list
+  switches. The slice's DAT or RSP output changes a flit that waits for a
+  credit (shn_llc_netport_chk a_dato_hold and a_rspo_hold), which also fails
+  acc test_random with +net_crd_stall=30 alone and no maintenance command,
+  and trackers never complete, on the accelerator-only build too. Sample
+  seeds are in `dv/tests/known_failures.txt`.
 - Tag parity errors are injected only by the slice testbench. The top-level
   tests reach the data array alone through their backdoor.
 - Planted fault 9 (forward and Inv alternation on the FWD output) survives
