@@ -1040,7 +1040,7 @@
       int with_maint = (k / PK_KINDS) % 4;
       int m_action = (with_maint == 1 || (with_maint == 3 && k % 8 < 4)) ? MAINT_CLEAN : MAINT_INV;
       int b = (NUM_GPU > 0 && k % 3 == 1) ? gpu_id(k) : acc_id(1);
-      bit size = (k % 5 == 2 || k % 5 == 4) ? AMO_SIZE_64 : AMO_SIZE_32;
+      bit size = ((k / 3) % 2) ? AMO_SIZE_64 : AMO_SIZE_32;
       int w = size ? 2 * ((k / 2) % (WORDS / 2)) : (3 * k) % WORDS;
       bit [31:0] am = size ? (wbit(w) | wbit(w + 1)) : wbit(w);
       int wx = (w + 2) % WORDS;
