@@ -1007,7 +1007,8 @@
   localparam int PK_WB    = 2;
   localparam int PK_WT    = 3;
   localparam int PK_AMO2  = 4;
-  localparam int PK_KINDS = 5;
+  localparam int PK_WTL   = 5;
+  localparam int PK_KINDS = 6;
 
   function automatic string pk_name(int kind);
     case (kind)
@@ -1015,6 +1016,7 @@
       PK_ODATA: return "ReqO+data";
       PK_WB:    return "owner ReqWB";
       PK_AMO2:  return "ReqWT+data, behind a second atomic of the requester";
+      PK_WTL:   return "ReqWT of the line, then an atomic on the owner's other word";
       default:  return "ReqWT";
     endcase
   endfunction
@@ -1028,15 +1030,18 @@
   // once the RvkO is on the link, so it parks behind the atomic's hold. Three
   // rounds in four also run a clean or an invalidate of the line, or of all,
   // at a random offset or, in odd rounds, once the RvkO is on the link while
-  // the owner holds its answer. The final values are computed here.
+  // the owner holds its answer. In one kind the parked request is a ReqWT of
+  // every word, and a fourth client's atomic on the owner's other word follows
+  // it, so that atomic must not pass the parked ReqWT and revoke on its own.
+  // The final values are computed here.
   task automatic test_race_amo_parked();
-    int a = acc_id(0), c = acc_id(2);
+    int a = acc_id(0), c = acc_id(2), d = acc_id(3);
     int set = 34 % NUM_SETS;
     int rounds = 48;
     void'($value$plusargs("ops=%d", rounds));
     for (int k = 0; k < rounds; k++) begin
       bit [45:0] la = line_at(k % NS, set, (k / NS) % 3);
-      int kind = (NUM_ACC < 3) ? PK_WB : k % PK_KINDS;
+      int kind = (NUM_ACC < 3) ? PK_WB : (NUM_ACC < 4 && k % PK_KINDS == PK_WTL) ? PK_WT : k % PK_KINDS;
       int with_maint = (k / PK_KINDS) % 4;
       int m_action = (with_maint == 1 || (with_maint == 3 && k % 8 < 4)) ? MAINT_CLEAN : MAINT_INV;
       int b = (NUM_GPU > 0 && k % 3 == 1) ? gpu_id(k) : acc_id(1);
@@ -1051,6 +1056,8 @@
       bit [31:0] wt_val = $urandom();
       bit [31:0] x_want, y_want;
       int wy = (w + 5) % WORDS;
+      cmd_t line_wr = cmd_new(CMD_WRITE, la, all_words());
+      bit [63:0] x_amo;
       longint unsigned r0;
       int n = 0;
       string what = $sformatf("round %0d: %0d-bit atomic parking %s%s%s", k, size ? 64 : 32, pk_name(kind),
@@ -1072,8 +1079,12 @@
       case (kind)
         PK_AMO, PK_AMO2: want = amo_apply(op2, size, want, opd2, cmp2);
         PK_WT: want = size ? {want[63:32], wt_val} : {32'd0, wt_val};
+        PK_WTL: want = size ? {line_wr.data[w + 1], line_wr.data[w]} : {32'd0, line_wr.data[w]};
         default: ;
       endcase
+
+      // the atomic on wx comes after the line write, or before it and is overwritten
+      x_amo = amo_apply(op, AMO_SIZE_32, {32'd0, line_wr.data[wx]}, opd2, {32'd0, line_wr.data[wx]});
 
       knob_fwd_delay[a] = (with_maint != 0 && k % 2) ? $urandom_range(30, 60) : $urandom_range(0, 60);
       r0 = n_rvk;
@@ -1090,6 +1101,11 @@
             PK_AMO, PK_AMO2: amo(c, la, w, op2, size, opd2, cmp2);
             PK_ODATA: ownd(c, la, am);
             PK_WB:    wb(a, la, om);
+            PK_WTL: begin
+              cmd_q[c].push_back(line_wr);
+              cycles($urandom_range(2, 20));
+              amo(d, la, wx, op, AMO_SIZE_32, opd2, {32'd0, line_wr.data[wx]});
+            end
             default:  cmd_maker::put_word(c, la, w, wt_val);
           endcase
         end
@@ -1112,7 +1128,7 @@
       if (n_rvk == r0) fail($sformatf("%s: no RvkO for the atomic", what));
 
       // only the atomic's RvkO when no command ran: the parked request finds its words unowned
-      if (with_maint == 0) expect_msgs(what, 1, 1, 0);
+      if (with_maint == 0) expect_msgs(what, (kind == PK_WTL) ? 2 : 1, (kind == PK_WTL) ? 2 : 1, 0);
 
       // the parked request saw the atomic's result
       checks++;
@@ -1132,8 +1148,13 @@
                            own_get(la, w + i)));
       end
       checks++;
-      if (sh_get(la, wx) != x_want)
+      if (kind == PK_WTL) begin
+        if (sh_get(la, wx) != line_wr.data[wx] && sh_get(la, wx) != x_amo[31:0])
+          fail($sformatf("%s: line %0h word %0d holds %08h, the line write %08h or the atomic after it %08h expected",
+                         what, la, wx, sh_get(la, wx), line_wr.data[wx], x_amo[31:0]));
+      end else if (sh_get(la, wx) != x_want) begin
         fail($sformatf("%s: line %0h word %0d, not named by the atomic, changed", what, la, wx));
+      end
       checks++;
       if (kind == PK_AMO2 && sh_get(la, wy) != y_want)
         fail($sformatf("%s: line %0h word %0d holds %08h after the second atomic, computed %08h", what, la, wy,

@@ -185,12 +185,14 @@ found by a probe, with its reason.
   installed poisoned and written back loses its poison. The specification
   does not say what follows an RspErr on a ReqWB: the home keeps the words
   owned while the L1 has dropped the line.
-- test_race_amo_parked places a ReqWT+data, a ReqO+data, a ReqWT or the
-  owner's ReqWB behind an atomic that revokes an owned word, with and without
-  a clean or an invalidate, and passes. The random walks still hang on an
-  atomic that has had its RvkO answer or its fill and never completes (main
-  test_maint_walk_random seeds 7 and 54), so the directed orders do not
-  reach that fault.
+- An atomic that revokes an owned word can hang after its RvkO answer.
+  test_race_amo_parked places a ReqWT+data, a ReqO+data, a ReqWT or the
+  owner's ReqWB behind such an atomic, with and without a clean or an
+  invalidate, and passes on its list seed. With seed 2 a ReqWT of the whole
+  line waits behind one atomic, a second atomic on the owner's other word
+  passes and is answered, and neither completes while an invalidate all
+  runs. The random walks hang the same way (main test_maint_walk_random
+  seed 7), and an atomic miss hangs after its fill read (seed 54).
 - Seed sweeps of test_maint_walk_random (seeds 1 to 60) fail on every build:
   main 14 and acc 18 with the list's stress switches, big 11 with its list
   switches. The slice's DAT or RSP output changes a flit that waits for a
