@@ -188,11 +188,12 @@ found by a probe, with its reason.
 - An atomic that revokes an owned word can hang after its RvkO answer.
   test_race_amo_parked places a ReqWT+data, a ReqO+data, a ReqWT or the
   owner's ReqWB behind such an atomic, with and without a clean or an
-  invalidate, and passes on its list seed. With seed 2 a ReqWT of the whole
-  line waits behind one atomic, a second atomic on the owner's other word
-  passes and is answered, and neither completes while an invalidate all
-  runs. The random walks hang the same way (main test_maint_walk_random
-  seed 7), and an atomic miss hangs after its fill read (seed 54).
+  invalidate, and passes on its list seed. With seed 36 a ReqWT of the whole
+  line waits behind one atomic, a younger atomic on the owner's other word
+  passes it and is answered, and neither completes, with no maintenance
+  command running. The random walks hang in a similar way (main
+  test_maint_walk_random seed 7), and an atomic miss hangs after its fill
+  read (seed 54).
 - Seed sweeps of test_maint_walk_random (seeds 1 to 60) fail on every build:
   main 14 and acc 18 with the list's stress switches, big 11 with its list
   switches. The slice's DAT or RSP output changes a flit that waits for a
