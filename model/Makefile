@@ -19,9 +19,21 @@ LDLIBS      = -lpthread
 # ----------------------------------------------------------------------------
 
 # msg_a: MESI, accelerator, GPU. msg_b: MESI, accelerator, owning accelerator.
-RUNS = msg_a msg_b pipe
+# msg_clean_* and msg_inval_*: the same mixes with a maintenance agent, no second
+# request behind ReqS and no eviction. pipe: tag pipeline with line operations.
+RUNS     = msg_a msg_b msg_clean_a msg_clean_b msg_inval_a msg_inval_b pipe
 
-.PHONY: all clean $(RUNS)
+# Pipeline variants that must fail: a clean's replay that waits for holds, and a
+# clean whose line hold turns into a parked hold when its writeback pass parks.
+VARIANTS = pipe_replay_waits pipe_park_release
+
+MIX_B    = -e "s/^  KIND_2      : K_GPU;/  KIND_2      : K_OWNER;/"
+NO_2ND   = -e "s/^  SECOND_REQ  : 1;/  SECOND_REQ  : 0;/"
+NO_EVICT = -e "s/^  EVICT       : 1;/  EVICT       : 0;/"
+CLEAN    = -e "s/^  MAINT       : 0;/  MAINT       : 1;/"
+INVAL    = -e "s/^  MAINT       : 0;/  MAINT       : 2;/"
+
+.PHONY: all variants clean $(RUNS) $(VARIANTS)
 
 all: $(RUNS)
 
@@ -32,11 +44,35 @@ $(BUILD)/msg_a.m: shn_msg.m | $(BUILD)
 	cp $< $@
 
 $(BUILD)/msg_b.m: shn_msg.m | $(BUILD)
-	sed -e "s/^  KIND_2      : K_GPU;/  KIND_2      : K_OWNER;/" -e "s/^  SECOND_REQ  : 1;/  SECOND_REQ  : 0;/" $< > $@
+	sed $(MIX_B) $(NO_2ND) $< > $@
 	grep -q "^  KIND_2      : K_OWNER;" $@
+
+$(BUILD)/msg_clean_a.m: shn_msg.m | $(BUILD)
+	sed $(CLEAN) $(NO_2ND) $(NO_EVICT) $< > $@
+	grep -q "^  MAINT       : 1;" $@
+
+$(BUILD)/msg_clean_b.m: shn_msg.m | $(BUILD)
+	sed $(MIX_B) $(CLEAN) $(NO_2ND) $(NO_EVICT) $< > $@
+	grep -q "^  MAINT       : 1;" $@
+
+$(BUILD)/msg_inval_a.m: shn_msg.m | $(BUILD)
+	sed $(INVAL) $(NO_2ND) $(NO_EVICT) $< > $@
+	grep -q "^  MAINT       : 2;" $@
+
+$(BUILD)/msg_inval_b.m: shn_msg.m | $(BUILD)
+	sed $(MIX_B) $(INVAL) $(NO_2ND) $(NO_EVICT) $< > $@
+	grep -q "^  MAINT       : 2;" $@
 
 $(BUILD)/pipe.m: shn_pipe.m | $(BUILD)
 	cp $< $@
+
+$(BUILD)/pipe_replay_waits.m: shn_pipe.m | $(BUILD)
+	sed -e "s/^  REPLAY_WAITS : 0;/  REPLAY_WAITS : 1;/" $< > $@
+	grep -q "^  REPLAY_WAITS : 1;" $@
+
+$(BUILD)/pipe_park_release.m: shn_pipe.m | $(BUILD)
+	sed -e "s/^  PARK_RELEASE : 0;/  PARK_RELEASE : 1;/" $< > $@
+	grep -q "^  PARK_RELEASE : 1;" $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
@@ -51,6 +87,17 @@ $(RUNS): %: $(BUILD)/%.bin
 	  grep -E 'error\(s\) found|No error found|states, .* rules fired' $(BUILD)/$@.log | sort -u; \
 	  tail -1 $(BUILD)/$@.time | awk '{printf "\twall %.0f s, cpu %.0f s\n", $$1, $$2 + $$3}'; \
 	  if [ $$status -ne 0 ]; then echo "$@ failed, trace in $(BUILD)/$@.log"; exit 1; fi
+
+# A variant passes only when its verifier reports an error.
+$(VARIANTS): %: $(BUILD)/%.bin
+	@echo "== $@"
+	@/usr/bin/time -o $(BUILD)/$@.time -f "%e %U %S" $< > $(BUILD)/$@.log 2>&1; status=$$?; \
+	  grep -E -A2 'error trace for the error' $(BUILD)/$@.log | tail -1; \
+	  grep -E 'error\(s\) found|No error found|states, .* rules fired' $(BUILD)/$@.log | sort -u; \
+	  tail -1 $(BUILD)/$@.time | awk '{printf "\twall %.0f s, cpu %.0f s\n", $$1, $$2 + $$3}'; \
+	  if [ $$status -eq 0 ]; then echo "$@ found no error"; exit 1; fi
+
+variants: $(VARIANTS)
 
 clean:
 	rm -rf $(BUILD)

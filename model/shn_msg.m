@@ -23,9 +23,20 @@ const
   -- an accelerator may send a part-line write behind its own ReqS
   SECOND_REQ  : 1;
 
+  -- a GPU client sends ReqWT+data
+  ATOMIC      : 1;
+
+  -- a maintenance agent works on the line at any time: 0 none, 1 clean, 2 invalidate,
+  -- 3 both
+  MAINT       : 0;
+  -- the home evicts the line when no tracker is busy
+  EVICT       : 1;
+
   -- trackers: general slot 0, general slot 1, writeback, per client, then eviction
-  NUM_TRK     : 3 * NUM_CLIENTS + 1;
+  -- and maintenance
+  NUM_TRK     : 3 * NUM_CLIENTS + 2;
   TRK_EVICT   : 3 * NUM_CLIENTS;
+  TRK_MNT     : 3 * NUM_CLIENTS + 1;
 
 type
   cid    : 0..NUM_CLIENTS-1;
@@ -37,11 +48,13 @@ type
   mask_t : array [wid] of boolean;
   data_t : array [wid] of value;
 
-  op_t   : enum { OP_V, OP_S, OP_WT, OP_AT, OP_O, OP_OD, OP_WB, OP_EVICT };
+  op_t   : enum { OP_V, OP_S, OP_WT, OP_AT, OP_O, OP_OD, OP_WB, OP_EVICT, OP_CLEAN,
+                  OP_INVAL };
   fwd_t  : enum { F_REQV, F_REQO, F_REQOD, F_REQS, F_RVKO, F_INV };
   ans_t  : enum { A_DATA, A_FWDACK, A_INVACK, A_NOTOWNER };
   rsp_t  : enum { R_V, R_S, R_O, R_OD, R_WT, R_AT, R_WB, R_ERR };
-  tst_t  : enum { T_PARK, T_REPLAY, T_WAIT, T_FILL };
+  -- T_AGAIN: a clean after its revocation commit, T_WRITE: waiting for the B response
+  tst_t  : enum { T_PARK, T_REPLAY, T_WAIT, T_FILL, T_AGAIN, T_WRITE };
   cst_t  : enum { C_I, C_S, C_O };
 
   -- client request, undefined when the slot is free
@@ -77,6 +90,7 @@ type
     want   : array [cid] of fwd_t;
     buf    : data_t;
     keeper : cid;
+    vbuf   : data_t;
   end;
 
   fmsg_t : record
@@ -114,6 +128,7 @@ var
   valid  : boolean;
   owner  : array [wid] of cid;
   arr    : data_t;
+  dirty  : boolean;
   shr    : array [cid] of boolean;
   mem    : data_t;
 
@@ -328,6 +343,15 @@ begin
   undefine trk[t];
 end;
 
+-- Only runs with maintenance read the dirty bit, so other runs leave it undefined
+-- and keep their state count.
+procedure mark_dirty();
+begin
+  if MAINT != 0 then
+    dirty := true;
+  endif;
+end;
+
 -- merge revoked or forwarded data into the array; the words become unowned
 procedure take_answers(t : tid);
 begin
@@ -335,6 +359,7 @@ begin
     if !isundefined(trk[t].buf[w]) then
       arr[w] := trk[t].buf[w];
       undefine owner[w];
+      mark_dirty();
     endif;
   endfor;
 end;
@@ -344,6 +369,129 @@ begin
   for c : cid do
     shr[c] := false;
   endfor;
+end;
+
+procedure maint_done(t : tid);
+begin
+  if trk[t].op = OP_CLEAN then
+    assert valid "clean drops the line";
+    assert !dirty "clean leaves the line dirty";
+    for w : wid do
+      assert !owned(w) "clean leaves an owned word";
+      assert arr[w] = latest[w] "clean leaves a stale word in the array";
+      assert mem[w] = latest[w] "clean leaves memory stale";
+    endfor;
+  else
+    assert !valid "invalidate leaves the line valid";
+    for w : wid do
+      assert !owned(w) "invalidate leaves an owned word";
+      assert mem[w] = latest[w] "invalidate loses a write";
+    endfor;
+    for c : cid do
+      assert !shr[c] "invalidate leaves a sharer bit";
+      for w : wid do
+        assert cl[c].st[w] = C_I "invalidate leaves a client copy";
+      endfor;
+    endfor;
+  endif;
+  release(t);
+end;
+
+-- the victim buffer goes to memory, and the line stays held until the B response
+procedure write_back(t : tid);
+begin
+  for w : wid do
+    assert !isundefined(trk[t].vbuf[w]) "owned word written back without its answer";
+  endfor;
+  mem := trk[t].vbuf;
+  undefine trk[t].vbuf;
+  undefine trk[t].buf;
+  trk[t].st := T_WRITE;
+end;
+
+-- acting pass of a line operation, and the replay of a clean after its revocation
+procedure maint(t : tid);
+var need : boolean;
+begin
+  if !valid then
+    release(t);
+    return;
+  endif;
+  hold_all(t);
+
+  if trk[t].op = OP_CLEAN then
+    if exists w : wid do owned(w) endexists then
+      for w : wid do
+        if owned(w) then
+          send_fwd(t, owner[w], F_RVKO, w);
+        endif;
+      endfor;
+      trk[t].st := T_WAIT;
+    elsif dirty then
+      -- tag written clean with state and sharers kept
+      for w : wid do
+        trk[t].vbuf[w] := rd(w);
+      endfor;
+      dirty := false;
+      write_back(t);
+    else
+      maint_done(t);
+    endif;
+    return;
+  endif;
+
+  -- invalidate: tag written I, then the eviction path of a victim
+  need := dirty | exists w : wid do owned(w) endexists;
+  for w : wid do
+    if need & !owned(w) then
+      trk[t].vbuf[w] := rd(w);
+    endif;
+    if owned(w) then
+      send_fwd(t, owner[w], F_RVKO, w);
+    endif;
+  endfor;
+  for c : cid do
+    if shr[c] then
+      send_fwd(t, c, F_INV, 0);
+    endif;
+  endfor;
+  valid := false;
+  undefine arr;
+  undefine dirty;
+  clear_sharers();
+  if exists c : cid do !isundefined(trk[t].want[c]) endexists then
+    trk[t].st := T_WAIT;
+  elsif need then
+    write_back(t);
+  else
+    maint_done(t);
+  endif;
+end;
+
+-- every answer in: a clean writes them into the array and replays, an invalidate
+-- merges them in the victim buffer and writes the line back
+procedure maint_commit(t : tid);
+var need : boolean;
+begin
+  if trk[t].op = OP_CLEAN then
+    take_answers(t);
+    undefine trk[t].buf;
+    trk[t].st := T_AGAIN;
+    return;
+  endif;
+  for w : wid do
+    if owned(w) then
+      assert !isundefined(trk[t].buf[w]) "revoked word without an answer";
+      trk[t].vbuf[w] := trk[t].buf[w];
+      undefine owner[w];
+    endif;
+  endfor;
+  need := exists w : wid do !isundefined(trk[t].vbuf[w]) endexists;
+  if need then
+    write_back(t);
+  else
+    maint_done(t);
+  endif;
 end;
 
 -- final state and response, at the pipeline pass or at the commit pass
@@ -384,6 +532,7 @@ begin
   case OP_WT:
     take_answers(t);
     clear_sharers();
+    mark_dirty();
     for w : wid do
       if m[w] then
         arr[w] := trk[t].pay[w];
@@ -395,6 +544,7 @@ begin
   case OP_AT:
     take_answers(t);
     clear_sharers();
+    mark_dirty();
     for w : wid do
       if m[w] then
         d[w] := rd(w);
@@ -437,6 +587,7 @@ begin
     endfor;
     valid := false;
     undefine arr;
+    undefine dirty;
     clear_sharers();
 
   else
@@ -460,6 +611,11 @@ begin
   src := src_of(t);
   m := trk[t].mask;
   undefine d;
+
+  if trk[t].op = OP_CLEAN | trk[t].op = OP_INVAL then
+    maint(t);
+    return;
+  endif;
 
   if trk[t].op = OP_EVICT then
     hold_all(t);
@@ -580,6 +736,7 @@ begin
           assert trk[t].pay[w] = latest[w] "writeback data is stale";
           arr[w] := trk[t].pay[w];
           undefine owner[w];
+          mark_dirty();
         endif;
       endif;
     endfor;
@@ -600,7 +757,7 @@ begin
     all[w] := true;
   endfor;
   switch trk[t].op
-  case OP_S, OP_EVICT:
+  case OP_S, OP_EVICT, OP_CLEAN, OP_INVAL:
     return all;
   case OP_WB:
     return trk[t].mask;
@@ -793,6 +950,7 @@ begin
   undefine rsp;
   undefine owner;
   undefine arr;
+  undefine dirty;
   for c : cid do
     for w : wid do
       cl[c].st[w] := C_I;
@@ -829,7 +987,7 @@ ruleset c : cid; m : mcode do
   end;
 
   rule "ReqWT+data"
-    kind(c) = K_GPU & gen_free(c) & writes < NUM_WRITES & m != 3
+    ATOMIC = 1 & kind(c) = K_GPU & gen_free(c) & writes < NUM_WRITES & m != 3
   ==>
   begin
     issue(c, 0, OP_AT, m);
@@ -920,7 +1078,7 @@ endruleset;
 -- ----------------------------------------------------------------------------
 
 rule "evict the line"
-  valid & (forall t : tid do !busy(t) endforall)
+  EVICT = 1 & valid & (forall t : tid do !busy(t) endforall)
 ==>
 var all : mask_t;
 begin
@@ -947,6 +1105,9 @@ ruleset t : tid do
   begin
     valid := true;
     arr := mem;
+    if MAINT != 0 then
+      dirty := false;
+    endif;
     clear_sharers();
     undefine trk[t].st;
     decide(t);
@@ -958,7 +1119,11 @@ ruleset t : tid do
   ==>
   begin
     undefine trk[t].st;
-    commit(t);
+    if trk[t].op = OP_CLEAN | trk[t].op = OP_INVAL then
+      maint_commit(t);
+    else
+      commit(t);
+    endif;
   end;
 
 endruleset;
@@ -992,6 +1157,40 @@ ruleset t : tid; c : cid do
     undefine ans[t][c];
   end;
 endruleset;
+
+-- ----------------------------------------------------------------------------
+-- Maintenance agent
+-- ----------------------------------------------------------------------------
+
+ruleset inval : boolean do
+  rule "maintenance line operation"
+    (inval ? MAINT >= 2 : MAINT % 2 = 1) & !busy(TRK_MNT)
+  ==>
+  var all : mask_t;
+  begin
+    for w : wid do
+      all[w] := true;
+    endfor;
+    start(TRK_MNT, (inval ? OP_INVAL : OP_CLEAN), all);
+    pass(TRK_MNT);
+  end;
+endruleset;
+
+-- the clean keeps its line hold, so its replay waits for nobody
+rule "clean replays after its revocation"
+  busy(TRK_MNT) & trk[TRK_MNT].st = T_AGAIN
+==>
+begin
+  undefine trk[TRK_MNT].st;
+  maint(TRK_MNT);
+end;
+
+rule "B response of a maintenance write"
+  busy(TRK_MNT) & trk[TRK_MNT].st = T_WRITE
+==>
+begin
+  maint_done(TRK_MNT);
+end;
 
 -- ----------------------------------------------------------------------------
 -- Client message handlers
@@ -1146,6 +1345,9 @@ invariant "S and O copies hold the latest value"
 
 invariant "sharers and owned words never together"
   (exists c : cid do shr[c] endexists) -> (forall w : wid do !owned(w) endforall);
+
+invariant "a clean line equals memory"
+  (MAINT != 0 & valid) -> (!dirty -> forall w : wid do !owned(w) -> arr[w] = mem[w] endforall);
 
 invariant "quiescent line holds every write"
   quiet() ->

@@ -12,6 +12,13 @@ const
   NUM_WORDS : 2;
   NUM_TRK   : 2;
 
+  -- 1 turns on line operations (clean and invalidate)
+  MAINT        : 1;
+  -- 1 lets a clean's replay after its revocation wait for holds like any replay
+  REPLAY_WAITS : 0;
+  -- 1 turns a clean's line hold into a parked hold when its writeback pass parks
+  PARK_RELEASE : 0;
+
 type
   -- Lines and words are only compared for equality. As scalarsets they let
   -- rumur keep one state per renaming of them.
@@ -23,8 +30,8 @@ type
   qcnt   : 0..NUM_TRK;
   mask_t : array [wid] of boolean;
 
-  -- RD: ReqV or atomic, OW: ReqO, WB: ReqWB
-  op_t   : enum { RD, OW, WB };
+  -- RD: ReqV or atomic, OW: ReqO, WB: ReqWB, MC: clean, MI: invalidate
+  op_t   : enum { RD, OW, WB, MC, MI };
   kst_t  : enum { K_NEW, K_PIPE, K_PARK, K_REPLAY, K_WAIT, K_READY };
   pass_t : enum { P_REQ, P_COMMIT, P_INSTALL };
 
@@ -50,6 +57,15 @@ type
     age   : qcnt;
     miss  : boolean;
     again : mask_t;
+    -- line operation past its acting pass, holding its line and way
+    acted : boolean;
+    -- clean after its revocation commit
+    again_mc : boolean;
+    -- line operation parked for a victim buffer, and the hold it keeps meanwhile
+    vbwait : boolean;
+    phold  : boolean;
+    -- line operation waiting for the B response of its write
+    bwait  : boolean;
   end;
 
   -- pipeline registers, t undefined for a bubble
@@ -135,14 +151,32 @@ begin
   return m;
 end;
 
--- a tracker acting on its words: past T3 and not yet released
+function is_mnt(u : tid) : boolean;
+begin
+  return trk[u].op = MC | trk[u].op = MI;
+end;
+
+-- a tracker acting on its words: past T3 and not yet released. A line operation
+-- acts from its acting pass to its completion, replays and parks included.
 function active(u : tid) : boolean;
 begin
   if !busy(u) then
     return false;
   endif;
+  if trk[u].acted & !trk[u].phold then
+    return true;
+  endif;
   return trk[u].st = K_WAIT | trk[u].st = K_READY
          | (trk[u].st = K_PIPE & trk[u].pass != P_REQ);
+end;
+
+-- the way of a line operation is kept from victim choice until it completes
+function keeps(u : tid; t : tid; v : way_t) : boolean;
+begin
+  if u = t | !busy(u) then
+    return false;
+  endif;
+  return trk[u].acted & trk[u].way = v;
 end;
 
 function parked(u : tid) : boolean;
@@ -237,7 +271,7 @@ begin
         trk[u].age := trk[u].age - 1;
       endif;
       trk[u].dep[t] := false;
-      if trk[u].st = K_PARK & (forall v : tid do !trk[u].dep[v] endforall) then
+      if trk[u].st = K_PARK & !trk[u].vbwait & (forall v : tid do !trk[u].dep[v] endforall) then
         trk[u].st := K_REPLAY;
       endif;
     endif;
@@ -291,6 +325,18 @@ begin
     return;
   endif;
 
+  -- a clean that kept its line hold after its revocation waits for nobody
+  if trk[t].again_mc & REPLAY_WAITS = 0 then
+    for v : way_t do
+      if !isundefined(r[v].tag) then
+        if r[v].tag = trk[t].line then
+          out.hit := v;
+        endif;
+      endif;
+    endfor;
+    return;
+  endif;
+
   l := trk[t].line;
   hit := false;
   for v : way_t do
@@ -317,13 +363,13 @@ begin
     endif;
   endfor;
 
-  if hit | trk[t].op = WB then
+  if hit | trk[t].op = WB | is_mnt(t) then
     return;
   endif;
 
   -- victim: invalid, then unheld without owned words, then unheld
   for v : way_t do
-    held[v] := false;
+    held[v] := exists u : tid do keeps(u, t, v) endexists;
     if !isundefined(r[v].tag) then
       for u : tid do
         if blocks(u, t, r[v].tag, all_words()) then
@@ -334,7 +380,7 @@ begin
   endfor;
 
   for v : way_t do
-    cand[v] := isundefined(r[v].tag);
+    cand[v] := isundefined(r[v].tag) & !held[v];
   endfor;
   any := exists v : way_t do cand[v] endexists;
   if !any then
@@ -354,9 +400,14 @@ begin
     -- no free way: wait for the holders of the set
     for v : way_t do
       for u : tid do
-        if blocks(u, t, r[v].tag, all_words()) then
+        if keeps(u, t, v) then
           out.dep[u] := true;
           out.park := true;
+        elsif !isundefined(r[v].tag) then
+          if blocks(u, t, r[v].tag, all_words()) then
+            out.dep[u] := true;
+            out.park := true;
+          endif;
         endif;
       endfor;
     endfor;
@@ -392,7 +443,121 @@ begin
   release(t);
 end;
 
-procedure t3_request(t : tid);
+-- ----------------------------------------------------------------------------
+-- T3: line operations
+-- ----------------------------------------------------------------------------
+
+procedure mnt_done(t : tid);
+var l : lid;
+begin
+  l := trk[t].line;
+  for v : way_t do
+    if !isundefined(row[v].tag) then
+      if row[v].tag = l then
+        assert trk[t].op = MC "invalidate leaves its line valid";
+        assert !row[v].fill & none(row[v].own) "clean leaves an owned word";
+      endif;
+    endif;
+  endfor;
+  if trk[t].op = MC then
+    assert exists v : way_t do !isundefined(row[v].tag) & row[v].tag = l endexists
+      "clean drops its line";
+  endif;
+  done(t);
+end;
+
+-- a write to memory needs a victim buffer, and the line stays held until its B response
+procedure mnt_write(t : tid; vbfull : boolean);
+begin
+  trk[t].hold := all_words();
+  if vbfull then
+    trk[t].st := K_PARK;
+    trk[t].vbwait := true;
+    trk[t].phold := (PARK_RELEASE = 1);
+  else
+    trk[t].st := K_WAIT;
+    trk[t].bwait := true;
+  endif;
+end;
+
+procedure t3_maint(t : tid; vbfull : boolean; dirty : boolean);
+var v    : way_t;
+    l    : lid;
+    need : boolean;
+begin
+  l := trk[t].line;
+  trk[t].phold := false;
+
+  if p3.park then
+    trk[t].dep := p3.dep;
+    trk[t].hold := all_words();
+    trk[t].st := K_PARK;
+    return;
+  endif;
+
+  if isundefined(p3.hit) then
+    assert !trk[t].acted "line operation lost its line";
+    release(t);
+    return;
+  endif;
+  v := p3.hit;
+  if p3.view[v].fill then
+    -- acts after the install pass
+    assert !trk[t].acted "line operation finds its line being filled";
+    trk[t].hold := all_words();
+    trk[t].st := K_REPLAY;
+    return;
+  endif;
+
+  assert row[v].tag = l "hit way holds another line";
+  for u : tid do
+    if u != t & active(u) then
+      assert !holds(u, l, all_words()) "line operation acts on a line another tracker holds";
+    endif;
+  endfor;
+
+  -- a write that finds no victim buffer parks before it acts
+  if trk[t].op = MI then
+    need := dirty | !none(row[v].own);
+  else
+    need := dirty & none(row[v].own);
+  endif;
+  if !trk[t].acted & vbfull & need then
+    mnt_write(t, true);
+    return;
+  endif;
+
+  if !trk[t].acted then
+    order(t, l, all_words());
+    trk[t].acted := true;
+    trk[t].way := v;
+  endif;
+
+  if trk[t].op = MI then
+    -- tag written I, then the eviction path of a victim
+    undefine row[v];
+    row[v].fill := false;
+    row[v].own := no_words();
+    if need then
+      mnt_write(t, false);
+    else
+      trk[t].hold := all_words();
+      mnt_done(t);
+    endif;
+    return;
+  endif;
+
+  if !none(row[v].own) then
+    assert !trk[t].again_mc "clean finds owned words after its revocation";
+    wait_for_answers(t, all_words());
+  elsif trk[t].again_mc | dirty then
+    mnt_write(t, vbfull);
+  else
+    mnt_done(t);
+  endif;
+end;
+
+procedure t3_request(t : tid; vbfull : boolean; dirty : boolean);
 var r    : row_t;
     v    : way_t;
     l    : lid;
@@ -400,6 +565,11 @@ var r    : row_t;
     mine : mask_t;
     foot : mask_t;
 begin
+  if is_mnt(t) then
+    t3_maint(t, vbfull, dirty);
+    return;
+  endif;
+
   r := p3.view;
   l := trk[t].line;
   m := trk[t].mask;
@@ -532,6 +702,15 @@ begin
         row[v].own[w] := true;
       endif;
     endfor;
+  case MC:
+    -- revoked words written into the array, then the line is written back by a replay
+    row[v].own := no_words();
+    trk[t].again_mc := true;
+    trk[t].hold := all_words();
+    trk[t].st := K_REPLAY;
+    return;
+  else
+    error "commit pass of an unexpected request";
   endswitch;
   done(t);
 end;
@@ -555,9 +734,10 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Issue: passes, then replay, then new requests, oldest first in each
+-- Issue
 -- ----------------------------------------------------------------------------
 
+-- line operations form their own class, with the same order inside it
 function eligible(t : tid; s : kst_t) : boolean;
 begin
   if !busy(t) then
@@ -567,40 +747,65 @@ begin
     return false;
   endif;
   return forall u : tid do
-    (busy(u) & u != t & trk[u].st = s) -> trk[u].age > trk[t].age
+    (busy(u) & u != t & trk[u].st = s & is_mnt(u) = is_mnt(t)) -> trk[u].age > trk[t].age
   endforall;
 end;
 
-procedure issue(var out : t1_t);
-var pick : boolean;
+function candidate(t : tid) : boolean;
+begin
+  if !busy(t) then
+    return false;
+  endif;
+  return trk[t].st = K_READY | trk[t].st = K_REPLAY | trk[t].st = K_NEW;
+end;
+
+function class_waits(mnt : boolean) : boolean;
+begin
+  return exists t : tid do candidate(t) & is_mnt(t) = mnt endexists;
+end;
+
+procedure pick(var out : t1_t; var got : boolean; mnt : boolean);
+begin
+  for t : tid do
+    if eligible(t, K_READY) & is_mnt(t) = mnt & !got then
+      out.t := t;
+      got := true;
+      trk[t].pass := (trk[t].miss ? P_INSTALL : P_COMMIT);
+    endif;
+  endfor;
+  for t : tid do
+    if eligible(t, K_REPLAY) & is_mnt(t) = mnt & !got then
+      out.t := t;
+      got := true;
+      trk[t].pass := P_REQ;
+    endif;
+  endfor;
+  for t : tid do
+    if eligible(t, K_NEW) & is_mnt(t) = mnt & !got then
+      out.t := t;
+      got := true;
+      trk[t].pass := P_REQ;
+    endif;
+  endfor;
+end;
+
+-- Issue: passes, then replay, then new requests, oldest first in each, and line
+-- operations last. With force set a line operation goes first, which stands for
+-- the MAINT_STARVE counter at any count.
+procedure issue(var out : t1_t; force : boolean);
+var got : boolean;
 begin
   undefine out;
   if issued then
     return;
   endif;
-  pick := false;
-  for t : tid do
-    if eligible(t, K_READY) & !pick then
-      out.t := t;
-      pick := true;
-      trk[t].pass := (trk[t].miss ? P_INSTALL : P_COMMIT);
-    endif;
-  endfor;
-  for t : tid do
-    if eligible(t, K_REPLAY) & !pick then
-      out.t := t;
-      pick := true;
-      trk[t].pass := P_REQ;
-    endif;
-  endfor;
-  for t : tid do
-    if eligible(t, K_NEW) & !pick then
-      out.t := t;
-      pick := true;
-      trk[t].pass := P_REQ;
-    endif;
-  endfor;
-  if pick then
+  got := false;
+  if force then
+    pick(out, got, true);
+  endif;
+  pick(out, got, false);
+  pick(out, got, true);
+  if got then
     trk[out.t].st := K_PIPE;
   endif;
 end;
@@ -637,8 +842,20 @@ end;
 -- Clock
 -- ----------------------------------------------------------------------------
 
+function maint_at_t3() : boolean;
+begin
+  if isundefined(p3.t) then
+    return false;
+  endif;
+  return is_mnt(p3.t) & trk[p3.t].pass = P_REQ;
+end;
+
+-- stall: issue stops for a cycle (S1), only while a line operation is in a tracker
+ruleset force : boolean; stall : boolean; vbfull : boolean; dirty : boolean do
 rule "clock"
-  true
+  (force -> class_waits(true) & class_waits(false))
+  & (stall -> exists u : tid do busy(u) & is_mnt(u) endexists)
+  & (vbfull | dirty -> maint_at_t3())
 ==>
 var n2    : t2_t;
     n3    : t3_t;
@@ -666,7 +883,7 @@ begin
   if wrote then
     t := p3.t;
     switch trk[t].pass
-    case P_REQ:     t3_request(t);
+    case P_REQ:     t3_request(t, vbfull, dirty);
     case P_COMMIT:  t3_commit(t);
     case P_INSTALL: t3_install(t);
     endswitch;
@@ -680,45 +897,84 @@ begin
   endif;
 
   -- S3: no request to the set in the cycle after one
-  issue(n1);
+  if stall then
+    undefine n1;
+  else
+    issue(n1, force);
+  endif;
   issued := !isundefined(n1.t);
 
   p3 := n3;
   p2 := n2;
   p1 := n1;
 end;
+endruleset;
 
 -- ----------------------------------------------------------------------------
 -- Requests and answers
 -- ----------------------------------------------------------------------------
 
+procedure alloc(t : tid; op : op_t; l : lid; m : mask_t);
+begin
+  undefine trk[t];
+  trk[t].st := K_NEW;
+  trk[t].op := op;
+  trk[t].line := l;
+  trk[t].mask := m;
+  trk[t].hold := no_words();
+  trk[t].again := no_words();
+  trk[t].miss := false;
+  trk[t].acted := false;
+  trk[t].again_mc := false;
+  trk[t].vbwait := false;
+  trk[t].phold := false;
+  trk[t].bwait := false;
+  for u : tid do
+    trk[t].dep[u] := false;
+  endfor;
+  trk[t].age := nact;
+  nact := nact + 1;
+end;
+
 ruleset t : tid; op : op_t; l : lid; w : wid do
   rule "new request"
-    !busy(t)
+    !busy(t) & op != MC & op != MI
   ==>
   begin
-    undefine trk[t];
-    trk[t].st := K_NEW;
-    trk[t].op := op;
-    trk[t].line := l;
-    trk[t].mask := one_word(w);
-    trk[t].hold := no_words();
-    trk[t].again := no_words();
-    trk[t].miss := false;
-    for u : tid do
-      trk[t].dep[u] := false;
-    endfor;
-    trk[t].age := nact;
-    nact := nact + 1;
+    alloc(t, op, l, one_word(w));
+  end;
+endruleset;
+
+ruleset t : tid; inval : boolean; l : lid do
+  rule "new line operation"
+    MAINT = 1 & !busy(t)
+  ==>
+  begin
+    alloc(t, (inval ? MI : MC), l, all_words());
   end;
 endruleset;
 
 ruleset t : tid do
   rule "answers and fill arrive"
-    busy(t) & trk[t].st = K_WAIT & trk[t].op != WB
+    busy(t) & trk[t].st = K_WAIT & trk[t].op != WB & !trk[t].bwait
   ==>
   begin
     trk[t].st := K_READY;
+  end;
+
+  rule "B response of a line operation"
+    busy(t) & trk[t].st = K_WAIT & trk[t].bwait
+  ==>
+  begin
+    mnt_done(t);
+  end;
+
+  rule "victim buffer free"
+    busy(t) & trk[t].st = K_PARK & trk[t].vbwait
+  ==>
+  begin
+    trk[t].vbwait := false;
+    trk[t].st := K_REPLAY;
   end;
 endruleset;
 
