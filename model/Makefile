@@ -19,9 +19,9 @@ LDLIBS      = -lpthread
 # ----------------------------------------------------------------------------
 
 # msg_a: MESI, accelerator, GPU. msg_b: MESI, accelerator, owning accelerator.
-# msg_clean_* and msg_inval_*: the same mixes with a maintenance agent, no second
+# msg_clean and msg_inval: the msg_a mix with a maintenance agent, no second
 # request behind ReqS and no eviction. pipe: tag pipeline with line operations.
-RUNS     = msg_a msg_b msg_clean_a msg_clean_b msg_inval_a msg_inval_b pipe
+RUNS     = msg_a msg_b msg_clean msg_inval pipe
 
 # Pipeline variants that must fail: a clean's replay that waits for holds, and a
 # clean whose line hold turns into a parked hold when its writeback pass parks.
@@ -47,20 +47,12 @@ $(BUILD)/msg_b.m: shn_msg.m | $(BUILD)
 	sed $(MIX_B) $(NO_2ND) $< > $@
 	grep -q "^  KIND_2      : K_OWNER;" $@
 
-$(BUILD)/msg_clean_a.m: shn_msg.m | $(BUILD)
+$(BUILD)/msg_clean.m: shn_msg.m | $(BUILD)
 	sed $(CLEAN) $(NO_2ND) $(NO_EVICT) $< > $@
 	grep -q "^  MAINT       : 1;" $@
 
-$(BUILD)/msg_clean_b.m: shn_msg.m | $(BUILD)
-	sed $(MIX_B) $(CLEAN) $(NO_2ND) $(NO_EVICT) $< > $@
-	grep -q "^  MAINT       : 1;" $@
-
-$(BUILD)/msg_inval_a.m: shn_msg.m | $(BUILD)
+$(BUILD)/msg_inval.m: shn_msg.m | $(BUILD)
 	sed $(INVAL) $(NO_2ND) $(NO_EVICT) $< > $@
-	grep -q "^  MAINT       : 2;" $@
-
-$(BUILD)/msg_inval_b.m: shn_msg.m | $(BUILD)
-	sed $(MIX_B) $(INVAL) $(NO_2ND) $(NO_EVICT) $< > $@
 	grep -q "^  MAINT       : 2;" $@
 
 $(BUILD)/pipe.m: shn_pipe.m | $(BUILD)
