@@ -2543,7 +2543,9 @@ memory.
 Within a slice each line operation is a tracker request whose footprint is
 the whole line. It parks behind any hold on the line like any request, holds
 the whole line from its acting pass until every Inv ack and revocation answer
-it waits for has arrived and its AXI write, if any, has had its B response. Its
+it waits for has arrived and its AXI write, if any, has had its B response. The
+hold stays in force while the operation waits for a victim buffer, a
+write-pending entry or forwarding room after its acting pass. Its
 way is never chosen as a victim while it holds. Requests that meet its hold park. The order
 between a line operation and a request to the line is their T3 order and is
 free. A request that passes after an invalidate finds the line I and misses,
@@ -2772,9 +2774,10 @@ The protocol was model-checked with rumur before its RTL was written, with one
 model of the messages (three clients, one line of two words) and one of the
 tag pipeline (one set, cycle by cycle, with S3, B1, victim-way reservation,
 parking and replay). Both are run by make model, outside CI. The rules they
-fixed are stated in sections 6 and 7 and in the microarchitecture. Each
-counterexample became a directed test case, listed below. No test that runs
-these cases has landed yet.
+fixed are stated in sections 6 and 7 and in the microarchitecture. The
+maintenance line operations of section 10.5 were added to both models after
+their RTL was written. Each counterexample became a directed test case, listed
+below. No test that runs these cases has landed yet.
 
 .. list-table::
    :header-rows: 1
@@ -2797,6 +2800,22 @@ these cases has landed yet.
        from the vector entering T3 in that cycle, and a request whose vector
        becomes empty at T3 acts in that pass.
      - model_release_in_flight
+   * - A clean that revoked owned words replays after its commit pass and
+       looks up holds. A request allocated before the clean made its first
+       pass after the clean's acting pass and parked behind it, so the
+       clean parks behind the older parked request, which waits for the
+       clean.
+     - After the commit pass of its revocation a clean keeps its line hold
+       and replays without a hold lookup.
+     - model_clean_replay
+   * - The writeback pass of a clean after its revocation finds no free
+       victim buffer and parks with a parked hold, which the lookup of an
+       older tracker passes over. An older request whose first pass was
+       delayed acts on the line and completes before the clean, against
+       the T3 order.
+     - A line operation's hold counts for every lookup from its acting pass
+       to its B response, also while it waits for a victim buffer (10.5.3).
+     - model_clean_vb_park
    * - With S3 or B1 removed, two misses to one set reserve the same way
        (design review R3).
      - S3 and B1 as specified. The check passes with both in place.

@@ -87,7 +87,7 @@ Other targets:
 | `make formal` | SymbiYosys proofs of `formal/` (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over the tests (outside CI) |
 | `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
-| `make model` | the two Murphi models under rumur (outside CI) |
+| `make model` | the two Murphi models under rumur, maintenance line operations included (outside CI) |
 | `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
 | `make pnr` | OpenROAD flow on one slice at 64 KiB (outside CI) |
 
@@ -119,8 +119,10 @@ Other results:
 | Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
 | Unit and top-level tests, all five builds | pass apart from the known failures; 13.5 minutes with 8 jobs on 8 cores, 61.5 CPU-minutes | `make test` |
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
-| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
-| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
+| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 133 and 226 CPU-seconds | `make model` |
+| Message model with a maintenance agent, MESI, accelerator and GPU | 829,884 states (clean) and 933,687 (invalidate), no violation; 162 and 164 CPU-seconds | `make model` |
+| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate | 1,061,248 states after symmetry reduction, no violation; 134 CPU-seconds | `make model` |
+| Tag pipeline model without either hold rule of the line operations | deadlock (682,293 states) and T3-order violation (775,127 states), as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
@@ -173,11 +175,18 @@ found by a probe, with its reason.
   added, but none of them has been measured.
 - `make formal` is outside CI. The victim-buffer proof is bounded at depth
   12, and tracker hold exclusivity is checked only by simulation assertions.
-- The Murphi models do not contain maintenance operations (a line operation
-  holding the line until its B response, a clean replaying past requests
-  parked behind it), so that ordering has not been model-checked. The
-  message model runs took 134 and 235 CPU-seconds, single-threaded, on a
-  loaded machine, close to the five-minute limit.
+- The tag pipeline model finds that a clean whose writeback pass parks for a
+  victim buffer after its revocation lets an older request act on its line,
+  because the RTL turns its line hold into a parked hold, which only younger
+  lookups see (`make -C model variants`, run pipe_park_release). The
+  specification keeps the hold in force until the B response. No top-level
+  test places an older request behind such a clean.
+- The Murphi models check maintenance line operations by address only. The
+  message runs take cleans and invalidates separately, without eviction, and
+  only with the MESI, accelerator and GPU mix, because the owning-accelerator
+  mix passes 1.8 million states. The model runs take 133 to 226
+  CPU-seconds each, single-threaded, and 215 to 553 seconds of wall time on
+  a machine loaded with other jobs.
 - The translation units now share the network port's credit block, which has
   a combinational path from the peer's link-ready input to the credit
   outputs.
