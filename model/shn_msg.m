@@ -240,6 +240,17 @@ begin
   return !isundefined(owner[w]);
 end;
 
+-- memory as a fill would read it once the maintenance write has its B response
+function mem_word(w : wid) : value;
+begin
+  if busy(TRK_MNT) then
+    if trk[TRK_MNT].st = T_WRITE then
+      return trk[TRK_MNT].vbuf[w];
+    endif;
+  endif;
+  return mem[w];
+end;
+
 function quiet() : boolean;
 begin
   for c : cid do
@@ -397,14 +408,13 @@ begin
   release(t);
 end;
 
--- the victim buffer goes to memory, and the line stays held until the B response
+-- The victim buffer reaches memory with the B response, and the line stays held
+-- until then. A fill that overtook the write would read the old data.
 procedure write_back(t : tid);
 begin
   for w : wid do
     assert !isundefined(trk[t].vbuf[w]) "owned word written back without its answer";
   endfor;
-  mem := trk[t].vbuf;
-  undefine trk[t].vbuf;
   undefine trk[t].buf;
   trk[t].st := T_WRITE;
 end;
@@ -1189,6 +1199,8 @@ rule "B response of a maintenance write"
   busy(TRK_MNT) & trk[TRK_MNT].st = T_WRITE
 ==>
 begin
+  mem := trk[TRK_MNT].vbuf;
+  undefine trk[TRK_MNT].vbuf;
   maint_done(TRK_MNT);
 end;
 
@@ -1346,8 +1358,8 @@ invariant "S and O copies hold the latest value"
 invariant "sharers and owned words never together"
   (exists c : cid do shr[c] endexists) -> (forall w : wid do !owned(w) endforall);
 
-invariant "a clean line equals memory"
-  (MAINT != 0 & valid) -> (!dirty -> forall w : wid do !owned(w) -> arr[w] = mem[w] endforall);
+invariant "a clean line equals memory or its write in flight"
+  (MAINT != 0 & valid) -> (!dirty -> forall w : wid do !owned(w) -> arr[w] = mem_word(w) endforall);
 
 invariant "quiescent line holds every write"
   quiet() ->
