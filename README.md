@@ -179,8 +179,8 @@ found by a probe, with its reason.
   victim buffer after its revocation lets an older request act on its line,
   because the RTL turns its line hold into a parked hold, which only younger
   lookups see (`make -C model variants`, run pipe_park_release). The
-  specification keeps the hold in force until the B response. No top-level
-  test places an older request behind such a clean.
+  specification keeps the hold in force until the B response. The case has
+  not been reproduced in a top-level test.
 - The Murphi models check maintenance line operations by address only. The
   message runs take cleans and invalidates separately, without eviction, and
   only with the MESI, accelerator and GPU mix, because the owning-accelerator
