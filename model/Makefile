@@ -23,9 +23,9 @@ LDLIBS      = -lpthread
 # request behind ReqS and no eviction. pipe: tag pipeline with line operations.
 RUNS     = msg_a msg_b msg_clean msg_inval pipe
 
-# Pipeline variants that must fail: a clean's replay that waits for holds, and a
-# clean whose line hold turns into a parked hold when its writeback pass parks.
-VARIANTS = pipe_replay_waits pipe_park_release
+# Variants that must fail: a clean's replay that waits for holds, and a clean
+# whose line hold turns into a parked hold when its writeback pass parks.
+VARIANTS = pipe_replay_waits pipe_park_release msg_park_release
 
 MIX_B    = -e "s/^  KIND_2      : K_GPU;/  KIND_2      : K_OWNER;/"
 NO_2ND   = -e "s/^  SECOND_REQ  : 1;/  SECOND_REQ  : 0;/"
@@ -54,6 +54,10 @@ $(BUILD)/msg_clean.m: shn_msg.m | $(BUILD)
 $(BUILD)/msg_inval.m: shn_msg.m | $(BUILD)
 	sed $(INVAL) $(NO_2ND) $(NO_EVICT) $< > $@
 	grep -q "^  MAINT       : 2;" $@
+
+$(BUILD)/msg_park_release.m: shn_msg.m | $(BUILD)
+	sed $(CLEAN) $(NO_2ND) $(NO_EVICT) -e "s/^  PARK_RELEASE : 0;/  PARK_RELEASE : 1;/" $< > $@
+	grep -q "^  PARK_RELEASE : 1;" $@
 
 $(BUILD)/pipe.m: shn_pipe.m | $(BUILD)
 	cp $< $@

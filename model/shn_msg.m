@@ -32,6 +32,10 @@ const
   -- the home evicts the line when no tracker is busy
   EVICT       : 1;
 
+  -- 1 lets a clean that waits for a victim buffer after its revocation drop its
+  -- line hold from the view of other passes
+  PARK_RELEASE : 0;
+
   -- trackers: general slot 0, general slot 1, writeback, per client, then eviction
   -- and maintenance
   NUM_TRK     : 3 * NUM_CLIENTS + 2;
@@ -53,8 +57,9 @@ type
   fwd_t  : enum { F_REQV, F_REQO, F_REQOD, F_REQS, F_RVKO, F_INV };
   ans_t  : enum { A_DATA, A_FWDACK, A_INVACK, A_NOTOWNER };
   rsp_t  : enum { R_V, R_S, R_O, R_OD, R_WT, R_AT, R_WB, R_ERR };
-  -- T_AGAIN: a clean after its revocation commit, T_WRITE: waiting for the B response
-  tst_t  : enum { T_PARK, T_REPLAY, T_WAIT, T_FILL, T_AGAIN, T_WRITE };
+  -- T_AGAIN: a clean after its revocation commit, T_VB: the same clean waiting for a
+  -- victim buffer, T_WRITE: waiting for the B response
+  tst_t  : enum { T_PARK, T_REPLAY, T_WAIT, T_FILL, T_AGAIN, T_VB, T_WRITE };
   cst_t  : enum { C_I, C_S, C_O };
 
   -- client request, undefined when the slot is free
@@ -1187,8 +1192,25 @@ ruleset inval : boolean do
 endruleset;
 
 -- the clean keeps its line hold, so its replay waits for nobody
-rule "clean replays after its revocation"
-  busy(TRK_MNT) & trk[TRK_MNT].st = T_AGAIN
+ruleset vbfull : boolean do
+  rule "clean replays after its revocation"
+    busy(TRK_MNT) & trk[TRK_MNT].st = T_AGAIN & (vbfull -> PARK_RELEASE = 1)
+  ==>
+  begin
+    if vbfull then
+      for w : wid do
+        trk[TRK_MNT].hold[w] := false;
+      endfor;
+      trk[TRK_MNT].st := T_VB;
+    else
+      undefine trk[TRK_MNT].st;
+      maint(TRK_MNT);
+    endif;
+  end;
+endruleset;
+
+rule "victim buffer free"
+  busy(TRK_MNT) & trk[TRK_MNT].st = T_VB
 ==>
 begin
   undefine trk[TRK_MNT].st;

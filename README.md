@@ -122,7 +122,7 @@ Other results:
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 126 and 221 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 839,434 states (clean) and 940,713 (invalidate), no violation; 154 and 170 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate | 1,061,248 states after symmetry reduction, no violation; 134 CPU-seconds | `make model` |
-| Tag pipeline model without either hold rule of the line operations | deadlock (682,293 states) and T3-order violation (775,127 states), as required | `make -C model variants` |
+| Models without either hold rule of the line operations | pipeline: deadlock (682,293 states) and T3-order violation (775,127 states); messages: a forward reaches a client that gave the word up (354,791 states); all as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
@@ -175,11 +175,14 @@ found by a probe, with its reason.
   added, but none of them has been measured.
 - `make formal` is outside CI. The victim-buffer proof is bounded at depth
   12, and tracker hold exclusivity is checked only by simulation assertions.
-- The tag pipeline model finds that a clean whose writeback pass parks for a
-  victim buffer after its revocation lets an older request act on its line,
+- The models find that a clean whose writeback pass parks for a victim
+  buffer after its revocation lets an older request act on its line,
   because the RTL turns its line hold into a parked hold, which only younger
-  lookups see (`make -C model variants`, run pipe_park_release). The
-  specification keeps the hold in force until the B response. The case has
+  lookups see (`make -C model variants`, runs pipe_park_release and
+  msg_park_release). At message level a ReqV and the clean then act on one
+  word, and the ReqV's forward meets a client that has given the word up,
+  which the home takes as NotOwner and poisons the word. The specification
+  keeps the hold in force until the B response. The case has
   not been reproduced in a top-level test.
 - The Murphi models check maintenance line operations by address only. The
   message runs take cleans and invalidates separately, without eviction, and
