@@ -179,10 +179,11 @@ found by a probe, with its reason.
   buffer after its revocation lets an older request act on its line,
   because the RTL turns its line hold into a parked hold, which only younger
   lookups see (`make -C model variants`, runs pipe_park_release and
-  msg_park_release). At message level a ReqV and the clean then act on one
-  word, and the ReqV's forward meets a client that has given the word up,
-  which the home takes as NotOwner and poisons the word. The specification
-  keeps the hold in force until the B response. The case has
+  msg_park_release). The message-level run, which hides the hold from every
+  pass and not only from older ones, shows a ReqV and the clean acting on
+  one word, and the ReqV's forward meets a client that has given the word
+  up, which the home takes as NotOwner and poisons the word. The
+  specification keeps the hold in force until the B response. The case has
   not been reproduced in a top-level test.
 - The Murphi models check maintenance line operations by address only. The
   message runs take cleans and invalidates separately, without eviction, and
