@@ -119,8 +119,8 @@ Other results:
 | Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
 | Unit and top-level tests, all five builds | pass apart from the known failures; 13.5 minutes with 8 jobs on 8 cores, 61.5 CPU-minutes | `make test` |
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
-| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 126 and 221 CPU-seconds | `make model` |
-| Message model with a maintenance agent, MESI, accelerator and GPU | 839,434 states (clean) and 940,713 (invalidate), no violation; 154 and 170 CPU-seconds | `make model` |
+| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 132 and 230 CPU-seconds | `make model` |
+| Message model with a maintenance agent, MESI, accelerator and GPU | 839,434 states (clean) and 940,713 (invalidate), no violation; 176 and 178 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate | 1,061,248 states after symmetry reduction, no violation; 134 CPU-seconds | `make model` |
 | Models without either hold rule of the line operations | pipeline: deadlock (682,293 states) and T3-order violation (775,127 states); messages: a forward reaches a client that gave the word up (354,791 states); all as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
@@ -188,8 +188,8 @@ found by a probe, with its reason.
 - The Murphi models check maintenance line operations by address only. The
   message runs take cleans and invalidates separately, without eviction, and
   only with the MESI, accelerator and GPU mix, because the owning-accelerator
-  mix passes 1.8 million states. The model runs take 126 to 221
-  CPU-seconds each, single-threaded, and 209 to 342 seconds of wall time on
+  mix passes 1.8 million states. The model runs take 132 to 230
+  CPU-seconds each, single-threaded, and 135 to 282 seconds of wall time on
   a machine loaded with other jobs.
 - The translation units now share the network port's credit block, which has
   a combinational path from the peer's link-ready input to the credit
