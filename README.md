@@ -87,7 +87,7 @@ Other targets:
 | `make formal` | SymbiYosys proofs of `formal/` (outside CI) |
 | `make coverage` | line and branch coverage of the RTL and the cover points over the unit and top-level tests (outside CI) |
 | `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
-| `make model` | the two Murphi models under rumur (outside CI) |
+| `make model` | the two Murphi models under rumur, maintenance line operations included (outside CI) |
 | `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
 | `make pnr` | OpenROAD flow on one slice at 64 KiB (outside CI) |
 
@@ -119,8 +119,10 @@ Other results:
 | Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
 | Unit and top-level tests, all five builds | pass apart from the known failures; 13.5 minutes with 8 jobs on 8 cores, 61.5 CPU-minutes | `make test` |
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
-| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
-| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
+| Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 132 and 230 CPU-seconds | `make model` |
+| Message model with a maintenance agent, MESI, accelerator and GPU | 839,434 states (clean) and 940,713 (invalidate), no violation; 176 and 178 CPU-seconds | `make model` |
+| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate | 1,061,248 states after symmetry reduction, no violation; 134 CPU-seconds | `make model` |
+| Models without either hold rule of the line operations | pipeline: deadlock (682,293 states) and T3-order violation (775,127 states); messages: a forward reaches a client that gave the word up (354,791 states); all as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,853,607 cells, 707,858 flops, 1,864 macros, 738,376 um2 cell area; one slice 728,408 cells, 87,985 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +151 ps, none of 148,127 endpoints failing | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +835 ps | `make synth` |
@@ -177,11 +179,22 @@ found by a probe, with its reason.
   +coverage plusarg that only `make coverage` adds.
 - `make formal` is outside CI. The victim-buffer proof is bounded at depth
   12, and tracker hold exclusivity is checked only by simulation assertions.
-- The Murphi models do not contain maintenance operations (a line operation
-  holding the line until its B response, a clean replaying past requests
-  parked behind it), so that ordering has not been model-checked. The
-  message model runs took 134 and 235 CPU-seconds, single-threaded, on a
-  loaded machine, close to the five-minute limit.
+- The models find that a clean whose writeback pass parks for a victim
+  buffer after its revocation lets an older request act on its line,
+  because the RTL turns its line hold into a parked hold, which only younger
+  lookups see (`make -C model variants`, runs pipe_park_release and
+  msg_park_release). The message-level run, which hides the hold from every
+  pass and not only from older ones, shows a ReqV and the clean acting on
+  one word, and the ReqV's forward meets a client that has given the word
+  up, which the home takes as NotOwner and poisons the word. The
+  specification keeps the hold in force until the B response. The case has
+  not been reproduced in a top-level test.
+- The Murphi models check maintenance line operations by address only. The
+  message runs take cleans and invalidates separately, without eviction, and
+  only with the MESI, accelerator and GPU mix, because the owning-accelerator
+  mix passes 1.8 million states. The model runs take 132 to 230
+  CPU-seconds each, single-threaded, and 135 to 282 seconds of wall time on
+  a machine loaded with other jobs.
 - The translation units now share the network port's credit block, which has
   a combinational path from the peer's link-ready input to the credit
   outputs.
