@@ -277,6 +277,15 @@ parked tracker is ignored, because counting it lets two parked requests wait
 for each other when a replay finds a smaller footprint than the one it parked
 with (model case model_park_cycle).
 
+An atomic on an owned word and a clean of an O line park from the commit pass
+of their revocation with their hold kept, and the entry marks the hold as
+kept (khold_vec). The replay of such an entry takes no dependency at T3. Every
+request parked on its words waits for it, and an older one among them counts
+in the lookup, so counting it in turn lets the two wait for each other. A
+later park for a victim buffer, the write-pending table or owner-engine or
+Inv room keeps the hold a full one (hpark clear), so older parked requests
+still wait behind it and no other tracker revokes the same words meanwhile.
+
 A release clears the releasing tracker's bit in every parked tracker's
 dependency vector, in the vector held in the T3 input register and in the T2
 result of that cycle. A request whose vector becomes empty at T3 does not park
@@ -419,9 +428,8 @@ decision at T3 for an address operation is listed below.
        read when dirty or owned, write to memory.
 
 After the commit pass of a clean's revocation the operation keeps its line
-hold and replays without looking at other holds. Any request parked on the line
-is waiting for it, and counting such a parked request's hold would let the two
-wait for each other.
+hold and replays without looking at other holds, as an atomic does after its
+revocation (section 5).
 
 The operation holds the line and its way from its acting pass until its
 write has had its B response. The victim buffer reports the write-pending

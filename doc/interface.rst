@@ -1674,8 +1674,15 @@ the slice's tag pipeline. It is reported through the commit report
 completes, and holds the whole line when it acts on the line (fill, eviction,
 Inv fan-out, ReqS to an O line). A request that meets a hold parks, holds its
 own words so that nothing younger overtakes it, and is issued again oldest
-first when its holders are done. The outcome wherever requests can meet
-is listed below.
+first when its holders are done.
+
+An atomic on an owned word and a clean of an O line pass again after the
+commit pass of their revocation, and they keep their hold from the first pass
+until they complete. Such a replay waits for no other hold, because every
+request parked on its words, older ones included, waits for it. If the replay
+parks again for a victim buffer, the write-pending table or owner-engine or
+Inv room, its hold still stops every other request on those words. The
+outcome wherever requests can meet is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1732,6 +1739,10 @@ is listed below.
    * - Atomic on a word owned elsewhere
      - RvkO to the owner, then the atomic at the home. The word is unowned
        afterwards.
+   * - Replay of an atomic or a clean after its revocation commit, and a
+       request parked on its words
+     - The replay acts first, whatever the age of the parked request, which
+       replays after the atomic or clean completes.
    * - Inv and an outstanding ReqS
      - The client acks at once, uses the arriving data for that one access
        and does not install it
@@ -2543,12 +2554,14 @@ memory.
 Within a slice each line operation is a tracker request whose footprint is
 the whole line. It parks behind any hold on the line like any request, holds
 the whole line from its acting pass until every Inv ack and revocation answer
-it waits for has arrived and its AXI write, if any, has had its B response. Its
-way is never chosen as a victim while it holds. Requests that meet its hold park. The order
-between a line operation and a request to the line is their T3 order and is
-free. A request that passes after an invalidate finds the line I and misses,
-and its fill waits for the write-pending table, so it reads the written data.
-A write that passes after a clean can make the line dirty again.
+it waits for has arrived and its AXI write, if any, has had its B response.
+The replay of a clean after its revocation commit waits for no other hold on
+the line (section 6.5). Its way is never chosen as a victim while it holds.
+Requests that meet its hold park. The order between a line operation and a
+request to the line is their T3 order and is free. A request that passes
+after an invalidate finds the line I and misses, and its fill waits for the
+write-pending table, so it reads the written data. A write that passes after
+a clean can make the line dirty again.
 
 A write acknowledged before the go write is therefore in memory when done is
 set, for every line that the command covers. An all command covers every line

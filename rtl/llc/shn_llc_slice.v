@@ -549,7 +549,7 @@ module shn_llc_slice #(
   wire tk_iss_mnt;
   wire tk_iss_minv;
   wire tk_iss_msw;
-  wire tk_iss_mheld;
+  wire tk_iss_khold;
 
   // ---------------------------------------------------------------------------
   // Network port
@@ -743,7 +743,7 @@ module shn_llc_slice #(
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
       .tk_iss_msw      (tk_iss_msw),
-      .tk_iss_mheld    (tk_iss_mheld),
+      .tk_iss_khold    (tk_iss_khold),
       .tp_t2_valid     (tp_t2_valid),
       .tp_t2_trk       (tp_t2_trk),
       .tp_t2_laddr     (tp_t2_laddr),
@@ -925,7 +925,7 @@ module shn_llc_slice #(
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
       .tk_iss_msw      (tk_iss_msw),
-      .tk_iss_mheld    (tk_iss_mheld),
+      .tk_iss_khold    (tk_iss_khold),
       .tp_t1_valid     (tp_t1_valid),
       .tp_t1_set       (tp_t1_set),
       .tp_t2_valid     (tp_t2_valid),

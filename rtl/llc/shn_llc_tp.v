@@ -39,7 +39,7 @@ module shn_llc_tp #(
     tk_iss_mnt,
     tk_iss_minv,
     tk_iss_msw,
-    tk_iss_mheld,
+    tk_iss_khold,
     tp_t1_valid,
     tp_t1_set,
     tp_t2_valid,
@@ -179,8 +179,8 @@ module shn_llc_tp #(
   localparam RB_MNT = RB_APOIS + GRANULES;
   localparam RB_MINV = RB_MNT + 1;
   localparam RB_MSW = RB_MINV + 1;
-  localparam RB_MHELD = RB_MSW + 1;
-  localparam RB_W = RB_MHELD + 1;
+  localparam RB_KHOLD = RB_MSW + 1;
+  localparam RB_W = RB_KHOLD + 1;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -213,7 +213,7 @@ module shn_llc_tp #(
   input wire tk_iss_mnt;
   input wire tk_iss_minv;
   input wire tk_iss_msw;
-  input wire tk_iss_mheld;
+  input wire tk_iss_khold;
 
   output wire tp_t1_valid;
   output wire [SET_W-1:0] tp_t1_set;
@@ -361,7 +361,7 @@ module shn_llc_tp #(
   assign {t1_laddr, t1_op, t1_replay, t1_pass, t1_trk} = t1_head_q;
 
   wire [RB_W-1:0] t1_bundle = {
-    tk_iss_mheld,
+    tk_iss_khold,
     tk_iss_msw,
     tk_iss_minv,
     tk_iss_mnt,
@@ -625,7 +625,7 @@ module shn_llc_tp #(
       .t3_mnt           (t3_rb_q[RB_MNT]),
       .t3_minv          (t3_rb_q[RB_MINV]),
       .t3_msw           (t3_rb_q[RB_MSW]),
-      .t3_mheld         (t3_rb_q[RB_MHELD]),
+      .t3_khold         (t3_rb_q[RB_KHOLD]),
       .t3_hit           (t3_hit),
       .t3_match_way     (t3_match_way),
       .t3_perr          (t3_perr),

@@ -38,7 +38,7 @@ module shn_llc_tp_t3 #(
     t3_mnt,
     t3_minv,
     t3_msw,
-    t3_mheld,
+    t3_khold,
     t3_hit,
     t3_match_way,
     t3_perr,
@@ -181,7 +181,7 @@ module shn_llc_tp_t3 #(
   input wire t3_mnt;
   input wire t3_minv;
   input wire t3_msw;
-  input wire t3_mheld;
+  input wire t3_khold;
   input wire t3_hit;
   input wire [WAY_W-1:0] t3_match_way;
   input wire t3_perr;
@@ -326,8 +326,8 @@ module shn_llc_tp_t3 #(
                    (t3_op != REQ_V) && (t3_op != REQ_S) && (t3_op != REQ_WB));
   // A hold released since T2 no longer counts, so a request whose vector is
   // now empty acts in this pass instead of parking on a free tracker.
-  // A maintenance operation that kept its line hold waits for nobody.
-  wire [NT-1:0] t3_dep = (line_act ? t3_dep_line : t3_dep_word) & tk_hold_vec & {NT{!t3_mheld}};
+  // A request that kept its hold after its commit pass waits for nobody.
+  wire [NT-1:0] t3_dep = (line_act ? t3_dep_line : t3_dep_word) & tk_hold_vec & {NT{!t3_khold}};
   wire dep_any = (t3_dep != {NT{1'b0}});
 
   // ---------------------------------------------------------------------------

@@ -57,7 +57,7 @@ module shn_llc_trk #(
     tk_iss_mnt,
     tk_iss_minv,
     tk_iss_msw,
-    tk_iss_mheld,
+    tk_iss_khold,
     tp_t2_valid,
     tp_t2_trk,
     tp_t2_laddr,
@@ -259,7 +259,7 @@ module shn_llc_trk #(
   output wire tk_iss_mnt;
   output wire tk_iss_minv;
   output wire tk_iss_msw;
-  output wire tk_iss_mheld;
+  output wire tk_iss_khold;
 
   input wire tp_t2_valid;
   input wire [TRK_W-1:0] tp_t2_trk;
@@ -455,7 +455,7 @@ module shn_llc_trk #(
   wire [NT-1:0] mnt_vec;
   wire [NT-1:0] minv_vec;
   wire [NT-1:0] msw_vec;
-  wire [NT-1:0] mheld_vec;
+  wire [NT-1:0] khold_vec;
   wire [NT-1:0] w_b_vec;
   wire [NT-1:0] mdone_take;
 
@@ -651,6 +651,7 @@ module shn_llc_trk #(
       .opv_vec           (opv_vec),
       .replay_ok         (replay_ok),
       .order_ok          (order_ok),
+      .khold_vec         (khold_vec),
       .rsp_req           (rsp_req),
       .drsp_req          (drsp_req),
       .vpz_req           (vpz_req),
@@ -720,7 +721,7 @@ module shn_llc_trk #(
       .mnt_vec         (mnt_vec),
       .minv_vec        (minv_vec),
       .msw_vec         (msw_vec),
-      .mheld_vec       (mheld_vec),
+      .khold_vec       (khold_vec),
       .st_all          (st_all),
       .op_all          (tk_op_all),
       .wmask_all       (tk_wmask_all),
@@ -766,7 +767,7 @@ module shn_llc_trk #(
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
       .tk_iss_msw      (tk_iss_msw),
-      .tk_iss_mheld    (tk_iss_mheld)
+      .tk_iss_khold    (tk_iss_khold)
   );
 
   // ---------------------------------------------------------------------------
@@ -793,7 +794,6 @@ module shn_llc_trk #(
       .tp_up_next       (tp_up_next),
       .tp_up_vb_write   (tp_up_vb_write),
       .tp_up_resolve    (tp_up_resolve),
-      .tp_up_park_hold  (tp_up_park_hold),
       .ms_vb_alloc_entry(ms_vb_alloc_entry),
       .ms_wpt_done_valid(ms_wpt_done_valid),
       .ms_wpt_done_entry(ms_wpt_done_entry),
@@ -806,7 +806,6 @@ module shn_llc_trk #(
       .mnt_vec          (mnt_vec),
       .minv_vec         (minv_vec),
       .msw_vec          (msw_vec),
-      .mheld_vec        (mheld_vec),
       .w_b_vec          (w_b_vec),
       .mdone_take       (mdone_take),
       .tk_mnt_done_valid(tk_mnt_done_valid),

@@ -113,6 +113,7 @@ module shn_llc_trk_ent #(
     opv_vec,
     replay_ok,
     order_ok,
+    khold_vec,
     rsp_req,
     drsp_req,
     vpz_req,
@@ -273,6 +274,7 @@ module shn_llc_trk_ent #(
   output reg [NT-1:0] opv_vec;
   output reg [NT-1:0] replay_ok;
   output reg [NT-1:0] order_ok;
+  output reg [NT-1:0] khold_vec;
   output reg [NT-1:0] rsp_req;
   output reg [NT-1:0] drsp_req;
   output reg [NT-1:0] vpz_req;
@@ -441,6 +443,7 @@ module shn_llc_trk_ent #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      khold_vec <= {NT{1'b0}};
       for (i = 0; i < NT; i = i + 1) begin
         st_q[i]         <= TS_FREE;
         op_q[i]         <= 3'd0;
@@ -660,6 +663,15 @@ module shn_llc_trk_ent #(
           if (tp_up_report) begin
             reported_q[i] <= 1'b1;
           end
+          // A request that parks from its commit pass keeps its hold (an
+          // atomic or a clean after its revocation). Every request parked on
+          // its words waits for it, so its replays wait for nobody, and a
+          // later park for a resource keeps the hold a full one.
+          if (tp_up_next == NX_PARK) begin
+            khold_vec[i] <= khold_vec[i] || (!tp_up_park_hold && !tp_up_resolve);
+          end else begin
+            khold_vec[i] <= 1'b0;
+          end
           case (tp_up_next)
             NX_PARK: begin
               st_q[i]  <= TS_PARK;
@@ -673,7 +685,7 @@ module shn_llc_trk_ent #(
               retry_vb_q[i]  <= tp_up_retry_vb && !ms_vb_free;
               retry_rsc_q[i] <= tp_up_retry_rsc && !rsc_event;
               hold_q[i]      <= tp_up_hold_words;
-              hpark_q[i]     <= tp_up_park_hold;
+              hpark_q[i]     <= tp_up_park_hold && !khold_vec[i];
             end
             NX_WAIT: begin
               st_q[i]        <= TS_WAIT;
@@ -739,6 +751,7 @@ module shn_llc_trk_ent #(
         reported_q[alloc_idx]   <= 1'b0;
         hold_q[alloc_idx]       <= {WORDS{1'b0}};
         hpark_q[alloc_idx]      <= 1'b0;
+        khold_vec[alloc_idx]    <= 1'b0;
         hvic_q[alloc_idx]       <= 1'b0;
         way_valid_q[alloc_idx]  <= 1'b0;
         dep_q[alloc_idx]        <= {NT{1'b0}};

@@ -25,7 +25,7 @@ module shn_llc_trk_iss #(
     mnt_vec,
     minv_vec,
     msw_vec,
-    mheld_vec,
+    khold_vec,
     st_all,
     op_all,
     wmask_all,
@@ -71,7 +71,7 @@ module shn_llc_trk_iss #(
     tk_iss_mnt,
     tk_iss_minv,
     tk_iss_msw,
-    tk_iss_mheld
+    tk_iss_khold
 );
 
   `include "shn_msg.vh"
@@ -98,7 +98,7 @@ module shn_llc_trk_iss #(
   input wire [NT-1:0] mnt_vec;
   input wire [NT-1:0] minv_vec;
   input wire [NT-1:0] msw_vec;
-  input wire [NT-1:0] mheld_vec;
+  input wire [NT-1:0] khold_vec;
   input wire [NT*TS_W-1:0] st_all;
   input wire [NT*3-1:0] op_all;
   input wire [NT*WORDS-1:0] wmask_all;
@@ -145,7 +145,7 @@ module shn_llc_trk_iss #(
   output wire tk_iss_mnt;
   output wire tk_iss_minv;
   output wire tk_iss_msw;
-  output wire tk_iss_mheld;
+  output wire tk_iss_khold;
 
   function automatic needs_dat;
     input [2:0] op;
@@ -321,10 +321,10 @@ module shn_llc_trk_iss #(
     end
   end
 
-  // maintenance fields, in T1 with the other body fields
+  // maintenance and kept-hold fields, in T1 with the other body fields
   assign tk_iss_mnt   = ((sel_q & mnt_vec) != {NT{1'b0}});
   assign tk_iss_minv  = ((sel_q & minv_vec) != {NT{1'b0}});
   assign tk_iss_msw   = ((sel_q & msw_vec) != {NT{1'b0}});
-  assign tk_iss_mheld = ((sel_q & mheld_vec) != {NT{1'b0}});
+  assign tk_iss_khold = ((sel_q & khold_vec) != {NT{1'b0}});
 
 endmodule

@@ -23,7 +23,6 @@ module shn_llc_trk_mnt #(
     tp_up_next,
     tp_up_vb_write,
     tp_up_resolve,
-    tp_up_park_hold,
     ms_vb_alloc_entry,
     ms_wpt_done_valid,
     ms_wpt_done_entry,
@@ -36,7 +35,6 @@ module shn_llc_trk_mnt #(
     mnt_vec,
     minv_vec,
     msw_vec,
-    mheld_vec,
     w_b_vec,
     mdone_take,
     tk_mnt_done_valid,
@@ -65,7 +63,6 @@ module shn_llc_trk_mnt #(
   input wire [NX_W-1:0] tp_up_next;
   input wire tp_up_vb_write;
   input wire tp_up_resolve;
-  input wire tp_up_park_hold;
   input wire [WPT_W-1:0] ms_vb_alloc_entry;
   input wire ms_wpt_done_valid;
   input wire [WPT_W-1:0] ms_wpt_done_entry;
@@ -79,7 +76,6 @@ module shn_llc_trk_mnt #(
   output reg [NT-1:0] mnt_vec;
   output reg [NT-1:0] minv_vec;
   output reg [NT-1:0] msw_vec;
-  output reg [NT-1:0] mheld_vec;
   output reg [NT-1:0] w_b_vec;
   output wire [NT-1:0] mdone_take;
   output wire tk_mnt_done_valid;
@@ -92,17 +88,14 @@ module shn_llc_trk_mnt #(
   reg [WPT_W-1:0] wpt_idx_q[0:NT-1];
 
   // A written-back line keeps its hold until the B of its own table entry.
-  // After the commit of a clean's revocation the operation still holds its
-  // line, so its replays must not wait for requests parked behind it.
   integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_vec <= {NT{1'b0}};
+      mnt_vec  <= {NT{1'b0}};
       minv_vec <= {NT{1'b0}};
-      msw_vec <= {NT{1'b0}};
-      mheld_vec <= {NT{1'b0}};
-      w_b_vec <= {NT{1'b0}};
-      merr_q <= {NT{1'b0}};
+      msw_vec  <= {NT{1'b0}};
+      w_b_vec  <= {NT{1'b0}};
+      merr_q   <= {NT{1'b0}};
       for (i = 0; i < NT; i = i + 1) begin
         wpt_idx_q[i] <= {WPT_W{1'b0}};
       end
@@ -111,11 +104,6 @@ module shn_llc_trk_mnt #(
         if (tp_up_valid && (tp_up_trk == i[TRK_W-1:0]) && mnt_vec[i]) begin
           if (tp_up_resolve) begin
             msw_vec[i] <= 1'b0;
-          end
-          if (tp_up_next == NX_PARK) begin
-            mheld_vec[i] <= mheld_vec[i] || (!tp_up_park_hold && !tp_up_resolve);
-          end else begin
-            mheld_vec[i] <= 1'b0;
           end
           if ((tp_up_next == NX_WAIT) && tp_up_vb_write) begin
             w_b_vec[i]   <= 1'b1;
@@ -137,12 +125,11 @@ module shn_llc_trk_mnt #(
       end
 
       if (alloc) begin
-        mnt_vec[alloc_idx] <= alloc_mnt;
+        mnt_vec[alloc_idx]  <= alloc_mnt;
         minv_vec[alloc_idx] <= alloc_mnt && alloc_inv;
-        msw_vec[alloc_idx] <= alloc_mnt && alloc_setway;
-        mheld_vec[alloc_idx] <= 1'b0;
-        w_b_vec[alloc_idx] <= 1'b0;
-        merr_q[alloc_idx] <= 1'b0;
+        msw_vec[alloc_idx]  <= alloc_mnt && alloc_setway;
+        w_b_vec[alloc_idx]  <= 1'b0;
+        merr_q[alloc_idx]   <= 1'b0;
       end
     end
   end

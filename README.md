@@ -139,12 +139,6 @@ found by a probe, with its reason.
   long test_random runs on the main build (seeds 21 to 24) hang on it and
   are listed in `dv/tests/known_failures.txt`. The fix is expected in the
   home, which could forward every word that a line-granular owner holds.
-- test_maint_walk_random on the wide build (seed 7) hangs. A ReqWT tracker of
-  slice 0 gets its RvkO answer and never completes, while a maintenance line
-  operation later passes on the same line. The same RTL passed the test with
-  an earlier testbench, whose processes were ordered differently, so the
-  stimulus differs. The cause has not been found, and the test is listed in
-  `dv/tests/known_failures.txt`.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
