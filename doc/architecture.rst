@@ -277,9 +277,9 @@ parked tracker is ignored, because counting it lets two parked requests wait
 for each other when a replay finds a smaller footprint than the one it parked
 with (model case model_park_cycle).
 
-An atomic on an owned word and a clean of an O line park from the commit pass
-of their revocation with their hold kept, and the entry marks the hold as
-kept (khold_vec). The replay of such an entry takes no dependency at T3. Every
+An atomic parks with its hold kept from the commit pass of its revocation or
+the install pass of its miss, and a clean of an O line from the commit pass
+of its revocation. The entry marks such a hold as kept (khold_vec). The replay of such an entry takes no dependency at T3. Every
 request parked on its words waits for it, and an older one among them counts
 in the lookup, so counting it in turn lets the two wait for each other. A
 later park for a victim buffer, the write-pending table or owner-engine or

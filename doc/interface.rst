@@ -1676,10 +1676,11 @@ Inv fan-out, ReqS to an O line). A request that meets a hold parks, holds its
 own words so that nothing younger overtakes it, and is issued again oldest
 first when its holders are done.
 
-An atomic on an owned word and a clean of an O line pass again after the
-commit pass of their revocation, and they keep their hold from the first pass
-until they complete. Such a replay waits for no other hold, because every
-request parked on its words, older ones included, waits for it. If the replay
+An atomic passes again after the commit pass of its revocation or the
+install pass of its miss, and a clean of an O line after the commit pass of
+its revocation. Both keep their hold from the first pass until they
+complete. Such a replay waits for no other hold, because every request parked
+on its words, older ones included, waits for it. If the replay
 parks again for a victim buffer, the write-pending table or owner-engine or
 Inv room, its hold still stops every other request on those words. The
 outcome wherever requests can meet is listed below.
@@ -1739,8 +1740,8 @@ outcome wherever requests can meet is listed below.
    * - Atomic on a word owned elsewhere
      - RvkO to the owner, then the atomic at the home. The word is unowned
        afterwards.
-   * - Replay of an atomic or a clean after its revocation commit, and a
-       request parked on its words
+   * - Replay of an atomic or a clean after its revocation commit or an
+       atomic's install, and a request parked on its words
      - The replay acts first, whatever the age of the parked request, which
        replays after the atomic or clean completes.
    * - Inv and an outstanding ReqS

@@ -430,7 +430,10 @@ module shn_llc_resp #(
   // a failed beat fails every later beat of its burst
   wire b_failed = ms_beat_err || tk_ferr_all[ms_beat_trk];
 
-  assign lb_bw_valid = ms_beat_valid && (!b_need_flit || np_dato_ready);
+  // A queue flit that waited for credit keeps the DAT output, so a beat that
+  // needs a flit waits behind it instead of replacing it.
+  reg  q_wait_q;
+  assign lb_bw_valid = ms_beat_valid && (!b_need_flit || (np_dato_ready && !q_wait_q));
   assign lb_bw_trk   = ms_beat_trk;
   assign lb_bw_chunk = ms_beat_chunk;
   assign lb_bw_be    = ~b_protect;
@@ -470,6 +473,14 @@ module shn_llc_resp #(
 
   assign np_dato_valid = beat_flit || !q_empty;
   assign np_dato_flit = beat_flit ? b_flit : q_flit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_wait_q <= 1'b0;
+    end else begin
+      q_wait_q <= !q_empty && !beat_flit && !np_dato_ready;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

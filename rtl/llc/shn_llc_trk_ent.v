@@ -663,10 +663,10 @@ module shn_llc_trk_ent #(
           if (tp_up_report) begin
             reported_q[i] <= 1'b1;
           end
-          // A request that parks from its commit pass keeps its hold (an
-          // atomic or a clean after its revocation). Every request parked on
-          // its words waits for it, so its replays wait for nobody, and a
-          // later park for a resource keeps the hold a full one.
+          // A request that parks from a commit or install pass keeps its
+          // hold (an atomic, or a clean after its revocation). Every request
+          // parked on its words waits for it, so its replays wait for nobody,
+          // and a later park for a resource keeps the hold a full one.
           if (tp_up_next == NX_PARK) begin
             khold_vec[i] <= khold_vec[i] || (!tp_up_park_hold && !tp_up_resolve);
           end else begin

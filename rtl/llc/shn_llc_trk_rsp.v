@@ -148,6 +148,7 @@ module shn_llc_trk_rsp #(
   // ---------------------------------------------------------------------------
   wire [NT-1:0] rsp_gnt;
   wire [TRK_W-1:0] rsp_idx;
+  wire [NT-1:0] rsp_arb_req;
   wire [NT-1:0] drsp_gnt;
   wire [TRK_W-1:0] drsp_idx;
   wire [TRK_W-1:0] vdone_idx;
@@ -157,7 +158,7 @@ module shn_llc_trk_rsp #(
   ) u_rsp_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (rsp_req),
+      .req    (rsp_arb_req),
       .advance(tk_rsp_ready),
       .gnt    (rsp_gnt),
       .gnt_idx(rsp_idx)
@@ -192,6 +193,22 @@ module shn_llc_trk_rsp #(
   assign tk_rsp_trk   = rsp_idx;
   wire rsp_fire = tk_rsp_valid && tk_rsp_ready;
   assign rsp_take = rsp_fire ? rsp_gnt : {NT{1'b0}};
+
+  // A response that waited for ready stays granted, so a newer request
+  // cannot replace the flit on the RSP output.
+  reg rsp_wait_q;
+  reg [NT-1:0] rsp_held_q;
+  assign rsp_arb_req = rsp_wait_q ? (rsp_req & rsp_held_q) : rsp_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_wait_q <= 1'b0;
+      rsp_held_q <= {NT{1'b0}};
+    end else begin
+      rsp_wait_q <= tk_rsp_valid && !tk_rsp_ready;
+      rsp_held_q <= rsp_gnt;
+    end
+  end
 
   always @(*) begin
     tk_rsp_src   = src_all[rsp_idx*CLIENT_W+:CLIENT_W];
