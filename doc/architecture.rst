@@ -279,12 +279,13 @@ with (model case model_park_cycle).
 
 An atomic parks with its hold kept from the commit pass of its revocation or
 the install pass of its miss, and a clean of an O line from the commit pass
-of its revocation. The entry marks such a hold as kept (khold_vec). The replay of such an entry takes no dependency at T3. Every
-request parked on its words waits for it, and an older one among them counts
-in the lookup, so counting it in turn lets the two wait for each other. A
-later park for a victim buffer, the write-pending table or owner-engine or
-Inv room keeps the hold a full one (hpark clear), so older parked requests
-still wait behind it and no other tracker revokes the same words meanwhile.
+of its revocation. The entry marks such a hold as kept (khold_vec), and the
+replay of the entry takes no dependency at T3. Every request parked on its
+words waits for it, and an older one among them counts in the lookup, so
+counting it in turn lets the two wait for each other. A later park for a
+victim buffer, the write-pending table or owner-engine or Inv room keeps the
+hold a full one (hpark clear), so older parked requests still wait behind it
+and no other tracker revokes the same words meanwhile.
 
 A release clears the releasing tracker's bit in every parked tracker's
 dependency vector, in the vector held in the T3 input register and in the T2
