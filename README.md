@@ -136,9 +136,11 @@ found by a probe, with its reason.
   takes part of a line needs a writeback buffer for the rest, and a ReqWB can
   wait for forwards sent after any number of such takes. Once more than
   FWD_DEPTH + HOLD_DEPTH of them wait, the unit holds the FWD channel. The
-  long test_random runs on the main build (seeds 21 to 24) hang on it and
-  are listed in `dv/tests/known_failures.txt`. The fix is expected in the
-  home, which could forward every word that a line-granular owner holds.
+  fix is expected in the home, which could forward every word that a
+  line-granular owner holds. No test shows this case now. The long
+  test_random runs on the main build (seeds 21 to 24), which were listed as
+  hanging on it, pass since an atomic that keeps its hold after its
+  revocation replays ahead of the requests parked on it.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
