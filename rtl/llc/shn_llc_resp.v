@@ -226,11 +226,44 @@ module shn_llc_resp #(
   wire [WORDS-1:0] res_wmask = tk_wmask_all[dp_res_trk*WORDS+:WORDS];
   wire [WORDS-1:0] res_fwd = tk_fwd_all[dp_res_trk*WORDS+:WORDS];
   wire res_resp = dp_res_valid && (dp_res_kind == DK_RESP);
+  wire res_lbuf = dp_res_valid && (dp_res_kind == DK_LBUF);
 
-  assign lb_dpw_valid = dp_res_valid && (dp_res_kind == DK_LBUF);
-  assign lb_dpw_trk   = dp_res_trk;
-  assign lb_dpw_be    = word_bytes(res_wmask & ~res_fwd);
-  assign lb_dpw_data  = dp_res_data;
+  // ---------------------------------------------------------------------------
+  // Line buffer write of a data result
+  // ---------------------------------------------------------------------------
+  // The write is registered, so the line buffer's grants to fill beats and
+  // network flits, which reach tracker issue, do not depend on the data
+  // result. The tracker reads the line no earlier than two cycles after the
+  // result, one cycle after this write.
+  reg dpw_valid_q;
+  reg [TRK_W-1:0] dpw_trk_q;
+  reg [WORDS-1:0] dpw_words_q;
+  reg [LINE_W-1:0] dpw_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpw_valid_q <= 1'b0;
+      dpw_trk_q   <= {TRK_W{1'b0}};
+      dpw_words_q <= {WORDS{1'b0}};
+    end else begin
+      dpw_valid_q <= res_lbuf;
+      if (res_lbuf) begin
+        dpw_trk_q   <= dp_res_trk;
+        dpw_words_q <= res_wmask & ~res_fwd;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_lbuf) begin
+      dpw_data_q <= dp_res_data;
+    end
+  end
+
+  assign lb_dpw_valid = dpw_valid_q;
+  assign lb_dpw_trk   = dpw_trk_q;
+  assign lb_dpw_be    = word_bytes(dpw_words_q);
+  assign lb_dpw_data  = dpw_data_q;
 
   // ---------------------------------------------------------------------------
   // Line buffer responses

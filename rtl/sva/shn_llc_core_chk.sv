@@ -43,6 +43,18 @@ module shn_llc_core_chk #(
     input logic [$clog2(NUM_TRACKERS)-1:0] dp_res_trk,
     input logic [2:0] dp_res_kind,
 
+    // line buffers
+    input logic lb_dpw_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] lb_dpw_trk,
+    input logic lb_ra_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] lb_ra_trk,
+    input logic lb_rb_gnt,
+    input logic [$clog2(NUM_TRACKERS)-1:0] lb_rb_trk,
+    input logic lb_bw_gnt,
+    input logic [$clog2(NUM_TRACKERS)-1:0] lb_bw_trk,
+    input logic lb_nw_gnt,
+    input logic [$clog2(NUM_TRACKERS)-1:0] lb_nw_trk,
+
     // tag pipeline
     input logic init_done,
     input logic tag_we,
@@ -253,6 +265,40 @@ NUM_SETS
   a_sd_queue :
   assert property (!(sd_push && sd_full && !sd_pop))
   else $error("Inv job queue overflow");
+
+  // ---------------------------------------------------------------------------
+  // Line buffer write of a data result
+  // ---------------------------------------------------------------------------
+  // The write lands one cycle after the result, so no read of that line may
+  // meet it, and no fill beat or network flit may write the line in that
+  // cycle or the one before, where it would have followed the write.
+  logic lb_other_write;
+  assign lb_other_write = (lb_bw_gnt && (lb_bw_trk == lb_dpw_trk)) ||
+                          (lb_nw_gnt && (lb_nw_trk == lb_dpw_trk));
+
+  logic lb_other_write_q;
+  logic [$clog2(NUM_TRACKERS)-1:0] lb_bw_trk_q;
+  logic [$clog2(NUM_TRACKERS)-1:0] lb_nw_trk_q;
+  logic lb_bw_gnt_q;
+  logic lb_nw_gnt_q;
+  always_ff @(posedge clk) begin
+    lb_bw_gnt_q <= lb_bw_gnt;
+    lb_bw_trk_q <= lb_bw_trk;
+    lb_nw_gnt_q <= lb_nw_gnt;
+    lb_nw_trk_q <= lb_nw_trk;
+  end
+  assign lb_other_write_q = (lb_bw_gnt_q && (lb_bw_trk_q == lb_dpw_trk)) ||
+                            (lb_nw_gnt_q && (lb_nw_trk_q == lb_dpw_trk));
+
+  a_dpw_no_read :
+  assert property (lb_dpw_valid |->
+                   !(lb_ra_valid && (lb_ra_trk == lb_dpw_trk)) &&
+                   !(lb_rb_gnt && (lb_rb_trk == lb_dpw_trk)))
+  else $error("line buffer read of tracker %0d meets its data-result write", lb_dpw_trk);
+
+  a_dpw_no_write :
+  assert property (lb_dpw_valid |-> !lb_other_write && !lb_other_write_q)
+  else $error("line buffer write of tracker %0d next to its data-result write", lb_dpw_trk);
 
   // ---------------------------------------------------------------------------
   // Handshakes
