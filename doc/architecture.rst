@@ -275,7 +275,12 @@ reads. The lookup counts every hold of a tracker that has passed T3 and not
 completed, and the holds of older parked trackers. The hold of a younger
 parked tracker is ignored, because counting it lets two parked requests wait
 for each other when a replay finds a smaller footprint than the one it parked
-with (model case model_park_cycle).
+with (model case model_park_cycle). The park hold of a tracker whose
+dependency vector names the looking tracker is ignored too, because the
+looker was ordered ahead of it when it parked. Without this, an atomic that
+parks after its revocation commit or its fill install, keeping its hold, and
+an older request parked behind it (for example a ReqWB that waited for its
+payload while the atomic issued) wait for each other.
 
 A release clears the releasing tracker's bit in every parked tracker's
 dependency vector, in the vector held in the T3 input register and in the T2
@@ -336,6 +341,17 @@ slots. Each bank writes its chunk results into a store of its own, one row per
 slot, so every store has one write port and 4,096 bits. The head slot takes
 each chunk from the store of the bank that held it, or straight from the bank
 when the chunk arrives in the same cycle.
+
+The result leaves the data unit from its result register and reaches the
+tracker, the owner engine and the response builder in that cycle. A DK_LBUF
+result is written into the line buffer one cycle later, from a register in the
+response builder. The line buffer's grants to fill beats and network flits
+feed tracker issue in the cycle they are given, so a grant that waited on the
+data result would chain the result register through issue, the tag pipeline
+and the response builder in one cycle. The tracker reads that line no earlier
+than two cycles after the result, so the read always follows the write, and
+no fill beat or owner data can be written to the line at that time. The core
+checker asserts both.
 
 8 Miss unit
 ===========

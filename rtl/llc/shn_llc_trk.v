@@ -426,6 +426,7 @@ module shn_llc_trk #(
   wire [NT-1:0] vdone_req;
   wire [NT-1:0] iss_sel;
   wire [NT-1:0] t2_older;
+  wire [NT-1:0] t2_waits;
   wire [NT-1:0] rsp_take;
   wire [NT-1:0] drsp_take;
   wire [NT-1:0] vdone_gnt;
@@ -651,6 +652,8 @@ module shn_llc_trk #(
       .opv_vec           (opv_vec),
       .replay_ok         (replay_ok),
       .order_ok          (order_ok),
+      .look_idx          (tp_t2_trk),
+      .look_waits        (t2_waits),
       .rsp_req           (rsp_req),
       .drsp_req          (drsp_req),
       .vpz_req           (vpz_req),
@@ -829,6 +832,7 @@ module shn_llc_trk #(
       .tp_t2_laddr    (tp_t2_laddr),
       .tp_t2_wmask    (tp_t2_wmask),
       .t2_older       (t2_older),
+      .t2_waits       (t2_waits),
       .laddr_all      (tk_laddr_all),
       .hold_all       (hold_all),
       .hpark_all      (hpark_all),

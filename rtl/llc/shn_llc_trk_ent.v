@@ -113,6 +113,8 @@ module shn_llc_trk_ent #(
     opv_vec,
     replay_ok,
     order_ok,
+    look_idx,
+    look_waits,
     rsp_req,
     drsp_req,
     vpz_req,
@@ -273,6 +275,8 @@ module shn_llc_trk_ent #(
   output reg [NT-1:0] opv_vec;
   output reg [NT-1:0] replay_ok;
   output reg [NT-1:0] order_ok;
+  input wire [TRK_W-1:0] look_idx;
+  output reg [NT-1:0] look_waits;
   output reg [NT-1:0] rsp_req;
   output reg [NT-1:0] drsp_req;
   output reg [NT-1:0] vpz_req;
@@ -413,6 +417,7 @@ module shn_llc_trk_ent #(
       replay_ok[s] = ((dep_q[s] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[s] &&
                      !retry_vb_q[s] && !retry_rsc_q[s];
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
+      look_waits[s] = dep_q[s][look_idx];
     end
   end
 

@@ -15,6 +15,7 @@ module shn_llc_trk_hold #(
     tp_t2_laddr,
     tp_t2_wmask,
     t2_older,
+    t2_waits,
     laddr_all,
     hold_all,
     hpark_all,
@@ -39,6 +40,7 @@ module shn_llc_trk_hold #(
   input wire [LADDR_W-1:0] tp_t2_laddr;
   input wire [WORDS-1:0] tp_t2_wmask;
   input wire [NT-1:0] t2_older;
+  input wire [NT-1:0] t2_waits;
   input wire [NT*LADDR_W-1:0] laddr_all;
   input wire [NT*WORDS-1:0] hold_all;
   input wire [NT-1:0] hpark_all;
@@ -55,7 +57,11 @@ module shn_llc_trk_hold #(
   // ---------------------------------------------------------------------------
   // Park holds count only for older parked requests. Counting a younger one
   // lets two parked requests wait for each other when a replay finds a
-  // smaller footprint than the one it parked with.
+  // smaller footprint than the one it parked with. The park hold of a request
+  // that waits for the looking tracker does not count either, because the
+  // looker was ordered first. An atomic that parks after its revocation
+  // commit or its fill install would otherwise deadlock with an older
+  // request, such as a ReqWB that pulled its payload, parked behind it.
 
   reg [LADDR_W-1:0] ent_laddr;
   reg [WORDS-1:0] ent_hold;
@@ -70,7 +76,7 @@ module shn_llc_trk_hold #(
       ent_hold  = hold_all[i*WORDS+:WORDS];
       if (tp_t2_valid && (i[TRK_W-1:0] != tp_t2_trk)) begin
         if ((ent_laddr == tp_t2_laddr) && (ent_hold != {WORDS{1'b0}}) &&
-            (!hpark_all[i] || t2_older[i])) begin
+            (!hpark_all[i] || (t2_older[i] && !t2_waits[i]))) begin
           tk_t2_dep_line[i] = 1'b1;
           if ((ent_hold & tp_t2_wmask) != {WORDS{1'b0}}) begin
             tk_t2_dep[i] = 1'b1;
