@@ -1674,16 +1674,17 @@ the slice's tag pipeline. It is reported through the commit report
 completes, and holds the whole line when it acts on the line (fill, eviction,
 Inv fan-out, ReqS to an O line). A request that meets a hold parks, holds its
 own words so that nothing younger overtakes it, and is issued again oldest
-first when its holders are done.
+first when its holders are done. A request never waits for a parked request
+that waits for it.
 
 An atomic passes again after the commit pass of its revocation or the
 install pass of its miss, and a clean of an O line after the commit pass of
 its revocation. Both keep their hold from the first pass until they
-complete. Such a replay waits for no other hold, because every request parked
-on its words, older ones included, waits for it. If the replay
-parks again for a victim buffer, the write-pending table or owner-engine or
-Inv room, its hold still stops every other request on those words. The
-outcome wherever requests can meet is listed below.
+complete, so such a replay does not wait for the requests parked on its
+words, older ones included. If the replay parks again for a victim buffer,
+the write-pending table or owner-engine or Inv room, its hold still stops
+every other request on those words. The outcome wherever requests can meet
+is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2556,8 +2557,8 @@ Within a slice each line operation is a tracker request whose footprint is
 the whole line. It parks behind any hold on the line like any request, holds
 the whole line from its acting pass until every Inv ack and revocation answer
 it waits for has arrived and its AXI write, if any, has had its B response.
-The replay of a clean after its revocation commit waits for no other hold on
-the line (section 6.5). Its way is never chosen as a victim while it holds.
+The replay of a clean after its revocation commit does not wait for the
+requests parked on the line (section 6.5). Its way is never chosen as a victim while it holds.
 Requests that meet its hold park. The order between a line operation and a
 request to the line is their T3 order and is free. A request that passes
 after an invalidate finds the line I and misses, and its fill waits for the

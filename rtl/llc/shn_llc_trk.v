@@ -57,7 +57,6 @@ module shn_llc_trk #(
     tk_iss_mnt,
     tk_iss_minv,
     tk_iss_msw,
-    tk_iss_khold,
     tp_t2_valid,
     tp_t2_trk,
     tp_t2_laddr,
@@ -259,7 +258,6 @@ module shn_llc_trk #(
   output wire tk_iss_mnt;
   output wire tk_iss_minv;
   output wire tk_iss_msw;
-  output wire tk_iss_khold;
 
   input wire tp_t2_valid;
   input wire [TRK_W-1:0] tp_t2_trk;
@@ -426,6 +424,7 @@ module shn_llc_trk #(
   wire [NT-1:0] vdone_req;
   wire [NT-1:0] iss_sel;
   wire [NT-1:0] t2_older;
+  wire [NT-1:0] t2_waits;
   wire [NT-1:0] rsp_take;
   wire [NT-1:0] drsp_take;
   wire [NT-1:0] vdone_gnt;
@@ -455,7 +454,6 @@ module shn_llc_trk #(
   wire [NT-1:0] mnt_vec;
   wire [NT-1:0] minv_vec;
   wire [NT-1:0] msw_vec;
-  wire [NT-1:0] khold_vec;
   wire [NT-1:0] w_b_vec;
   wire [NT-1:0] mdone_take;
 
@@ -651,7 +649,8 @@ module shn_llc_trk #(
       .opv_vec           (opv_vec),
       .replay_ok         (replay_ok),
       .order_ok          (order_ok),
-      .khold_vec         (khold_vec),
+      .look_idx          (tp_t2_trk),
+      .look_waits        (t2_waits),
       .rsp_req           (rsp_req),
       .drsp_req          (drsp_req),
       .vpz_req           (vpz_req),
@@ -721,7 +720,6 @@ module shn_llc_trk #(
       .mnt_vec         (mnt_vec),
       .minv_vec        (minv_vec),
       .msw_vec         (msw_vec),
-      .khold_vec       (khold_vec),
       .st_all          (st_all),
       .op_all          (tk_op_all),
       .wmask_all       (tk_wmask_all),
@@ -766,8 +764,7 @@ module shn_llc_trk #(
       .tk_iss_apois    (tk_iss_apois),
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
-      .tk_iss_msw      (tk_iss_msw),
-      .tk_iss_khold    (tk_iss_khold)
+      .tk_iss_msw      (tk_iss_msw)
   );
 
   // ---------------------------------------------------------------------------
@@ -828,6 +825,7 @@ module shn_llc_trk #(
       .tp_t2_laddr    (tp_t2_laddr),
       .tp_t2_wmask    (tp_t2_wmask),
       .t2_older       (t2_older),
+      .t2_waits       (t2_waits),
       .laddr_all      (tk_laddr_all),
       .hold_all       (hold_all),
       .hpark_all      (hpark_all),

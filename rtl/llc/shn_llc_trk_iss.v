@@ -25,7 +25,6 @@ module shn_llc_trk_iss #(
     mnt_vec,
     minv_vec,
     msw_vec,
-    khold_vec,
     st_all,
     op_all,
     wmask_all,
@@ -70,8 +69,7 @@ module shn_llc_trk_iss #(
     tk_iss_apois,
     tk_iss_mnt,
     tk_iss_minv,
-    tk_iss_msw,
-    tk_iss_khold
+    tk_iss_msw
 );
 
   `include "shn_msg.vh"
@@ -98,7 +96,6 @@ module shn_llc_trk_iss #(
   input wire [NT-1:0] mnt_vec;
   input wire [NT-1:0] minv_vec;
   input wire [NT-1:0] msw_vec;
-  input wire [NT-1:0] khold_vec;
   input wire [NT*TS_W-1:0] st_all;
   input wire [NT*3-1:0] op_all;
   input wire [NT*WORDS-1:0] wmask_all;
@@ -145,7 +142,6 @@ module shn_llc_trk_iss #(
   output wire tk_iss_mnt;
   output wire tk_iss_minv;
   output wire tk_iss_msw;
-  output wire tk_iss_khold;
 
   function automatic needs_dat;
     input [2:0] op;
@@ -321,10 +317,9 @@ module shn_llc_trk_iss #(
     end
   end
 
-  // maintenance and kept-hold fields, in T1 with the other body fields
-  assign tk_iss_mnt   = ((sel_q & mnt_vec) != {NT{1'b0}});
-  assign tk_iss_minv  = ((sel_q & minv_vec) != {NT{1'b0}});
-  assign tk_iss_msw   = ((sel_q & msw_vec) != {NT{1'b0}});
-  assign tk_iss_khold = ((sel_q & khold_vec) != {NT{1'b0}});
+  // maintenance fields, in T1 with the other body fields
+  assign tk_iss_mnt  = ((sel_q & mnt_vec) != {NT{1'b0}});
+  assign tk_iss_minv = ((sel_q & minv_vec) != {NT{1'b0}});
+  assign tk_iss_msw  = ((sel_q & msw_vec) != {NT{1'b0}});
 
 endmodule
