@@ -139,12 +139,12 @@ found by a probe, with its reason.
   fix is expected in the home, which could forward every word that a
   line-granular owner holds. test_r6_wb_credit_starvation on the main build
   hangs on it and is listed in `dv/tests/known_failures.txt`. The test
-  passed before atomics and cleans were let keep their hold through the
-  replay after their revocation, although no such replay occurs in it. Its
-  first fill read is handshaken two cycles earlier since that change, so
-  the testbench's random stalls appear to depend on the compiled model. The
+  passed before the fix of the deadlock between a replaying atomic and an
+  older request parked behind it, although no such replay occurs in it. Its
+  first fill read is handshaken two cycles earlier since that fix, so the
+  testbench's random stalls appear to depend on the compiled model. The
   long test_random runs on the main build (seeds 21 to 24), listed before
-  as hanging on this case, pass since the same change.
+  as hanging on this case, pass since the same fix.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
