@@ -2802,8 +2802,8 @@ these cases has landed yet.
        miss, replays with a one-word footprint and meets the line-wide park
        hold of a younger parked request, which waits for the older one.
      - A request parks on every hold of a tracker that has passed T3 and not
-       completed, and on the holds of older parked requests only, never on
-       those of younger parked requests.
+       completed, and on the holds of older parked requests that do not wait
+       for it, never on those of younger parked requests.
      - model_park_cycle
    * - A ReqWB whose words were all the sender's releases its hold outside
        the pipeline while a request that found that hold is entering T3. The
