@@ -281,7 +281,20 @@ reads. The lookup counts every hold of a tracker that has passed T3 and not
 completed, and the holds of older parked trackers. The hold of a younger
 parked tracker is ignored, because counting it lets two parked requests wait
 for each other when a replay finds a smaller footprint than the one it parked
-with (model case model_park_cycle).
+with (model case model_park_cycle). The park hold of a tracker whose
+dependency vector names the looking tracker is ignored too, because the
+looker was ordered ahead of it when it parked. Without this, a request that
+parks with its hold kept and an older request parked behind it (for example
+a ReqWB that waited for its payload while an atomic issued) wait for each
+other.
+
+An atomic parks with its hold kept from the commit pass of its revocation or
+the install pass of its miss, and a clean of an O line from the commit pass
+of its revocation. The entry marks such a hold as kept (khold_q). A later
+park of the entry for a victim buffer, the write-pending table or
+owner-engine or Inv room keeps the hold a full one (hpark clear), so older
+parked requests still wait behind it and no other tracker revokes the same
+words meanwhile.
 
 A release clears the releasing tracker's bit in every parked tracker's
 dependency vector, in the vector held in the T3 input register and in the T2
@@ -342,6 +355,17 @@ slots. Each bank writes its chunk results into a store of its own, one row per
 slot, so every store has one write port and 4,096 bits. The head slot takes
 each chunk from the store of the bank that held it, or straight from the bank
 when the chunk arrives in the same cycle.
+
+The result leaves the data unit from its result register and reaches the
+tracker, the owner engine and the response builder in that cycle. A DK_LBUF
+result is written into the line buffer one cycle later, from a register in the
+response builder. The line buffer's grants to fill beats and network flits
+feed tracker issue in the cycle they are given, so a grant that waited on the
+data result would chain the result register through issue, the tag pipeline
+and the response builder in one cycle. The tracker reads that line no earlier
+than two cycles after the result, so the read always follows the write, and
+no fill beat or owner data can be written to the line at that time. The core
+checker asserts both.
 
 8 Miss unit
 ===========
@@ -429,9 +453,8 @@ decision at T3 for an address operation is listed below.
        read when dirty or owned, write to memory.
 
 After the commit pass of a clean's revocation the operation keeps its line
-hold and replays without looking at other holds. Any request parked on the line
-is waiting for it, and counting such a parked request's hold would let the two
-wait for each other.
+hold and replays. The requests parked on the line wait for it, so their park
+holds do not count in its lookup (section 5).
 
 The operation holds the line and its way from its acting pass until its
 write has had its B response. The victim buffer reports the write-pending

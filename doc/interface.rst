@@ -1674,7 +1674,16 @@ the slice's tag pipeline. It is reported through the commit report
 completes, and holds the whole line when it acts on the line (fill, eviction,
 Inv fan-out, ReqS to an O line). A request that meets a hold parks, holds its
 own words so that nothing younger overtakes it, and is issued again oldest
-first when its holders are done. The outcome wherever requests can meet
+first when its holders are done. A request never waits for a parked request
+that waits for it.
+
+An atomic passes again after the commit pass of its revocation or the
+install pass of its miss, and a clean of an O line after the commit pass of
+its revocation. Both keep their hold from the first pass until they
+complete, so such a replay does not wait for the requests parked on its
+words, older ones included. If the replay parks again for a victim buffer,
+the write-pending table or owner-engine or Inv room, its hold still stops
+every other request on those words. The outcome wherever requests can meet
 is listed below.
 
 .. list-table::
@@ -1732,6 +1741,10 @@ is listed below.
    * - Atomic on a word owned elsewhere
      - RvkO to the owner, then the atomic at the home. The word is unowned
        afterwards.
+   * - Replay of an atomic or a clean after its revocation commit or an
+       atomic's install, and a request parked on its words
+     - The replay acts first, whatever the age of the parked request, which
+       replays after the atomic or clean completes.
    * - Inv and an outstanding ReqS
      - The client acks at once, uses the arriving data for that one access
        and does not install it
@@ -2545,12 +2558,14 @@ the whole line. It parks behind any hold on the line like any request, holds
 the whole line from its acting pass until every Inv ack and revocation answer
 it waits for has arrived and its AXI write, if any, has had its B response. The
 hold stays in force while the operation waits for a victim buffer, a
-write-pending entry or forwarding room after its acting pass. Its
-way is never chosen as a victim while it holds. Requests that meet its hold park. The order
-between a line operation and a request to the line is their T3 order and is
-free. A request that passes after an invalidate finds the line I and misses,
-and its fill waits for the write-pending table, so it reads the written data.
-A write that passes after a clean can make the line dirty again.
+write-pending entry or forwarding room after its acting pass. The replay of a
+clean after its revocation commit does not wait for the requests parked on the
+line (section 6.5). Its way is never chosen as a victim while it holds.
+Requests that meet its hold park. The order between a line operation and a
+request to the line is their T3 order and is free. A request that passes
+after an invalidate finds the line I and misses, and its fill waits for the
+write-pending table, so it reads the written data. A write that passes after
+a clean can make the line dirty again.
 
 A write acknowledged before the go write is therefore in memory when done is
 set, for every line that the command covers. An all command covers every line
@@ -2790,8 +2805,8 @@ below. No test that runs these cases has landed yet.
        miss, replays with a one-word footprint and meets the line-wide park
        hold of a younger parked request, which waits for the older one.
      - A request parks on every hold of a tracker that has passed T3 and not
-       completed, and on the holds of older parked requests only, never on
-       those of younger parked requests.
+       completed, and on the holds of older parked requests that do not wait
+       for it, never on those of younger parked requests.
      - model_park_cycle
    * - A ReqWB whose words were all the sender's releases its hold outside
        the pipeline while a request that found that hold is entering T3. The

@@ -57,7 +57,6 @@ module shn_llc_trk #(
     tk_iss_mnt,
     tk_iss_minv,
     tk_iss_msw,
-    tk_iss_mheld,
     tp_t2_valid,
     tp_t2_trk,
     tp_t2_laddr,
@@ -260,7 +259,6 @@ module shn_llc_trk #(
   output wire tk_iss_mnt;
   output wire tk_iss_minv;
   output wire tk_iss_msw;
-  output wire tk_iss_mheld;
 
   input wire tp_t2_valid;
   input wire [TRK_W-1:0] tp_t2_trk;
@@ -428,6 +426,7 @@ module shn_llc_trk #(
   wire [NT-1:0] vdone_req;
   wire [NT-1:0] iss_sel;
   wire [NT-1:0] t2_older;
+  wire [NT-1:0] t2_waits;
   wire [NT-1:0] rsp_take;
   wire [NT-1:0] drsp_take;
   wire [NT-1:0] vdone_gnt;
@@ -457,7 +456,6 @@ module shn_llc_trk #(
   wire [NT-1:0] mnt_vec;
   wire [NT-1:0] minv_vec;
   wire [NT-1:0] msw_vec;
-  wire [NT-1:0] mheld_vec;
   wire [NT-1:0] w_b_vec;
   wire [NT-1:0] mdone_take;
 
@@ -654,6 +652,8 @@ module shn_llc_trk #(
       .opv_vec           (opv_vec),
       .replay_ok         (replay_ok),
       .order_ok          (order_ok),
+      .look_idx          (tp_t2_trk),
+      .look_waits        (t2_waits),
       .rsp_req           (rsp_req),
       .drsp_req          (drsp_req),
       .vpz_req           (vpz_req),
@@ -723,7 +723,6 @@ module shn_llc_trk #(
       .mnt_vec         (mnt_vec),
       .minv_vec        (minv_vec),
       .msw_vec         (msw_vec),
-      .mheld_vec       (mheld_vec),
       .st_all          (st_all),
       .op_all          (tk_op_all),
       .wmask_all       (tk_wmask_all),
@@ -768,8 +767,7 @@ module shn_llc_trk #(
       .tk_iss_apois    (tk_iss_apois),
       .tk_iss_mnt      (tk_iss_mnt),
       .tk_iss_minv     (tk_iss_minv),
-      .tk_iss_msw      (tk_iss_msw),
-      .tk_iss_mheld    (tk_iss_mheld)
+      .tk_iss_msw      (tk_iss_msw)
   );
 
   // ---------------------------------------------------------------------------
@@ -796,7 +794,6 @@ module shn_llc_trk #(
       .tp_up_next       (tp_up_next),
       .tp_up_vb_write   (tp_up_vb_write),
       .tp_up_resolve    (tp_up_resolve),
-      .tp_up_park_hold  (tp_up_park_hold),
       .ms_vb_alloc_entry(ms_vb_alloc_entry),
       .ms_wpt_done_valid(ms_wpt_done_valid),
       .ms_wpt_done_entry(ms_wpt_done_entry),
@@ -809,7 +806,6 @@ module shn_llc_trk #(
       .mnt_vec          (mnt_vec),
       .minv_vec         (minv_vec),
       .msw_vec          (msw_vec),
-      .mheld_vec        (mheld_vec),
       .w_b_vec          (w_b_vec),
       .mdone_take       (mdone_take),
       .tk_mnt_done_valid(tk_mnt_done_valid),
@@ -832,6 +828,7 @@ module shn_llc_trk #(
       .tp_t2_laddr    (tp_t2_laddr),
       .tp_t2_wmask    (tp_t2_wmask),
       .t2_older       (t2_older),
+      .t2_waits       (t2_waits),
       .laddr_all      (tk_laddr_all),
       .hold_all       (hold_all),
       .hpark_all      (hpark_all),

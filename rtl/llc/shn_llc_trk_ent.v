@@ -114,6 +114,8 @@ module shn_llc_trk_ent #(
     opv_vec,
     replay_ok,
     order_ok,
+    look_idx,
+    look_waits,
     rsp_req,
     drsp_req,
     vpz_req,
@@ -275,6 +277,8 @@ module shn_llc_trk_ent #(
   output reg [NT-1:0] opv_vec;
   output reg [NT-1:0] replay_ok;
   output reg [NT-1:0] order_ok;
+  input wire [TRK_W-1:0] look_idx;
+  output reg [NT-1:0] look_waits;
   output reg [NT-1:0] rsp_req;
   output reg [NT-1:0] drsp_req;
   output reg [NT-1:0] vpz_req;
@@ -333,6 +337,7 @@ module shn_llc_trk_ent #(
 
   // holds and parking
   reg [WORDS-1:0] hold_q[0:NT-1];
+  reg [NT-1:0] khold_q;
   reg hpark_q[0:NT-1];
   reg hvic_q[0:NT-1];
   reg way_valid_q[0:NT-1];
@@ -415,6 +420,7 @@ module shn_llc_trk_ent #(
       replay_ok[s] = ((dep_q[s] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[s] &&
                      !retry_vb_q[s] && !retry_rsc_q[s];
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
+      look_waits[s] = dep_q[s][look_idx];
     end
   end
 
@@ -443,6 +449,7 @@ module shn_llc_trk_ent #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      khold_q <= {NT{1'b0}};
       for (i = 0; i < NT; i = i + 1) begin
         st_q[i]         <= TS_FREE;
         op_q[i]         <= 3'd0;
@@ -662,6 +669,15 @@ module shn_llc_trk_ent #(
           if (tp_up_report) begin
             reported_q[i] <= 1'b1;
           end
+          // A request that parks from a commit or install pass keeps its
+          // hold (an atomic, or a clean after its revocation). A later park
+          // for a resource keeps that hold a full one, so older parked
+          // requests still wait behind it.
+          if (tp_up_next == NX_PARK) begin
+            khold_q[i] <= khold_q[i] || (!tp_up_park_hold && !tp_up_resolve);
+          end else begin
+            khold_q[i] <= 1'b0;
+          end
           case (tp_up_next)
             NX_PARK: begin
               st_q[i]  <= TS_PARK;
@@ -675,7 +691,7 @@ module shn_llc_trk_ent #(
               retry_vb_q[i]  <= tp_up_retry_vb && !ms_vb_free;
               retry_rsc_q[i] <= tp_up_retry_rsc && !rsc_event;
               hold_q[i]      <= tp_up_hold_words;
-              hpark_q[i]     <= tp_up_park_hold;
+              hpark_q[i]     <= tp_up_park_hold && !khold_q[i];
             end
             NX_WAIT: begin
               st_q[i]        <= TS_WAIT;
@@ -741,6 +757,7 @@ module shn_llc_trk_ent #(
         reported_q[alloc_idx]   <= 1'b0;
         hold_q[alloc_idx]       <= {WORDS{1'b0}};
         hpark_q[alloc_idx]      <= 1'b0;
+        khold_q[alloc_idx]      <= 1'b0;
         hvic_q[alloc_idx]       <= 1'b0;
         way_valid_q[alloc_idx]  <= 1'b0;
         dep_q[alloc_idx]        <= {NT{1'b0}};
