@@ -121,8 +121,8 @@ Other results:
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
-| Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,929,863 cells, 711,850 flops, 1,864 macros, 744,713 um2 cell area; one slice 737,940 cells, 88,484 flops, 233 macros | `make synth` |
+| Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -987 ps, 9,683 of 148,613 endpoints | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests, 2 waived as unobservable, 1 survives (listed below) | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
@@ -136,27 +136,41 @@ found by a probe, with its reason.
   takes part of a line needs a writeback buffer for the rest, and a ReqWB can
   wait for forwards sent after any number of such takes. Once more than
   FWD_DEPTH + HOLD_DEPTH of them wait, the unit holds the FWD channel. The
-  long test_random runs on the main build (seeds 21 to 24) hang on it and
-  are listed in `dv/tests/known_failures.txt`. The fix is expected in the
-  home, which could forward every word that a line-granular owner holds.
-- test_maint_walk_random on the wide build (seed 7) hangs. A ReqWT tracker of
-  slice 0 gets its RvkO answer and never completes, while a maintenance line
-  operation later passes on the same line. The same RTL passed the test with
-  an earlier testbench, whose processes were ordered differently, so the
-  stimulus differs. The cause has not been found, and the test is listed in
+  fix is expected in the home, which could forward every word that a
+  line-granular owner holds. The long test_random runs on the main build
+  that were listed for it (seeds 21, 22 and 24) hung on a different cause,
+  an atomic parked after its revocation commit and an older parked ReqWB
+  waiting for each other, and pass since the hold lookup ignores the park
+  hold of a tracker that waits for the looker. No test now reproduces the
+  translation unit stall.
+- The long test_random run with seed 23 fails the network port checker's
+  a_dato_hold in slice 1 at cycle 1485 (a DAT flit that waits for a credit
+  is changed). The cause has not been found, and the line is listed in
   `dv/tests/known_failures.txt`.
+- test_maint_walk_random on the wide build (seed 7) hung with a ReqWT tracker
+  of slice 0 that got its RvkO answer and never completed. It passes with the
+  hold lookup rule below, but its hang was not traced, so it is not known
+  whether that rule is the cause.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
-- `make synth` completes, but one slice fails 400 MHz with -1,455 ps worst
-  slack and 21,581 failing endpoints. The 1,000 worst paths all start at the
-  data unit's result register (dp_res_tag) and end, 76 to 92 stages later,
-  in the tracker's entry state, the line buffers, the response builder and
-  the tag pipeline's set registers, so the result must be registered before
-  it fans out into the other units. Fixing the tag
-  pipeline's set-index fan-out took the slice from -2,477 ps to this figure.
-  The tracker is mapped without ABC's choice rounds, which did not finish on
-  it, so its slack is pessimistic.
+- The slice testbench's throughput run (`make -C dv/unit/slice perf`, which
+  make test does not run) measures 0.799 accepted requests per cycle and
+  fails its 0.85 check, with 2,009 cycles lacking a REQ credit and 2,546
+  cycles with every tracker busy. The top-level test_target_throughput
+  measures 0.854 on the main build.
+- `make synth` completes, but one slice fails 400 MHz with -987 ps worst
+  slack and 9,683 of 148,613 endpoints failing. Every failing path starts at
+  the miss unit's fill-beat register (ms_beat_trk, 9,035 endpoints) or in the
+  tag pipeline (648, the init_done fan-out to the macro write addresses and
+  the write-pending lookup into victim choice). The worst runs 84 stages from
+  the fill-beat grant of the line buffers through tracker issue, the tag
+  pipeline's response reservation, the response builder and the line-buffer
+  read grant back into the tracker's entry state. The data unit's result no
+  longer starts a failing path, because its line-buffer write is registered
+  in the response builder; it started the 1,000 worst paths at -1,455 ps
+  before. The tracker is mapped without ABC's choice rounds, which did not
+  finish on it, so its slack is pessimistic.
 - `make pnr` has routed only the ingress unit. The network port did not finish
   detailed routing, and the line buffers and sharer directory stop at clock
   tree synthesis on hold repair of macro inputs driven straight from unit
@@ -185,9 +199,12 @@ found by a probe, with its reason.
   installed poisoned and written back loses its poison. The specification
   does not say what follows an RspErr on a ReqWB: the home keeps the words
   owned while the L1 has dropped the line.
-- An atomic that replays after its revocation commit uses the same pattern
-  as the clean that deadlocked against a parked ReqWB, which is fixed. No test
-  places a payload request behind such an atomic.
+- The hold lookup ignores the park hold of a tracker whose dependency vector
+  names the looker, so an atomic that parks after its revocation commit or
+  fill install no longer deadlocks with an older ReqWB parked behind it
+  (test_random seed 1 and test_s5_one_sided_link_reset on the main build
+  reached that deadlock). The tag pipeline Murphi model does not contain this
+  rule and has not been run with it.
 - Tag parity errors are injected only by the slice testbench. The top-level
   tests reach the data array alone through their backdoor.
 - Planted fault 9 (forward and Inv alternation on the FWD output) survives
