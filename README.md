@@ -151,6 +151,11 @@ found by a probe, with its reason.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
+- The slice testbench's throughput run (`make -C dv/unit/slice perf`, which
+  make test does not run) measures 0.799 accepted requests per cycle and
+  fails its 0.85 check, with 2,009 cycles lacking a REQ credit and 2,546
+  cycles with every tracker busy. The top-level test_target_throughput
+  measures 0.854 on the main build.
 - `make pnr` has routed only the ingress unit. The network port did not finish
   detailed routing, and the line buffers and sharer directory stop at clock
   tree synthesis on hold repair of macro inputs driven straight from unit
@@ -218,6 +223,12 @@ found by a probe, with its reason.
   acc test_random with +net_crd_stall=30 alone and no maintenance command,
   and trackers never complete, on the accelerator-only build too. Sample
   seeds are in `dv/tests/known_failures.txt`.
+- The hold lookup ignores the park hold of a tracker whose dependency vector
+  names the looker, so an atomic that parks after its revocation commit or
+  fill install no longer deadlocks with an older ReqWB parked behind it
+  (test_random seed 1 and test_s5_one_sided_link_reset on the main build
+  reached that deadlock). The tag pipeline Murphi model does not contain this
+  rule and has not been run with it.
 - Tag parity errors are injected only by the slice testbench. The top-level
   tests reach the data array alone through their backdoor.
 - Planted fault 9 (forward and Inv alternation on the FWD output) survives
