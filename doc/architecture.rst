@@ -277,6 +277,18 @@ parked tracker is ignored, because counting it lets two parked requests wait
 for each other when a replay finds a smaller footprint than the one it parked
 with (model case model_park_cycle).
 
+A pass that parks while keeping an acting hold replays without looking at
+other holds. These are the commit pass of an atomic's revocation, the install
+pass of an atomic's miss and the commit pass of a clean's revocation (section
+9). Any request that meets such a hold parks behind it, and counting that
+request's park hold in the replay would let the two wait for each other.
+
+A write or ReqO that names an owned word of a fully owned line acts on the
+whole line (section 6). While a ReqWB of the line is in flight its owned bits
+are cleared until its commit pass restores those owned elsewhere, so such a
+request also acts on the whole line when the T2 lookup finds an acting ReqWB
+hold on the line (tk_t2_wb_line), and parks until the ReqWB is done.
+
 A release clears the releasing tracker's bit in every parked tracker's
 dependency vector, in the vector held in the T3 input register and in the T2
 result of that cycle. A request whose vector becomes empty at T3 does not park
@@ -300,7 +312,17 @@ Owner IDs come from the data array, so a forwarding request reads its line in
 the data pipeline (result kind DK_OWN or DK_LBUF). The owner engine groups the
 named owned words by owner and sends one FWD per distinct owner per cycle. The
 tracker counts the answers and merges their data into its line buffer, or into
-the victim buffer for an eviction. A ReqWB that crosses an RvkO is resolved by
+the victim buffer for an eviction.
+
+A write or ReqO that names an owned word of a fully owned line holds the whole
+line and passes every owned word to the owner engine (tp_up_fwd_words). The
+engine sends a line-granular owner (LINE_OWNERS) all of its words, with RvkO
+unless the request names them all, and sends any other owner only its named
+words. The words left with their owners are reported on oe_left_valid,
+oe_left_trk and oe_left_words and dropped from the tracker's forwarded set,
+so the commit pass neither counts them as missing nor clears their
+ownership. The commit pass of a ReqO writes the data of the other revoked
+words and clears their owned bits. A ReqWB that crosses an RvkO is resolved by
 the client obligations. The owner answers the RvkO from its writeback copy,
 and the later ReqWB finds the words no longer owned. A ReqO that crosses an
 eviction is resolved by holds. The eviction holds the line, so the ReqO parks,

@@ -228,3 +228,31 @@ interface specification.
        either level is low, and a receiver returns credits only while both
        are high, starting with one per free entry after both rise.
      - test_s5_one_sided_link_reset, fails, listed in the known issues
+
+4 Later changes
+===============
+
+The finding below came from a long random run after the design was built.
+It changes the home's forwarding rule, so its fix was worked through against
+the requirements and the specification in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A MESI client owns a whole line. Accelerators take single words of it
+       with ReqO, and each forward leaves the MESI unit writing back the
+       rest of the line with ReqWB. A ReqWB can wait for forwards sent after
+       any number of such takes, so once more than FWD_DEPTH + HOLD_DEPTH
+       of them wait the unit holds the FWD channel and the block deadlocks.
+     - critical
+     - The home never takes part of a line-granular owner's words. A write
+       or ReqO that names only some of them sends RvkO for all of them and
+       holds the line, and the request is served from the home.
+     - test_random on the main build, seeds 21 to 24 with 2,000 operations

@@ -84,6 +84,11 @@ NUM_SLICES = 1 and NUM_SETS = 64 with the other defaults.
      - 32'hFFFF_FFFF
      - any
      - Reset value of the S_CAPABLE register
+   * - LINE_OWNERS
+     - 32'hFFFF_FFFF
+     - any
+     - Bit c marks client c as a line-granular owner (section 6.4). Bits at
+       and above NUM_CLIENTS are ignored.
    * - REQ_GEN_DEPTH
      - 8
      - 1 to 16
@@ -1041,10 +1046,12 @@ data. Its fields and opcodes are listed below.
      - A ReqV names words that dst owns. dst keeps ownership.
    * - 1
      - ReqO
-     - A ReqO names words that dst owns. Ownership moves to the requester.
+     - A ReqO names words that dst owns and, if dst is a line-granular
+       owner, every word it owns in the line. Ownership moves to the
+       requester.
    * - 2
      - ReqO+data
-     - A ReqO+data names words that dst owns. Ownership and data move.
+     - As ReqO, for a ReqO+data. Ownership and data move.
    * - 3
      - ReqS
      - A ReqS finds every word of the line owned by dst, which is
@@ -1052,7 +1059,8 @@ data. Its fields and opcodes are listed below.
    * - 4
      - RvkO
      - The home takes back ownership of the named words (before ReqWT,
-       ReqWT+data, ReqS or an eviction)
+       ReqWT+data, ReqS or an eviction, and before a ReqO or ReqO+data that
+       names only part of a line-granular owner's words, section 6.4)
    * - 5
      - Inv
      - dst is a sharer of the line and must drop its S copy
@@ -1460,8 +1468,9 @@ by another client. Three rules come first and apply to every request.
 * A request whose line is fill pending, or whose line or named words are held
   by another tracker, parks and is issued again when the holders complete
   (section 6.5). A request that acts on the whole line (ReqS, a miss, a write
-  to an S line that has other sharers) also parks on a hold of any word of
-  the line. The footprint is recomputed at each replay from the line state
+  to an S line that has other sharers, a write or ReqO that names an owned
+  word of a line of which every word is owned) also parks on a hold of any
+  word of the line. The footprint is recomputed at each replay from the line state
   then read.
 * A request other than ReqWB that names a word owned by its requester is
   answered RspErr ERR_OWNED. No forward, revocation or Inv is sent for it and
@@ -1536,9 +1545,11 @@ requester.
      - in pipeline
    * - ReqWT
      - O, named words owned by others
-     - RvkO to each owner for its named words. Payload bytes merged over the
-       revoked data, words unowned, line V if no owned word remains. RspWT.
-     - named words
+     - RvkO to each owner for its named words, or for every word it owns if
+       it is a line-granular owner (6.4). Payload bytes merged over the
+       revoked data, revoked words unowned, line V if no owned word remains.
+       RspWT.
+     - named words, or the line if every word is owned
    * - ReqO
      - I
      - Miss. Installed O with the requester as owner of the named words.
@@ -1558,14 +1569,17 @@ requester.
      - in pipeline
    * - ReqO
      - O, named words owned by others
-     - Forwarded ReqO to each owner for its named words. After every FwdAck
-       the requester is recorded as owner. RspO.
-     - named words
+     - Forwarded ReqO to each owner for its named words. A line-granular
+       owner that owns words the ReqO does not name gets RvkO for every word
+       it owns instead, and its FwdData is written to the array (6.4). After
+       every answer the requester is recorded as owner of the named words,
+       and the other revoked words are unowned. RspO.
+     - named words, or the line if every word is owned
    * - ReqO+data
      - any
      - As ReqO, with forwarded ReqO+data instead of forwarded ReqO.
        RspO+data carries the named words, read before the owner IDs are
-       written, and for forwarded words the data of the FwdData.
+       written, and for forwarded or revoked words the data of the FwdData.
      - as ReqO
    * - ReqWT+data
      - I
@@ -1659,6 +1673,27 @@ home holds the current data of every word it revoked. A client can have
 several FWDs for one line outstanding at once, from different trackers and
 for disjoint words.
 
+A client whose LINE_OWNERS bit is set is a line-granular owner, such as
+shn_mesi_tu in front of a MESI L1. The home never takes part of its words from
+it. A ReqWT, ReqWT+data, ReqO or ReqO+data that names some but not all of the
+words it owns in a line sends it RvkO for every word it owns there. Its
+FwdData is written to the array, the words that the request does not name
+become unowned, and the request is then served from the home as for any
+revoked word. A request that names every word it owns is forwarded as usual,
+and so is a ReqV, because the owner keeps ownership. The requester receives
+exactly its named words in either case (section 4.6).
+
+A line-granular owner requests ownership of whole lines only (rule 13 of
+section 7), so it owns every word of a line or none. The home therefore
+applies the rule above only to a line of which every word is owned, and such
+a request holds the whole line until it commits. A line-granular owner found
+owning only part of a line, which such clients never cause, is treated as
+word-granular. Forwarding the extra words to the requester instead was
+rejected, because a forwarded ReqO moves no data (rule 9 of section 7) and the
+requester would receive ownership it did not name. RvkO is the external
+request by which the Spandex LLC takes ownership back (reference talk,
+sections "Spandex LLC" and "External Request Interface").
+
 A forwarded ReqS is sent only when every word of the line is owned by one
 client whose S_CAPABLE bit is set, and it names every word. In every other
 case of ReqS to an O line, a line partly owned by one client included,
@@ -1729,6 +1764,10 @@ is listed below.
      - Forwarded ReqS. The owner may keep S.
    * - ReqS to a line partly owned by one client
      - RvkO to the owner, then the line is granted in S
+   * - ReqWT, ReqWT+data, ReqO or ReqO+data naming an owned word of a line
+       of which every word is owned
+     - The request holds the whole line, so it parks on a hold of any word
+       of the line, and requests on other words park until it commits
    * - Atomic on a word owned elsewhere
      - RvkO to the owner, then the atomic at the home. The word is unowned
        afterwards.
@@ -1888,10 +1927,15 @@ testbench models keep them, and the translation units keep them for their L1s.
    * - 12
      - A client may drop an S copy silently, and still acks any Inv.
      - There is no request that gives up S.
+   * - 13
+     - A line-granular owner (LINE_OWNERS bit set) names every word of the
+       line in each ReqO and ReqO+data it sends.
+     - The home takes its words back whole only from a fully owned line
+       (section 6.4).
 
 A client that breaks rule 1, 2, 3, 9 or 11 can corrupt its own view of
 memory, and the home cannot see it. Breaking rule 4, 5, 6 or 10 can deadlock
-the block.
+the block. A client that breaks rule 13 can be asked for part of its words.
 
 8 Errors
 ========

@@ -20,6 +20,7 @@ package shn_tb_pkg;
   int unsigned cfg_laddr_w      = 42;
   int unsigned cfg_sharers_en   = 1;
   bit [31:0]   cfg_s_capable    = 32'hFFFF_FFFF;
+  bit [31:0]   cfg_line_owners  = 32'hFFFF_FFFF;
   int unsigned cfg_bound        = 20000;
   int unsigned cfg_max_errors   = 20;
   bit          cfg_verbose      = 0;
@@ -769,7 +770,23 @@ package shn_tb_pkg;
         end
         REQ_WT, REQ_WTDATA, REQ_O, REQ_ODATA: begin
           bit [2:0] fop = (op == REQ_O) ? FWD_REQO : (op == REQ_ODATA) ? FWD_REQODATA : FWD_RVKO;
-          foreach (own_by[o]) add_fexp(rk, o, fop, la, own_by[o]);
+          bit [31:0] held [int];
+          bit full = 1;
+          for (int w = 0; w < int'(cfg_words); w++) begin
+            int o = own_get(la, w);
+            if (o < 0) full = 0;
+            else held[o] = held.exists(o) ? (held[o] | (32'd1 << w)) : (32'd1 << w);
+          end
+          // a line-granular owner of a fully owned line gives up every word it
+          // holds, with RvkO unless the request names them all
+          foreach (own_by[o]) begin
+            if (full && cfg_line_owners[o] && held[o] != own_by[o]) begin
+              add_fexp(rk, o, FWD_RVKO, la, held[o]);
+              own_by[o] = held[o];
+            end else begin
+              add_fexp(rk, o, fop, la, own_by[o]);
+            end
+          end
           for (int c = 0; c < 32; c++) begin
             if (shr[c] && c != src) begin
               add_fexp(rk, c, FWD_INV, la, lm);

@@ -22,6 +22,8 @@ module shn_tb_top #(
   localparam int WORDS      = LINE_BYTES / 4;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
   localparam int SET_W      = $clog2(NUM_SETS);
+  // the MESI translation units are the line-granular owners
+  localparam bit [31:0] LINE_OWNERS = (32'd1 << NUM_MESI) - 32'd1;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -102,7 +104,8 @@ module shn_tb_top #(
       .NUM_CLIENTS  (NUM_CLIENTS),
       .NUM_TRACKERS (NUM_TRACKERS),
       .PADDR_WIDTH  (PADDR_WIDTH),
-      .SHARERS_EN   (SHARERS_EN)
+      .SHARERS_EN   (SHARERS_EN),
+      .LINE_OWNERS  (LINE_OWNERS)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -1627,6 +1627,7 @@
     cfg_trackers = NUM_TRACKERS;
     cfg_laddr_w = PADDR_WIDTH - LINE_SHIFT;
     cfg_sharers_en = SHARERS_EN;
+    cfg_line_owners = LINE_OWNERS;
     cfg_verbose = $test$plusargs("verbose");
     cfg_test = test_name;
     for (int c = 0; c < NC; c++) begin

@@ -254,20 +254,21 @@
 
     case (order)
       TO_FWD_FIRST: begin
+        bit [31:0] took_mask;
         tu_other_request(a, fop, la, fm);
         wait_fwd_in(m, la, t0, 4000, t_fwd);
+        took_mask = hit_mask;
         if (t_fwd >= 0) wait_answer(m, hit_slice, hit_trk, t_fwd, 4000, t_ans);
         cmd_maker::put(m, CMD_EVICT, la, all_words());
         tu_own_request(m, la, k);
         wait_idle();
         checks++;
         if (t_fwd < 0 || t_ans < 0) fail($sformatf("%s: forward or its answer not seen", what));
-        // a TAKE for part of the line writes the other words back
-        if (took && fm != all_words()) begin
-          longint t = log_find(m, 0, 1, REQ_WB, 1, la, -1, -1, t0);
+        // the home takes every word of the line from the unit (section 6.4)
+        if (took && t_fwd >= 0) begin
           checks++;
-          if (t < 0 || hit_mask != (all_words() & ~fm))
-            fail($sformatf("%s: no ReqWB of the words the forward left (mask %0h)", what, t < 0 ? 0 : hit_mask));
+          if (took_mask != all_words())
+            fail($sformatf("%s: the home took words %0h of the unit's line, not all of them", what, took_mask));
         end
       end
 
@@ -620,9 +621,11 @@
 
     if (order == TO_FWD_FIRST && t_fwd >= 0 && t_ans >= 0) tu_order_seen[order][fop]++;
     // the forward carries the expected opcode; a ReqS to a line the unit owns
-    // only in part is revoked
+    // only in part is revoked, and so is a ReqO or ReqO+data that names only
+    // part of the unit's line (section 6.4)
     if (t_fwd >= 0) begin
-      int exp_op = (fop == TF_REQS && fm != all_words()) ? FWD_RVKO : tu_fwd_op(fop);
+      int exp_op = (fop == TF_REQS && fm != all_words()) ? FWD_RVKO :
+                   ((fop == TF_REQO || fop == TF_REQODATA) && fm != all_words()) ? FWD_RVKO : tu_fwd_op(fop);
       void'(log_find(m, 1, 0, -1, 1, la, -1, -1, t_fwd));
       checks++;
       if (hit_op != exp_op && order != TO_WB_FIRST)
@@ -646,6 +649,11 @@
       for (int fop = 0; fop < TF_KINDS && !tu_stuck; fop++) begin
         // ReqS acts on the whole line and parks behind the RvkO, so the two never meet at the unit
         if ((order == TO_TWO_FWD || order == TO_TWO_LINES) && fop == TF_REQS)
+          tu_order_seen[order][fop] = -1;
+        // The home never takes part of a line from the unit (section 6.4), so
+        // the orders that start with a partial take cannot occur at the top
+        // level. The unit testbench drives them with forwards of its own.
+        else if (order >= TO_REMAINDER)
           tu_order_seen[order][fop] = -1;
         else if ((only_order < 0 || only_order == order) && (only_fwd < 0 || only_fwd == fop))
           tu_order_case(k, fop, order);

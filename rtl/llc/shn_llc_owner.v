@@ -9,7 +9,8 @@ module shn_llc_owner #(
     parameter NUM_CLIENTS  = 32,
     parameter NUM_TRACKERS = 48,
     parameter PADDR_WIDTH  = 48,
-    parameter NUM_VBUFS    = 8
+    parameter NUM_VBUFS    = 8,
+    parameter LINE_OWNERS  = 32'hFFFF_FFFF
 ) (
     clk,
     rst_n,
@@ -24,6 +25,7 @@ module shn_llc_owner #(
     tk_op_all,
     tk_src_all,
     tk_laddr_all,
+    tk_wmask_all,
     tk_be_all,
     tk_fwd_all,
     tk_vic_laddr_all,
@@ -48,6 +50,9 @@ module shn_llc_owner #(
     oe_done_err,
     oe_done_sown_valid,
     oe_done_sown,
+    oe_left_valid,
+    oe_left_trk,
+    oe_left_words,
     np_rspi_valid,
     np_rspi_flit,
     np_rspi_pop,
@@ -124,6 +129,7 @@ module shn_llc_owner #(
   input wire [NT*3-1:0] tk_op_all;
   input wire [NT*CLIENT_W-1:0] tk_src_all;
   input wire [NT*LADDR_W-1:0] tk_laddr_all;
+  input wire [NT*WORDS-1:0] tk_wmask_all;
   input wire [NT*LINE_BYTES-1:0] tk_be_all;
   input wire [NT*WORDS-1:0] tk_fwd_all;
   input wire [NT*LADDR_W-1:0] tk_vic_laddr_all;
@@ -151,6 +157,9 @@ module shn_llc_owner #(
   output wire oe_done_err;
   output wire oe_done_sown_valid;
   output wire [CLIENT_W-1:0] oe_done_sown;
+  output wire oe_left_valid;
+  output wire [TRK_W-1:0] oe_left_trk;
+  output wire [WORDS-1:0] oe_left_words;
 
   input wire np_rspi_valid;
   // answers carry only opcode, client, tracker and word mask
@@ -272,6 +281,7 @@ module shn_llc_owner #(
   wire [2:0] h_op = head[TRK_W+1+WORDS+OWN_W+:3];
   wire [CLIENT_W-1:0] h_src = head[TRK_W+1+WORDS+OWN_W+3+:CLIENT_W];
   wire [LADDR_W-1:0] h_laddr = head[TRK_W+1+WORDS+OWN_W+3+CLIENT_W+:LADDR_W];
+  wire [WORDS-1:0] h_wmask = tk_wmask_all[h_trk*WORDS+:WORDS];
 
   reg [WORDS-1:0] sent_q;
   wire [WORDS-1:0] remain = h_words & ~sent_q;
@@ -298,7 +308,7 @@ module shn_llc_owner #(
     single = 1'b1;
     for (w = 0; w < WORDS; w = w + 1) begin
       grp[w] = remain[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == cur_owner);
-      is_src[w] = h_words[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == h_src);
+      is_src[w] = h_words[w] && h_wmask[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == h_src);
       if (h_words[w] && (h_owner[w*CLIENT_W+:CLIENT_W] != lead_owner)) begin
         single = 1'b0;
       end
@@ -312,6 +322,19 @@ module shn_llc_owner #(
   wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single &&
                  rg_s_capable[lead_owner];
 
+  // Line-granular owners
+  // A write or ReqO that finds a fully owned line brings every owned word
+  // here. A line-granular owner then gives up all of them, with RvkO unless
+  // the request names them all, because a partial take would force its
+  // translation unit into a writeback. Other owners give up only the named
+  // words, and the rest of their group is left with them.
+  localparam [31:0] LINE_OWNERS_FULL = LINE_OWNERS;
+  wire [NUM_CLIENTS-1:0] line_owner = LINE_OWNERS_FULL[NUM_CLIENTS-1:0];
+  wire take_all = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT) || line_owner[cur_owner];
+  wire [WORDS-1:0] step = h_s_fwd ? remain : grp;
+  wire [WORDS-1:0] fwd_mask = take_all ? step : (step & h_wmask);
+  wire take_more = (fwd_mask & ~h_wmask) != {WORDS{1'b0}};
+
   reg [2:0] fop;
   always @(*) begin
     if (h_vic) begin
@@ -320,30 +343,36 @@ module shn_llc_owner #(
       case (h_op)
         REQ_V:     fop = FWD_REQV;
         REQ_S:     fop = h_s_fwd ? FWD_REQS : FWD_RVKO;
-        REQ_O:     fop = FWD_REQO;
-        REQ_ODATA: fop = FWD_REQODATA;
+        REQ_O:     fop = take_more ? FWD_RVKO : FWD_REQO;
+        REQ_ODATA: fop = take_more ? FWD_RVKO : FWD_REQODATA;
         default:   fop = FWD_RVKO;
       endcase
     end
   end
 
-  wire [WORDS-1:0] fwd_mask = h_s_fwd ? remain : grp;
-  wire oe_fwd_valid = !empty && !h_err && (remain != {WORDS{1'b0}});
+  wire h_live = !empty && !h_err && (remain != {WORDS{1'b0}});
+  wire h_skip = h_live && (fwd_mask == {WORDS{1'b0}});
+  wire oe_fwd_valid = h_live && (fwd_mask != {WORDS{1'b0}});
   wire oe_fwd_ready;
   wire send = oe_fwd_valid && oe_fwd_ready;
-  wire last_send = send && ((remain & ~fwd_mask) == {WORDS{1'b0}});
+  wire advance = send || h_skip;
+  wire last_step = advance && ((remain & ~step) == {WORDS{1'b0}});
 
-  assign pop = !empty && (h_err || (remain == {WORDS{1'b0}}) || last_send);
+  assign pop = !empty && (h_err || (remain == {WORDS{1'b0}}) || last_step);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_q <= {WORDS{1'b0}};
     end else if (pop) begin
       sent_q <= {WORDS{1'b0}};
-    end else if (send) begin
-      sent_q <= sent_q | fwd_mask;
+    end else if (advance) begin
+      sent_q <= sent_q | step;
     end
   end
+
+  assign oe_left_valid = advance && ((step & ~fwd_mask) != {WORDS{1'b0}});
+  assign oe_left_trk   = h_trk;
+  assign oe_left_words = step & ~fwd_mask;
 
   wire [FWD_W-1:0] oe_flit = {
     {{(MSG_TRK_W - TRK_W) {1'b0}}, h_trk},
@@ -456,8 +485,9 @@ module shn_llc_owner #(
   wire di_payload = (di_op == DAT_PAYLOAD);
   wire di_fwddata = (di_op == DAT_FWDDATA);
   wire di_ok = di_payload ? tk_pl_ok_all[di_trk] : (di_fwddata && tk_ans_ok_all[di_trk]);
-  wire di_data_used = di_ok && (di_payload || (tk_fmode_all[di_trk] &&
-                      !(!tk_vmode_all[di_trk] && (tk_op_all[di_trk*3+:3] == REQ_O))));
+  // A ReqO tracker gets FwdData only from a line-granular owner's RvkO, whose
+  // unnamed words go back to the array.
+  wire di_data_used = di_ok && (di_payload || tk_fmode_all[di_trk]);
   wire di_vic = tk_vmode_all[di_trk] && !di_payload;
   wire di_amo = di_payload && (tk_op_all[di_trk*3+:3] == REQ_WTDATA);
   // Only a ReqWT payload shares the line buffer with owner data. An atomic

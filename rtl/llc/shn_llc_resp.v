@@ -430,7 +430,18 @@ module shn_llc_resp #(
   // a failed beat fails every later beat of its burst
   wire b_failed = ms_beat_err || tk_ferr_all[ms_beat_trk];
 
-  assign lb_bw_valid = ms_beat_valid && (!b_need_flit || np_dato_ready);
+  // A queue flit that waited for a DAT credit keeps the output until it is
+  // taken, so a beat that needs a flit waits behind it for a cycle.
+  reg  q_wait_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_wait_q <= 1'b0;
+    end else begin
+      q_wait_q <= np_dato_valid && !np_dato_ready;
+    end
+  end
+
+  assign lb_bw_valid = ms_beat_valid && (!b_need_flit || (np_dato_ready && !q_wait_q));
   assign lb_bw_trk   = ms_beat_trk;
   assign lb_bw_chunk = ms_beat_chunk;
   assign lb_bw_be    = ~b_protect;

@@ -12,6 +12,7 @@ module shn_llc_slice #(
     parameter PADDR_WIDTH   = 48,
     parameter SHARERS_EN    = 1,
     parameter NUM_VBUFS     = 8,
+    parameter LINE_OWNERS   = 32'hFFFF_FFFF,
     parameter REQ_GEN_DEPTH = 8,
     parameter REQ_WB_DEPTH  = 4,
     parameter RSP_IN_DEPTH  = 8,
@@ -295,6 +296,7 @@ module shn_llc_slice #(
   wire [WORDS-1:0] tp_t2_wmask;
   wire [NT-1:0] tk_t2_dep;
   wire [NT-1:0] tk_t2_dep_line;
+  wire tk_t2_wb_line;
   wire [NUM_WAYS-1:0] tk_t2_held_ways;
   wire [NT-1:0] tk_hold_vec;
 
@@ -407,6 +409,9 @@ module shn_llc_slice #(
   wire oe_done_err;
   wire oe_done_sown_valid;
   wire [CLIENT_W-1:0] oe_done_sown;
+  wire oe_left_valid;
+  wire [TRK_W-1:0] oe_left_trk;
+  wire [WORDS-1:0] oe_left_words;
 
   wire an_rsp_valid;
   wire [TRK_W-1:0] an_rsp_trk;
@@ -750,6 +755,7 @@ module shn_llc_slice #(
       .tp_t2_wmask     (tp_t2_wmask),
       .tk_t2_dep       (tk_t2_dep),
       .tk_t2_dep_line  (tk_t2_dep_line),
+      .tk_t2_wb_line   (tk_t2_wb_line),
       .tk_t2_held_ways (tk_t2_held_ways),
 
       .mn_req_valid      (mn_req_valid),
@@ -810,6 +816,9 @@ module shn_llc_slice #(
       .oe_done_err       (oe_done_err),
       .oe_done_sown_valid(oe_done_sown_valid),
       .oe_done_sown      (oe_done_sown),
+      .oe_left_valid     (oe_left_valid),
+      .oe_left_trk       (oe_left_trk),
+      .oe_left_words     (oe_left_words),
       .sd_sent_valid     (sd_sent_valid),
       .sd_sent_trk       (sd_sent_trk),
       .sd_done_valid     (sd_done_valid),
@@ -934,6 +943,7 @@ module shn_llc_slice #(
       .tp_t2_wmask     (tp_t2_wmask),
       .tk_t2_dep       (tk_t2_dep),
       .tk_t2_dep_line  (tk_t2_dep_line),
+      .tk_t2_wb_line   (tk_t2_wb_line),
       .tk_t2_held_ways (tk_t2_held_ways),
 
       .tk_hold_vec      (tk_hold_vec),
@@ -1070,7 +1080,8 @@ module shn_llc_slice #(
       .NUM_CLIENTS (NUM_CLIENTS),
       .NUM_TRACKERS(NUM_TRACKERS),
       .PADDR_WIDTH (PADDR_WIDTH),
-      .NUM_VBUFS   (NUM_VBUFS)
+      .NUM_VBUFS   (NUM_VBUFS),
+      .LINE_OWNERS (LINE_OWNERS)
   ) u_owner (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -1085,6 +1096,7 @@ module shn_llc_slice #(
       .tk_op_all         (tk_op_all),
       .tk_src_all        (tk_src_all),
       .tk_laddr_all      (tk_laddr_all),
+      .tk_wmask_all      (tk_wmask_all),
       .tk_be_all         (tk_be_all),
       .tk_fwd_all        (tk_fwd_all),
       .tk_vic_laddr_all  (tk_vic_laddr_all),
@@ -1109,6 +1121,9 @@ module shn_llc_slice #(
       .oe_done_err       (oe_done_err),
       .oe_done_sown_valid(oe_done_sown_valid),
       .oe_done_sown      (oe_done_sown),
+      .oe_left_valid     (oe_left_valid),
+      .oe_left_trk       (oe_left_trk),
+      .oe_left_words     (oe_left_words),
       .np_rspi_valid     (np_rspi_valid),
       .np_rspi_flit      (np_rspi_flit),
       .np_rspi_pop       (np_rspi_pop),

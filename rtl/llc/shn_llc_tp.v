@@ -48,6 +48,7 @@ module shn_llc_tp #(
     tp_t2_wmask,
     tk_t2_dep,
     tk_t2_dep_line,
+    tk_t2_wb_line,
     tk_t2_held_ways,
     tk_hold_vec,
     ms_wpt_laddr,
@@ -223,6 +224,7 @@ module shn_llc_tp #(
   output wire [WORDS-1:0] tp_t2_wmask;
   input wire [NT-1:0] tk_t2_dep;
   input wire [NT-1:0] tk_t2_dep_line;
+  input wire tk_t2_wb_line;
   input wire [NT-1:0] tk_hold_vec;
   input wire [NUM_WAYS-1:0] tk_t2_held_ways;
   output wire [LADDR_W-1:0] ms_wpt_laddr;
@@ -526,6 +528,7 @@ module shn_llc_tp #(
   wire t3_vic_found;
   wire [NT-1:0] t3_dep_word;
   wire [NT-1:0] t3_dep_line;
+  wire t3_wb_line;
   wire t3_wpt;
   wire [TAG_ROW_W-1:0] t3_tag_row;
   wire [PLRU_W-1:0] t3_plru_row;
@@ -561,6 +564,7 @@ module shn_llc_tp #(
       .tp_t2_wmask    (tp_t2_wmask),
       .tk_t2_dep      (tk_t2_dep),
       .tk_t2_dep_line (tk_t2_dep_line),
+      .tk_t2_wb_line  (tk_t2_wb_line),
       .tk_t2_held_ways(tk_t2_held_ways),
       .ms_wpt_laddr   (ms_wpt_laddr),
       .ms_wpt_hit     (ms_wpt_hit),
@@ -574,6 +578,7 @@ module shn_llc_tp #(
       .t3_vic_found_q (t3_vic_found),
       .t3_dep_q       (t3_dep_word),
       .t3_dep_line_q  (t3_dep_line),
+      .t3_wb_line_q   (t3_wb_line),
       .t3_wpt_q       (t3_wpt),
       .t3_tag_row_q   (t3_tag_row),
       .t3_plru_row_q  (t3_plru_row),
@@ -634,6 +639,7 @@ module shn_llc_tp #(
       .t3_vic_found     (t3_vic_found),
       .t3_dep_word      (t3_dep_word),
       .t3_dep_line      (t3_dep_line),
+      .t3_wb_line       (t3_wb_line),
       .t3_wpt           (t3_wpt),
       .t3_tag_row       (t3_tag_row),
       .t3_plru_row      (t3_plru_row),

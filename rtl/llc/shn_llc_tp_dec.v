@@ -259,6 +259,13 @@ module shn_llc_tp_dec #(
   wire [TAG_W-1:0] vic_tag = vic_ent[TAG_W-1:0];
 
   wire [WORDS-1:0] own_named = hit_owned & t3_wmask;
+
+  // A line-granular owner holds every word of a line or none, so only a fully
+  // owned line can hold words beyond the named ones that a take must include.
+  // The owner engine narrows the set to what each owner gives up.
+  wire line_full = (hit_owned == {WORDS{1'b1}});
+  wire [WORDS-1:0] take_hold = line_full ? {WORDS{1'b1}} : t3_wmask;
+  wire [WORDS-1:0] take_words = line_full ? hit_owned : own_named;
   wire [NUM_CLIENTS-1:0] shr_other = hit_shr & ~t3_src_bit;
 
   // Every valid victim takes a victim buffer. Only a dirty or owned one is
@@ -531,7 +538,8 @@ module shn_llc_tp_dec #(
 
             REQ_WT, REQ_WTDATA: begin
               if (own_named != {WORDS{1'b0}}) begin
-                do_forward(DK_OWN, AF_COMMIT, t3_wmask, own_named);
+                do_forward(DK_OWN, AF_COMMIT, take_hold, take_words);
+                dp_cmd_wmask = t3_wmask | take_words;
               end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
                 do_park(1'b0, 1'b0, 1'b1);
               end else begin
@@ -552,7 +560,8 @@ module shn_llc_tp_dec #(
 
             REQ_O, REQ_ODATA: begin
               if (own_named != {WORDS{1'b0}}) begin
-                do_forward((t3_op == REQ_O) ? DK_OWN : DK_LBUF, AF_COMMIT, t3_wmask, own_named);
+                do_forward((t3_op == REQ_O) ? DK_OWN : DK_LBUF, AF_COMMIT, take_hold, take_words);
+                dp_cmd_wmask = t3_wmask | take_words;
               end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
                 do_park(1'b0, 1'b0, 1'b1);
               end else begin
@@ -671,6 +680,7 @@ module shn_llc_tp_dec #(
             n_state        = line_state(n_owned, hit_shr);
             n_dirty        = 1'b1;
             dp_cmd_valid   = 1'b1;
+            dp_cmd_wmask   = t3_wmask | t3_fwd;
             dp_cmd_be      = t3_be | word_bytes(t3_fwd);
             dp_cmd_wpoison = word_gran(t3_notown);
             tp_up_next     = NX_RSP;
@@ -689,10 +699,15 @@ module shn_llc_tp_dec #(
             tp_up_hold_words = t3_wmask;
           end
           REQ_O, REQ_ODATA: begin
-            n_owned         = hit_owned | t3_wmask;
+            // words revoked beyond the named ones go back to the array
+            n_owned         = (hit_owned & ~t3_fwd) | t3_wmask;
             n_shr           = {NUM_CLIENTS{1'b0}};
             n_state         = LS_O;
+            n_dirty         = hit_dirty || ((t3_fwd & ~t3_wmask) != {WORDS{1'b0}});
             dp_cmd_valid    = 1'b1;
+            dp_cmd_wmask    = t3_wmask | t3_fwd;
+            dp_cmd_be       = word_bytes(t3_fwd & ~t3_wmask);
+            dp_cmd_wpoison  = word_gran(t3_notown & ~t3_wmask);
             dp_cmd_own_mask = t3_wmask;
             tp_up_next      = (t3_op == REQ_O) ? NX_RSP : NX_DRSP;
             tp_up_rsp_op    = RSP_RSPO;

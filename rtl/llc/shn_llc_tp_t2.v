@@ -32,6 +32,7 @@ module shn_llc_tp_t2 #(
     tp_t2_wmask,
     tk_t2_dep,
     tk_t2_dep_line,
+    tk_t2_wb_line,
     tk_t2_held_ways,
     ms_wpt_laddr,
     ms_wpt_hit,
@@ -45,6 +46,7 @@ module shn_llc_tp_t2 #(
     t3_vic_found_q,
     t3_dep_q,
     t3_dep_line_q,
+    t3_wb_line_q,
     t3_wpt_q,
     t3_tag_row_q,
     t3_plru_row_q,
@@ -90,6 +92,7 @@ module shn_llc_tp_t2 #(
   output wire [WORDS-1:0] tp_t2_wmask;
   input wire [NT-1:0] tk_t2_dep;
   input wire [NT-1:0] tk_t2_dep_line;
+  input wire tk_t2_wb_line;
   input wire [NUM_WAYS-1:0] tk_t2_held_ways;
   output wire [LADDR_W-1:0] ms_wpt_laddr;
   input wire ms_wpt_hit;
@@ -104,6 +107,7 @@ module shn_llc_tp_t2 #(
   output reg t3_vic_found_q;
   output reg [NT-1:0] t3_dep_q;
   output reg [NT-1:0] t3_dep_line_q;
+  output reg t3_wb_line_q;
   output reg t3_wpt_q;
   output reg [TAG_ROW_W-1:0] t3_tag_row_q;
   output reg [PLRU_W-1:0] t3_plru_row_q;
@@ -253,6 +257,7 @@ module shn_llc_tp_t2 #(
       t3_vic_found_q <= 1'b0;
       t3_dep_q       <= {NT{1'b0}};
       t3_dep_line_q  <= {NT{1'b0}};
+      t3_wb_line_q   <= 1'b0;
       t3_wpt_q       <= 1'b0;
       t3_tag_row_q   <= {TAG_ROW_W{1'b0}};
       t3_plru_row_q  <= {PLRU_W{1'b0}};
@@ -266,6 +271,7 @@ module shn_llc_tp_t2 #(
       t3_vic_found_q <= t2_vic_found;
       t3_dep_q       <= t2_req ? tk_t2_dep : {NT{1'b0}};
       t3_dep_line_q  <= t2_req ? tk_t2_dep_line : {NT{1'b0}};
+      t3_wb_line_q   <= t2_req && tk_t2_wb_line;
       t3_wpt_q       <= ms_wpt_hit;
       t3_tag_row_q   <= t2_tag_row;
       t3_plru_row_q  <= t2_plru_row;

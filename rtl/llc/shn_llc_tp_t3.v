@@ -47,6 +47,7 @@ module shn_llc_tp_t3 #(
     t3_vic_found,
     t3_dep_word,
     t3_dep_line,
+    t3_wb_line,
     t3_wpt,
     t3_tag_row,
     t3_plru_row,
@@ -190,6 +191,7 @@ module shn_llc_tp_t3 #(
   input wire t3_vic_found;
   input wire [NT-1:0] t3_dep_word;
   input wire [NT-1:0] t3_dep_line;
+  input wire t3_wb_line;
   input wire t3_wpt;
   input wire [TAG_ROW_W-1:0] t3_tag_row;
   input wire [PLRU_W-1:0] t3_plru_row;
@@ -320,8 +322,14 @@ module shn_llc_tp_t3 #(
   wire [WORDS-1:0] own_named = hit_owned & t3_wmask;
   wire [NUM_CLIENTS-1:0] shr_other = hit_shr & ~t3_src_bit;
   // A request that acts on the whole line also parks on a hold of any other
-  // word of it: a miss, or a write or ReqO that must invalidate sharers.
-  wire line_act = !t3_hit ||
+  // word of it: a miss, a write or ReqO that must invalidate sharers, or a
+  // write or ReqO that takes owned words of a fully owned line. A ReqWB in
+  // flight clears its owned bits before its commit restores those owned
+  // elsewhere, so a line with one is taken as fully owned until it is done.
+  wire line_take = ((hit_owned == {WORDS{1'b1}}) || t3_wb_line) &&
+                   (own_named != {WORDS{1'b0}}) && (t3_op != REQ_V) && (t3_op != REQ_S) &&
+                   (t3_op != REQ_WB);
+  wire line_act = !t3_hit || line_take ||
                   ((shr_other != {NUM_CLIENTS{1'b0}}) && (own_named == {WORDS{1'b0}}) &&
                    (t3_op != REQ_V) && (t3_op != REQ_S) && (t3_op != REQ_WB));
   // A hold released since T2 no longer counts, so a request whose vector is

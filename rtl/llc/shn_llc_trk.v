@@ -64,6 +64,7 @@ module shn_llc_trk #(
     tp_t2_wmask,
     tk_t2_dep,
     tk_t2_dep_line,
+    tk_t2_wb_line,
     tk_t2_held_ways,
     mn_req_valid,
     mn_req_ready,
@@ -123,6 +124,9 @@ module shn_llc_trk #(
     oe_done_err,
     oe_done_sown_valid,
     oe_done_sown,
+    oe_left_valid,
+    oe_left_trk,
+    oe_left_words,
     sd_sent_valid,
     sd_sent_trk,
     sd_done_valid,
@@ -267,6 +271,7 @@ module shn_llc_trk #(
   input wire [WORDS-1:0] tp_t2_wmask;
   output wire [NT-1:0] tk_t2_dep;
   output wire [NT-1:0] tk_t2_dep_line;
+  output wire tk_t2_wb_line;
   output wire [NT-1:0] tk_hold_vec;
   output wire [NUM_WAYS-1:0] tk_t2_held_ways;
 
@@ -330,6 +335,9 @@ module shn_llc_trk #(
   input wire oe_done_err;
   input wire oe_done_sown_valid;
   input wire [CLIENT_W-1:0] oe_done_sown;
+  input wire oe_left_valid;
+  input wire [TRK_W-1:0] oe_left_trk;
+  input wire [WORDS-1:0] oe_left_words;
   input wire sd_sent_valid;
   input wire [TRK_W-1:0] sd_sent_trk;
   input wire sd_done_valid;
@@ -613,6 +621,9 @@ module shn_llc_trk #(
       .oe_done_err       (oe_done_err),
       .oe_done_sown_valid(oe_done_sown_valid),
       .oe_done_sown      (oe_done_sown),
+      .oe_left_valid     (oe_left_valid),
+      .oe_left_trk       (oe_left_trk),
+      .oe_left_words     (oe_left_words),
       .sd_sent_valid     (sd_sent_valid),
       .sd_sent_trk       (sd_sent_trk),
       .sd_done_valid     (sd_done_valid),
@@ -830,6 +841,7 @@ module shn_llc_trk #(
       .tp_t2_wmask    (tp_t2_wmask),
       .t2_older       (t2_older),
       .laddr_all      (tk_laddr_all),
+      .op_all         (tk_op_all),
       .hold_all       (hold_all),
       .hpark_all      (hpark_all),
       .hvic_all       (hvic_all),
@@ -838,6 +850,7 @@ module shn_llc_trk #(
       .way_all        (way_all),
       .tk_t2_dep      (tk_t2_dep),
       .tk_t2_dep_line (tk_t2_dep_line),
+      .tk_t2_wb_line  (tk_t2_wb_line),
       .tk_t2_held_ways(tk_t2_held_ways)
   );
 

@@ -75,6 +75,9 @@ module shn_llc_trk_ent #(
     oe_done_err,
     oe_done_sown_valid,
     oe_done_sown,
+    oe_left_valid,
+    oe_left_trk,
+    oe_left_words,
     sd_sent_valid,
     sd_sent_trk,
     sd_done_valid,
@@ -233,6 +236,9 @@ module shn_llc_trk_ent #(
   input wire oe_done_err;
   input wire oe_done_sown_valid;
   input wire [CLIENT_W-1:0] oe_done_sown;
+  input wire oe_left_valid;
+  input wire [TRK_W-1:0] oe_left_trk;
+  input wire [WORDS-1:0] oe_left_words;
   input wire sd_sent_valid;
   input wire [TRK_W-1:0] sd_sent_trk;
   input wire sd_done_valid;
@@ -543,6 +549,9 @@ module shn_llc_trk_ent #(
         end
         if (sd_done_valid && (sd_done_trk == i[TRK_W-1:0])) begin
           w_inv_q[i] <= 1'b0;
+        end
+        if (oe_left_valid && (oe_left_trk == i[TRK_W-1:0])) begin
+          fwd_q[i] <= fwd_q[i] & ~oe_left_words;
         end
 
         // data results

@@ -16,6 +16,7 @@ module shn_llc_trk_hold #(
     tp_t2_wmask,
     t2_older,
     laddr_all,
+    op_all,
     hold_all,
     hpark_all,
     hvic_all,
@@ -24,9 +25,11 @@ module shn_llc_trk_hold #(
     way_all,
     tk_t2_dep,
     tk_t2_dep_line,
+    tk_t2_wb_line,
     tk_t2_held_ways
 );
 
+  `include "shn_msg.vh"
   `include "shn_cfg.vh"
 
   localparam NT = NUM_TRACKERS;
@@ -40,6 +43,7 @@ module shn_llc_trk_hold #(
   input wire [WORDS-1:0] tp_t2_wmask;
   input wire [NT-1:0] t2_older;
   input wire [NT*LADDR_W-1:0] laddr_all;
+  input wire [NT*3-1:0] op_all;
   input wire [NT*WORDS-1:0] hold_all;
   input wire [NT-1:0] hpark_all;
   input wire [NT-1:0] hvic_all;
@@ -48,6 +52,7 @@ module shn_llc_trk_hold #(
   input wire [NT*WAY_W-1:0] way_all;
   output reg [NT-1:0] tk_t2_dep;
   output reg [NT-1:0] tk_t2_dep_line;
+  output reg tk_t2_wb_line;
   output reg [NUM_WAYS-1:0] tk_t2_held_ways;
 
   // ---------------------------------------------------------------------------
@@ -64,6 +69,7 @@ module shn_llc_trk_hold #(
   always @(*) begin
     tk_t2_dep = {NT{1'b0}};
     tk_t2_dep_line = {NT{1'b0}};
+    tk_t2_wb_line = 1'b0;
     tk_t2_held_ways = {NUM_WAYS{1'b0}};
     for (i = 0; i < NT; i = i + 1) begin
       ent_laddr = laddr_all[i*LADDR_W+:LADDR_W];
@@ -72,6 +78,9 @@ module shn_llc_trk_hold #(
         if ((ent_laddr == tp_t2_laddr) && (ent_hold != {WORDS{1'b0}}) &&
             (!hpark_all[i] || t2_older[i])) begin
           tk_t2_dep_line[i] = 1'b1;
+          if (!hpark_all[i] && (op_all[i*3+:3] == REQ_WB)) begin
+            tk_t2_wb_line = 1'b1;
+          end
           if ((ent_hold & tp_t2_wmask) != {WORDS{1'b0}}) begin
             tk_t2_dep[i] = 1'b1;
           end

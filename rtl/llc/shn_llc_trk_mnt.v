@@ -108,14 +108,20 @@ module shn_llc_trk_mnt #(
       end
     end else begin
       for (i = 0; i < NT; i = i + 1) begin
-        if (tp_up_valid && (tp_up_trk == i[TRK_W-1:0]) && mnt_vec[i]) begin
-          if (tp_up_resolve) begin
-            msw_vec[i] <= 1'b0;
-          end
+        // A pass that parks with an acting hold (a revocation or install
+        // before an atomic or a line operation) replays waiting for nobody.
+        // Requests that met that hold wait for it, so waiting for their park
+        // holds in turn would deadlock.
+        if (tp_up_valid && (tp_up_trk == i[TRK_W-1:0])) begin
           if (tp_up_next == NX_PARK) begin
             mheld_vec[i] <= mheld_vec[i] || (!tp_up_park_hold && !tp_up_resolve);
           end else begin
             mheld_vec[i] <= 1'b0;
+          end
+        end
+        if (tp_up_valid && (tp_up_trk == i[TRK_W-1:0]) && mnt_vec[i]) begin
+          if (tp_up_resolve) begin
+            msw_vec[i] <= 1'b0;
           end
           if ((tp_up_next == NX_WAIT) && tp_up_vb_write) begin
             w_b_vec[i]   <= 1'b1;

@@ -147,6 +147,9 @@ module shn_llc_trk_rsp #(
   // Arbiters
   // ---------------------------------------------------------------------------
   wire [NT-1:0] rsp_gnt;
+  reg rsp_wait_q;
+  reg [NT-1:0] rsp_wait_gnt_q;
+  reg [TRK_W-1:0] rsp_wait_idx_q;
   wire [TRK_W-1:0] rsp_idx;
   wire [NT-1:0] drsp_gnt;
   wire [TRK_W-1:0] drsp_idx;
@@ -158,7 +161,7 @@ module shn_llc_trk_rsp #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (rsp_req),
-      .advance(tk_rsp_ready),
+      .advance(tk_rsp_ready && !rsp_wait_q),
       .gnt    (rsp_gnt),
       .gnt_idx(rsp_idx)
   );
@@ -189,20 +192,38 @@ module shn_llc_trk_rsp #(
   // RSP responses
   // ---------------------------------------------------------------------------
   assign tk_rsp_valid = (rsp_req != {NT{1'b0}});
-  assign tk_rsp_trk   = rsp_idx;
   wire rsp_fire = tk_rsp_valid && tk_rsp_ready;
-  assign rsp_take = rsp_fire ? rsp_gnt : {NT{1'b0}};
+
+  // A response left waiting for a RSP credit stays chosen until it is taken,
+  // as a newly ready tracker would otherwise change the waiting flit.
+  wire [NT-1:0] rsp_sel = rsp_wait_q ? rsp_wait_gnt_q : rsp_gnt;
+  wire [TRK_W-1:0] rsp_sel_idx = rsp_wait_q ? rsp_wait_idx_q : rsp_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_wait_q     <= 1'b0;
+      rsp_wait_gnt_q <= {NT{1'b0}};
+      rsp_wait_idx_q <= {TRK_W{1'b0}};
+    end else begin
+      rsp_wait_q     <= tk_rsp_valid && !tk_rsp_ready;
+      rsp_wait_gnt_q <= rsp_sel;
+      rsp_wait_idx_q <= rsp_sel_idx;
+    end
+  end
+
+  assign tk_rsp_trk = rsp_sel_idx;
+  assign rsp_take   = rsp_fire ? rsp_sel : {NT{1'b0}};
 
   always @(*) begin
-    tk_rsp_src   = src_all[rsp_idx*CLIENT_W+:CLIENT_W];
-    tk_rsp_txn   = txn_all[rsp_idx*8+:8];
-    tk_rsp_wmask = wmask_all[rsp_idx*WORDS+:WORDS];
-    if (st_all[rsp_idx*TS_W+:TS_W] == TS_PULL) begin
+    tk_rsp_src   = src_all[rsp_sel_idx*CLIENT_W+:CLIENT_W];
+    tk_rsp_txn   = txn_all[rsp_sel_idx*8+:8];
+    tk_rsp_wmask = wmask_all[rsp_sel_idx*WORDS+:WORDS];
+    if (st_all[rsp_sel_idx*TS_W+:TS_W] == TS_PULL) begin
       tk_rsp_op  = RSP_PULL;
       tk_rsp_err = ERR_NONE;
     end else begin
-      tk_rsp_op  = rsp_op_all[rsp_idx*4+:4];
-      tk_rsp_err = rsp_err_all[rsp_idx*4+:4];
+      tk_rsp_op  = rsp_op_all[rsp_sel_idx*4+:4];
+      tk_rsp_err = rsp_err_all[rsp_sel_idx*4+:4];
     end
   end
 

@@ -66,5 +66,10 @@ bind shn_llc_slice shn_llc_core_chk #(
     .ig_wb_valid  (ig_wb_valid),
     .ig_wb_ready  (ig_wb_ready),
     .ms_beat_valid(ms_beat_valid),
-    .ms_beat_ready(ms_beat_ready)
+    .ms_beat_ready(ms_beat_ready),
+    .fwd_oe_valid (u_owner.oe_fwd_valid),
+    .fwd_sd_valid (sd_fwd_valid),
+    .fwd_out_valid(np_fwdo_valid),
+    .fwd_out_ready(np_fwdo_ready),
+    .fwd_out_inv  (np_fwdo_flit[FWD_OP_LSB+:FWD_OP_W] == FWD_INV)
 );

@@ -78,8 +78,14 @@ NUM_SETS
     input logic ig_wb_valid,
     input logic ig_wb_ready,
     input logic ms_beat_valid,
-    input logic ms_beat_ready
+    input logic ms_beat_ready,
 
+    // FWD output
+    input logic fwd_oe_valid,
+    input logic fwd_sd_valid,
+    input logic fwd_out_valid,
+    input logic fwd_out_ready,
+    input logic fwd_out_inv
 );
 
   `include "shn_cfg.vh"
@@ -273,6 +279,37 @@ NUM_SETS
   a_wb_hold :
   assert property (ig_wb_valid && !ig_wb_ready |=> ig_wb_valid)
   else $error("ingress dropped a writeback before allocation");
+
+  // ---------------------------------------------------------------------------
+  // FWD output turn
+  // ---------------------------------------------------------------------------
+  // Forwards and Inv take turns. When both are offered and no flit is held
+  // from a stalled cycle, the kind that was not sent last must leave, so the
+  // turn passes only with a sent flit.
+  logic fwd_sent_q;
+  logic fwd_last_inv_q;
+  logic fwd_held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_sent_q     <= 1'b0;
+      fwd_last_inv_q <= 1'b0;
+      fwd_held_q     <= 1'b0;
+    end else begin
+      fwd_held_q <= fwd_out_valid && !fwd_out_ready;
+      if (fwd_out_valid && fwd_out_ready) begin
+        fwd_sent_q     <= 1'b1;
+        fwd_last_inv_q <= fwd_out_inv;
+      end
+    end
+  end
+
+  a_fwd_turn :
+  assert property (fwd_oe_valid && fwd_sd_valid && fwd_sent_q && !fwd_held_q |->
+                   (fwd_out_inv == !fwd_last_inv_q))
+  else $error("FWD output sent the kind that went last while the other waited");
+
+  c_fwd_meet :
+  cover property (fwd_oe_valid && fwd_sd_valid && fwd_sent_q && !fwd_held_q);
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -570,6 +570,18 @@ module tb_slice;
   end
 
   // ---------------------------------------------------------------------------
+  // FWD output meetings
+  // ---------------------------------------------------------------------------
+  // Cycles in which a forward and an Inv are offered together and no flit is
+  // held from a stalled cycle. The core checker asserts which one leaves.
+  int   fwd_meet = 0;
+  logic fwd_held = 1'b0;
+  always @(posedge clk) begin
+    if (dut.u_owner.oe_fwd_valid && dut.sd_fwd_valid && !fwd_held) fwd_meet++;
+    fwd_held <= dut.np_fwdo_valid && !dut.np_fwdo_ready;
+  end
+
+  // ---------------------------------------------------------------------------
   // Error log pulses
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -1685,6 +1697,48 @@ module tb_slice;
       else if (inv_lines.exists(lv)) fail("V eviction: Inv sent for a line without sharers");
       else $display("[%0d] ok   evicted S line back-invalidated, V line not", cycle);
       expect_word(2, lv, 2, 32'h5160_0002, "written line after eviction");
+    end
+
+    // 44: a forward and an Inv offered together leave in turn
+    if (SHARERS != 0) begin
+      logic [LADDR_W-1:0] lo = 'h7A1;
+      logic [LADDR_W-1:0] ls1 = 'h7A2;
+      logic [LADDR_W-1:0] ls2 = 'h7A3;
+      line_t d = '0;
+      int t_inv;
+      int t_fwd;
+      int meet0;
+      take_owner(3, lo, 0, 32'h7A10_0000);
+      meet0 = fwd_meet;
+      // A lone Inv goes first each round, so the forward has the turn when
+      // both arrive. The offset sweep makes them arrive in one cycle.
+      for (int off = -8; off <= 8; off++) begin
+        do_req(1, REQ_S, ls1, '1, '0, '0, r);
+        do_req(1, REQ_S, ls2, '1, '0, '0, r);
+        write_word(0, ls1, 0, 32'h7A20_0000 + off, 4'hF);
+        repeat (4) @(posedge clk);
+        fork
+          begin
+            repeat ((off < 0) ? -off : 0) @(posedge clk);
+            send_req(0, REQ_O, ls2, wbit(1), '0, '0, 3'd0, 1'b0, t_inv);
+          end
+          begin
+            repeat ((off > 0) ? off : 0) @(posedge clk);
+            send_req(2, REQ_V, lo, wbit(0), '0, '0, 3'd0, 1'b0, t_fwd);
+          end
+        join
+        wait_result(0, t_inv, r);
+        if (r.rsp_op !== RSP_RSPO) fail($sformatf("FWD turn round %0d: ReqO op %0d", off, r.rsp_op));
+        wait_result(2, t_fwd, r);
+        if (!r.is_dat || word_of(r.data, 0) !== 32'h7A10_0000)
+          fail($sformatf("FWD turn round %0d: forwarded ReqV returned %08h", off, word_of(r.data, 0)));
+        d[32+:32] = 32'h7A30_0000 + off;
+        do_req(0, REQ_WB, ls2, wbit(1), d, word_bytes(wbit(1)), r);
+        if (r.rsp_op !== RSP_RSPWB) fail($sformatf("FWD turn round %0d: ReqWB op %0d", off, r.rsp_op));
+      end
+      expect_word(2, ls2, 1, 32'h7A30_0008, "FWD turn: written back word");
+      if (fwd_meet == meet0) fail("FWD turn: a forward and an Inv never met at the FWD output");
+      else $display("[%0d] ok   forward and Inv met %0d times at the FWD output", cycle, fwd_meet - meet0);
     end
 
     // every commit report counts once as a hit or a miss

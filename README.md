@@ -42,7 +42,9 @@ SystemVerilog under Verilator.
   with a granularity and a word mask; LLC line states I, V, S and O with
   ownership per word and the owner ID kept in the data field.
 - Forwarded ReqV, ReqO, ReqO+data and ReqS, RvkO and Inv to clients; requests
-  to disjoint words of one line proceed concurrently.
+  to disjoint words of one line proceed concurrently. A line-granular owner
+  (a MESI translation unit, marked in LINE_OWNERS) only ever gives up all of
+  its words of a line.
 - Credit-flow link per slice with four message classes, two REQ credit pools
   (writeback and general) and link-ready levels in each direction.
 - 48 trackers per slice with a reserved writeback tracker, tree-PLRU
@@ -124,7 +126,7 @@ Other results:
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,882,111 cells, 707,570 flops, 1,864 macros, 739,149 um2 cell area; one slice 731,971 cells, 87,949 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception | fails, worst -1,455 ps, 21,581 of 148,055 endpoints | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +843 ps | `make synth` |
-| Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests, 2 waived as unobservable, 1 survives (listed below) | `make mutants` |
+| Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests and 2 waived as unobservable in the last full run; fault 9, which survived it, has since been killed by the slice testbench in a run of its row alone | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
 ## Known issues
@@ -132,13 +134,12 @@ Other results:
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- The MESI translation unit can still stop taking forwards. A forward that
-  takes part of a line needs a writeback buffer for the rest, and a ReqWB can
-  wait for forwards sent after any number of such takes. Once more than
-  FWD_DEPTH + HOLD_DEPTH of them wait, the unit holds the FWD channel. The
-  long test_random runs on the main build (seeds 21 to 24) hang on it and
-  are listed in `dv/tests/known_failures.txt`. The fix is expected in the
-  home, which could forward every word that a line-granular owner holds.
+- The home never takes part of a line from a line-granular owner, so the
+  MESI translation unit's handling of partial takes (remainder ReqWB,
+  writeback buffer claim, held TAKEs) is reached only by its unit testbench.
+  test_tu_mesi_orders no longer runs its six partial-take orders at the top
+  level. The line-granular owners are set by the LINE_OWNERS parameter, and
+  no register can change them.
 - test_maint_walk_random on the wide build (seed 7) hangs. A ReqWT tracker of
   slice 0 gets its RvkO answer and never completes, while a maintenance line
   operation later passes on the same line. The same RTL passed the test with
@@ -185,16 +186,13 @@ found by a probe, with its reason.
   installed poisoned and written back loses its poison. The specification
   does not say what follows an RspErr on a ReqWB: the home keeps the words
   owned while the L1 has dropped the line.
-- An atomic that replays after its revocation commit uses the same pattern
-  as the clean that deadlocked against a parked ReqWB, which is fixed. No test
-  places a payload request behind such an atomic.
+- An atomic that replays after its revocation commit or its install now
+  waits for nobody, as a clean does. The deadlock it had with an older
+  request parked behind its hold was found by test_random on the main build
+  (seed 22). No directed test places a request behind such an atomic.
 - Tag parity errors are injected only by the slice testbench. The top-level
   tests reach the data array alone through their backdoor.
-- Planted fault 9 (forward and Inv alternation on the FWD output) survives
-  and is listed in `dv/mutants/known_survivors.tsv`. test_tu_fwd_inv_fairness
-  measures the alternation and passes with the fault in place, because the
-  turn then also flips in idle cycles and both kinds stay inside the bound.
-  The maintenance sequencer and the new tracker and translation-unit files
+- The maintenance sequencer and the new tracker and translation-unit files
   carry no planted faults yet.
 - The data unit's result buffer is held in flops (20,480 bits per slice with
   64-byte lines), which is double its earlier size. A macro would need the
