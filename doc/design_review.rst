@@ -255,4 +255,5 @@ the requirements and the specification in the same way.
      - The home never takes part of a line-granular owner's words. A write
        or ReqO that names only some of them sends RvkO for all of them and
        holds the line, and the request is served from the home.
-     - test_random on the main build, seeds 21 to 24 with 2,000 operations
+     - test_random on the main build, seeds 21 to 24 with 2,000 operations,
+       pass when run alone

@@ -140,6 +140,9 @@ found by a probe, with its reason.
   test_tu_mesi_orders no longer runs its six partial-take orders at the top
   level. The line-granular owners are set by the LINE_OWNERS parameter, and
   no register can change them.
+- The Murphi message model has no line-granular owner, so the rule that
+  such an owner gives up its whole line (section 6.4 of the specification)
+  has been checked by simulation only.
 - test_maint_walk_random on the wide build (seed 7) hangs. A ReqWT tracker of
   slice 0 gets its RvkO answer and never completes, while a maintenance line
   operation later passes on the same line. The same RTL passed the test with
