@@ -143,12 +143,11 @@ found by a probe, with its reason.
 - The Murphi message model has no line-granular owner, so the rule that
   such an owner gives up its whole line (section 6.4 of the specification)
   has been checked by simulation only.
-- test_maint_walk_random on the wide build (seed 7) hangs. A ReqWT tracker of
-  slice 0 gets its RvkO answer and never completes, while a maintenance line
-  operation later passes on the same line. The same RTL passed the test with
-  an earlier testbench, whose processes were ordered differently, so the
-  stimulus differs. The cause has not been found, and the test is listed in
-  `dv/tests/known_failures.txt`.
+- test_maint_walk_random on the wide build (seed 7) hung with a ReqWT tracker
+  of slice 0 that got its RvkO answer and never completed. It passes since a
+  waiting RSP or DAT response keeps the home's output until it is taken and
+  an atomic's replay waits for nobody, but which change cured it has not
+  been analyzed.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
