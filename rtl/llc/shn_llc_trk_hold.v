@@ -17,6 +17,7 @@ module shn_llc_trk_hold #(
     t2_older,
     t2_waits,
     laddr_all,
+    op_all,
     hold_all,
     hpark_all,
     hvic_all,
@@ -25,9 +26,11 @@ module shn_llc_trk_hold #(
     way_all,
     tk_t2_dep,
     tk_t2_dep_line,
+    tk_t2_wb_line,
     tk_t2_held_ways
 );
 
+  `include "shn_msg.vh"
   `include "shn_cfg.vh"
 
   localparam NT = NUM_TRACKERS;
@@ -42,6 +45,7 @@ module shn_llc_trk_hold #(
   input wire [NT-1:0] t2_older;
   input wire [NT-1:0] t2_waits;
   input wire [NT*LADDR_W-1:0] laddr_all;
+  input wire [NT*3-1:0] op_all;
   input wire [NT*WORDS-1:0] hold_all;
   input wire [NT-1:0] hpark_all;
   input wire [NT-1:0] hvic_all;
@@ -50,6 +54,7 @@ module shn_llc_trk_hold #(
   input wire [NT*WAY_W-1:0] way_all;
   output reg [NT-1:0] tk_t2_dep;
   output reg [NT-1:0] tk_t2_dep_line;
+  output wire tk_t2_wb_line;
   output wire [NUM_WAYS-1:0] tk_t2_held_ways;
 
   // ---------------------------------------------------------------------------
@@ -65,11 +70,13 @@ module shn_llc_trk_hold #(
 
   reg [LADDR_W-1:0] ent_laddr;
   reg [WORDS-1:0] ent_hold;
+  reg [NT-1:0] wb_hit;
   integer i;
 
   always @(*) begin
     tk_t2_dep = {NT{1'b0}};
     tk_t2_dep_line = {NT{1'b0}};
+    wb_hit = {NT{1'b0}};
     for (i = 0; i < NT; i = i + 1) begin
       ent_laddr = laddr_all[i*LADDR_W+:LADDR_W];
       ent_hold  = hold_all[i*WORDS+:WORDS];
@@ -77,6 +84,7 @@ module shn_llc_trk_hold #(
         if ((ent_laddr == tp_t2_laddr) && (ent_hold != {WORDS{1'b0}}) &&
             (!hpark_all[i] || (t2_older[i] && !t2_waits[i]))) begin
           tk_t2_dep_line[i] = 1'b1;
+          wb_hit[i] = !hpark_all[i] && (op_all[i*3+:3] == REQ_WB);
           if ((ent_hold & tp_t2_wmask) != {WORDS{1'b0}}) begin
             tk_t2_dep[i] = 1'b1;
           end
@@ -88,6 +96,8 @@ module shn_llc_trk_hold #(
       end
     end
   end
+
+  assign tk_t2_wb_line = |wb_hit;
 
   // ---------------------------------------------------------------------------
   // Held ways

@@ -42,7 +42,9 @@ SystemVerilog under Verilator.
   with a granularity and a word mask; LLC line states I, V, S and O with
   ownership per word and the owner ID kept in the data field.
 - Forwarded ReqV, ReqO, ReqO+data and ReqS, RvkO and Inv to clients; requests
-  to disjoint words of one line proceed concurrently.
+  to disjoint words of one line proceed concurrently. A line-granular owner
+  (a MESI translation unit, marked in LINE_OWNERS) only ever gives up all of
+  its words of a line.
 - Credit-flow link per slice with four message classes, two REQ credit pools
   (writeback and general) and link-ready levels in each direction.
 - 48 trackers per slice with a reserved writeback tracker, tree-PLRU
@@ -127,7 +129,7 @@ Other results:
 | Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +151 ps, none of 148,127 endpoints failing | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +835 ps | `make synth` |
 | Coverage over 41 unit runs and 84 of the 90 test list lines (the other 6 hang, see below) | lines 2,760 of 2,797 (98.7%), branches 877 of 888 (98.8%), cover points 59 of 59 (53 home action and maintenance, 6 in the checkers), toggle not collected. 69 minutes and 69 CPU-minutes with 2 jobs from a clean build, 5 minutes when the builds are reused | `make coverage` |
-| Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests, 2 waived as unobservable, 1 survives (listed below) | `make mutants` |
+| Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests and 2 waived as unobservable in the last full run; fault 9, which survived it, has since been killed by the slice testbench in a run of its row alone | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
 ## Known issues
@@ -148,6 +150,15 @@ found by a probe, with its reason.
   testbench's random stalls appear to depend on the compiled model. The
   long test_random runs on the main build (seeds 21 to 24), listed before
   as hanging on this case, pass since the same fix.
+- The home never takes part of a line from a line-granular owner, so the
+  MESI translation unit's handling of partial takes (remainder ReqWB,
+  writeback buffer claim, held TAKEs) is reached only by its unit testbench.
+  test_tu_mesi_orders no longer runs its six partial-take orders at the top
+  level. The line-granular owners are set by the LINE_OWNERS parameter, and
+  no register can change them.
+- The Murphi message model has no line-granular owner, so the rule that
+  such an owner gives up its whole line (section 6.4 of the specification)
+  has been checked by simulation only.
 - Throughput under the uniform mix fell from 0.997 to 0.854 requests per
   cycle, just above the 0.85 target, because a ReqWB that names an owned
   word now takes a commit pass so that it sets dirty only for written words.
@@ -231,11 +242,7 @@ found by a probe, with its reason.
   rule and has not been run with it.
 - Tag parity errors are injected only by the slice testbench. The top-level
   tests reach the data array alone through their backdoor.
-- Planted fault 9 (forward and Inv alternation on the FWD output) survives
-  and is listed in `dv/mutants/known_survivors.tsv`. test_tu_fwd_inv_fairness
-  measures the alternation and passes with the fault in place, because the
-  turn then also flips in idle cycles and both kinds stay inside the bound.
-  The maintenance sequencer and the new tracker and translation-unit files
+- The maintenance sequencer and the new tracker and translation-unit files
   carry no planted faults yet.
 - The data unit's result buffer is held in flops (20,480 bits per slice with
   64-byte lines), which is double its earlier size. A macro would need the
