@@ -49,16 +49,24 @@ SVA_trackers64   := $(SVA_CORE) $(SVA_TU)
 PARAM_trackers64 := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=16 -GLINE_BYTES=64 -GNUM_CLIENTS=8 \
                     -GNUM_TRACKERS=64 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
 
-# C++ optimization of the models, chosen for the shortest build plus run
-OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# C++ optimization of the models. The runs take seconds and the compiles take
+# minutes, so the models are built at -O0. The main build, which has most of
+# the runs, keeps -O1 on its fast path.
+OPT      ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+OPT_main ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_net.sv \
            dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv dv/tb/shn_tb_mesi.sv \
            dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
 TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh)
 
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
+# Verilator keeps one copy of the slice code for every slice instance,
+# because the slice number, the bus offsets and its own temporaries differ
+# between copies. Procedural loops longer than four iterations stay loops and
+# the DFG pass is off, which halves the C++ of the 16-slice build.
+VFLAGS := --binary --timing --assert -Wall --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
+          --unroll-count 4 -fno-dfg \
           --output-split 20000 --output-split-cfuncs 2000
 
 # ----------------------------------------------------------------------------
@@ -86,7 +94,7 @@ $(BUILD)/%/Vshn_tb_top: $(TB_DEPS) $$(call RTL_DEPS,$$(FLIST_$$*),$$(SVA_$$*))
 	@mkdir -p $(BUILD)/$*
 	@echo "build $*"
 	@cd $(REPO) && /usr/bin/time -o $(BUILD)/$*/build.time -f "%e %U %S" \
-	  $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(OPT)" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
+	  $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(or $(OPT_$*),$(OPT))" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
 	  -Mdir $(BUILD)/$* -j $(JOBS) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 

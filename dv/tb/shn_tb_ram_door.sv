@@ -23,6 +23,9 @@ module shn_tb_ram_door #(
         automatic door_cmd_t c = door_q[id].pop_front();
         case (c.kind)
           DOOR_FIND: begin
+            // Keep the row scan a loop. Unrolled, it is copied into every
+            // RAM of every slice and makes up a third of the model.
+            /*verilator unroll_disable*/
             for (int r = 0; r < DEPTH; r++) begin
               automatic logic [WIDTH-1:0] row = shn_ram_1rw.mem[r];
               for (int b = 0; b + 32 <= WIDTH; b++) begin

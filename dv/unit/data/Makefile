@@ -10,7 +10,8 @@ JOBS      ?= $(shell nproc)
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -MAKEFLAGS "$(OPT)" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-             -I$(ROOT)/rtl/include -j $(JOBS)
+             -I$(ROOT)/rtl/include -j $(JOBS) \
+             --unroll-count 4 -fno-dfg
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=

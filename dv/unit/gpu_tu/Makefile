@@ -27,7 +27,8 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_gpu_tu -j $(JOBS)
+          -I$(ROOT)/rtl/include --top-module tb_gpu_tu -j $(JOBS) \
+          --unroll-count 4 -fno-dfg
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -37,16 +38,20 @@ endif
 
 .PHONY: run clean
 
+# one build per line size, and the seeds as plusargs
 run:
 	@mkdir -p $(BUILD)
-	@set -e; for l in $(LINES); do for s in $(SEEDS); do \
-	  dir=$(BUILD)/l$${l}_s$${s}; \
-	  $(VERILATOR) $(VFLAGS) -GLINE_BYTES=$$l -GSEED=$$s --Mdir $$dir \
+	@set -e; for l in $(LINES); do \
+	  dir=$(BUILD)/l$$l; \
+	  $(VERILATOR) $(VFLAGS) -GLINE_BYTES=$$l --Mdir $$dir \
 	    $(RTL) tb_gpu_tu.sv -o sim >$$dir.build.log 2>&1 \
-	    || { echo "FAIL build LINE_BYTES=$$l SEED=$$s (see $$dir.build.log)"; exit 1; }; \
-	  $$dir/sim $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/gpu_tu_l$${l}_s$${s}.dat) | tee $$dir.log; \
-	  grep -q '^PASS' $$dir.log || exit 1; \
-	done; done
+	    || { echo "FAIL build LINE_BYTES=$$l (see $$dir.build.log)"; exit 1; }; \
+	  for s in $(SEEDS); do \
+	    $$dir/sim +seed=$$s $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/gpu_tu_l$${l}_s$${s}.dat) \
+	      | tee $${dir}_s$$s.log; \
+	    grep -q '^PASS' $${dir}_s$$s.log || exit 1; \
+	  done; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -5,8 +5,7 @@
 `timescale 1ns / 1ps
 
 module tb_gpu_tu #(
-    parameter LINE_BYTES = 64,
-    parameter SEED       = 1
+    parameter LINE_BYTES = 64
 );
 
   localparam PADDR_WIDTH = 48;
@@ -917,10 +916,14 @@ module tb_gpu_tu #(
     if (busy) fail($sformatf("traffic did not drain: %0d accesses in flight", acc_out));
   endtask
 
+  // stimulus seed, +seed=n
+  int seed = 1;
+
   initial begin
     int unused_seed;
     int id0, id1, id2, id3, n0;
-    unused_seed = $urandom(SEED);
+    void'($value$plusargs("seed=%d", seed));
+    unused_seed = $urandom(seed);
     for (int i = 0; i < NL; i++) begin
       reqv_count[i] = 0;
       for (int k = 0; k < W; k++) begin
@@ -1031,10 +1034,10 @@ module tb_gpu_tu #(
       if (events[e] == 0) fail($sformatf("case never exercised: %s", ev_name[e]));
     end
     if (errors == 0) begin
-      $display("PASS tb_gpu_tu LINE_BYTES=%0d SEED=%0d", LINE_BYTES, SEED);
+      $display("PASS tb_gpu_tu LINE_BYTES=%0d SEED=%0d", LINE_BYTES, seed);
       $finish;
     end else begin
-      $display("FAIL tb_gpu_tu LINE_BYTES=%0d SEED=%0d errors=%0d", LINE_BYTES, SEED, errors);
+      $display("FAIL tb_gpu_tu LINE_BYTES=%0d SEED=%0d errors=%0d", LINE_BYTES, seed, errors);
       $fatal(1);
     end
   end

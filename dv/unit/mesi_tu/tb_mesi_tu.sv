@@ -5,8 +5,7 @@
 `timescale 1ns / 1ps
 
 module tb_mesi_tu #(
-    parameter LINE_BYTES = 64,
-    parameter SEED       = 1
+    parameter LINE_BYTES = 64
 );
 
   localparam PADDR_WIDTH = 48;
@@ -1249,9 +1248,13 @@ module tb_mesi_tu #(
     rst_n <= 1'b1;
   endtask
 
+  // stimulus seed, +seed=n
+  int seed = 1;
+
   initial begin
     int unused_seed;
-    unused_seed = $urandom(SEED);
+    void'($value$plusargs("seed=%d", seed));
+    unused_seed = $urandom(seed);
     for (int i = 0; i < NL; i++) begin
       for (int k = 0; k < W; k++) begin
         mem[i][k] = $urandom;
@@ -1439,10 +1442,10 @@ module tb_mesi_tu #(
       if (events[e] == 0) fail($sformatf("case never exercised: %s", ev_name[e]));
     end
     if (errors == 0) begin
-      $display("PASS tb_mesi_tu LINE_BYTES=%0d SEED=%0d", LINE_BYTES, SEED);
+      $display("PASS tb_mesi_tu LINE_BYTES=%0d SEED=%0d", LINE_BYTES, seed);
       $finish;
     end else begin
-      $display("FAIL tb_mesi_tu LINE_BYTES=%0d SEED=%0d errors=%0d", LINE_BYTES, SEED, errors);
+      $display("FAIL tb_mesi_tu LINE_BYTES=%0d SEED=%0d errors=%0d", LINE_BYTES, seed, errors);
       $fatal(1);
     end
   end
