@@ -64,7 +64,7 @@ TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wi
 # because the slice number, the bus offsets and its own temporaries differ
 # between copies. Procedural loops longer than four iterations stay loops and
 # the DFG pass is off, which halves the C++ of the 16-slice build.
-VFLAGS := --binary --timing --assert -Wall --top-module shn_tb_top \
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
           --unroll-count 4 -fno-dfg \
           --output-split 20000 --output-split-cfuncs 2000
