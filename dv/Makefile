@@ -60,13 +60,11 @@ TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.
            dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
 TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh)
 
-# Verilator keeps one copy of the slice code for every slice instance,
-# because the slice number, the bus offsets and its own temporaries differ
-# between copies. Procedural loops longer than four iterations stay loops and
-# the DFG pass is off, which halves the C++ of the 16-slice build.
+# Loop unrolling and the DFG pass stay at Verilator's defaults. With
+# --unroll-count 4 or -fno-dfg, which would halve the C++ of the 16-slice
+# build, the random tests on +shn_ram_random take other paths and some hang.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
-          --unroll-count 4 -fno-dfg \
           --output-split 20000 --output-split-cfuncs 2000
 
 # ----------------------------------------------------------------------------

@@ -9,8 +9,6 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-# Unlike the other testbenches, this one keeps Verilator's default loop
-# unrolling, because its runs are ten times slower with the SECDED loops rolled.
 VFLAGS    := --binary --timing --assert -MAKEFLAGS "$(OPT)" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
              -I$(ROOT)/rtl/include -j $(JOBS)
 

@@ -26,8 +26,7 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_mesi_tu -j $(JOBS) \
-          --unroll-count 4 -fno-dfg
+          -I$(ROOT)/rtl/include --top-module tb_mesi_tu -j $(JOBS)
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=

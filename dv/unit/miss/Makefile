@@ -41,8 +41,7 @@ RUNS := full:basic:1 full:random:1 full:random:2 full:random:3 full:errors:1 ful
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -O2 --x-assign unique --x-initial unique \
           -I$(ROOT)/rtl/include -Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME \
-          --top-module shn_tb_miss --timescale 1ns/1ps \
-          --unroll-count 4 -fno-dfg
+          --top-module shn_tb_miss --timescale 1ns/1ps
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=

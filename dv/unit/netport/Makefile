@@ -24,8 +24,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
-             -I$(ROOT)/rtl/include --top-module tb_netport \
-             --unroll-count 4 -fno-dfg
+             -I$(ROOT)/rtl/include --top-module tb_netport
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=

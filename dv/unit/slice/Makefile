@@ -15,8 +15,7 @@ TB_FILES  := tb_slice.sv
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice \
-          --unroll-count 4 -fno-dfg
+          -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
