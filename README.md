@@ -117,7 +117,7 @@ Other results:
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
-| Unit and top-level tests, all five builds | pass apart from the known failures; 13.5 minutes with 8 jobs on 8 cores, 61.5 CPU-minutes | `make test` |
+| Unit and top-level tests, all five builds | pass apart from the known failures; 41.6 CPU-minutes, at least 21 minutes on two cores (21 minutes with 2 jobs on a shared 8-core machine) | `make test` |
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers | 297,866 states after symmetry reduction, no violation | `make model` |
@@ -162,10 +162,22 @@ found by a probe, with its reason.
   tree synthesis on hold repair of macro inputs driven straight from unit
   inputs. The other units have not been laid out, and no netlist-level top
   test has run (the gate-level reset check ran on a reduced configuration).
-- `make test` took 13.5 minutes with 8 jobs on 8 cores and 61.5 CPU-minutes,
-  which is about 31 minutes on two cores, against an aim of ten minutes. The
-  five top-level Verilator builds take most of it and the 16-slice build
-  alone about 20 CPU-minutes, because its slice model is 145 MB of C++.
+- `make test` takes 41.6 CPU-minutes, so it needs at least 21 minutes on two
+  cores, against an aim of ten minutes. It took 56.6 CPU-minutes on the same
+  machine, at a higher load, before the models were compiled at -O0 and the
+  translation-unit testbenches shared one build across seeds. The C++
+  compiles take nearly all of it and the simulations about two minutes. The
+  16-slice build alone takes 13.8 CPU-minutes, because Verilator keeps one
+  copy of the slice code per slice, about 150 MB of C++. Rolling loops and
+  leaving out the DFG pass would halve it, but both change the paths of the
+  random tests (next item).
+- The random tests on +shn_ram_random take other paths when Verilator's code
+  generation changes, so their stimulus depends on the order in which
+  processes run. With --unroll-count 4 and -fno-dfg, main test_random at seed
+  2 fails the netport assertion that a waiting RSP flit is held, and
+  test_random on the accelerator-only build (seed 3) and on the 16-slice
+  build (seed 5) hang with a tracker busy for 20,000 cycles. These cases pass
+  with the default options and have not been looked into.
 - Coverage is not part of CI and `make coverage` has not been run end to end.
   The four cover points that no test reached before (ERR_OWNED for
   ReqWT+data and ReqO+data, ReqWB on a line being filled, Inv of a victim's
