@@ -24,7 +24,7 @@ module shn_tb_ram_door #(
         case (c.kind)
           DOOR_FIND: begin
             // Keep the row scan a loop. Unrolled, it is copied into every
-            // RAM of every slice and makes up a third of the model.
+            // data RAM of every slice, 23 MB of C++ in the 16-slice build.
             /*verilator unroll_disable*/
             for (int r = 0; r < DEPTH; r++) begin
               automatic logic [WIDTH-1:0] row = shn_ram_1rw.mem[r];
