@@ -36,16 +36,20 @@ endif
 
 .PHONY: run clean
 
+# one build per line size, and the seeds as plusargs
 run:
 	@mkdir -p $(BUILD)
-	@set -e; for l in $(LINES); do for s in $(SEEDS); do \
-	  dir=$(BUILD)/l$${l}_s$${s}; \
-	  $(VERILATOR) $(VFLAGS) -GLINE_BYTES=$$l -GSEED=$$s --Mdir $$dir \
+	@set -e; for l in $(LINES); do \
+	  dir=$(BUILD)/l$$l; \
+	  $(VERILATOR) $(VFLAGS) -GLINE_BYTES=$$l --Mdir $$dir \
 	    $(RTL) $(ROOT)/rtl/tu/shn_gpu_tu.v tb_mesi_tu.sv -o sim >$$dir.build.log 2>&1 \
-	    || { echo "FAIL build LINE_BYTES=$$l SEED=$$s (see $$dir.build.log)"; exit 1; }; \
-	  $$dir/sim $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/mesi_tu_l$${l}_s$${s}.dat) | tee $$dir.log; \
-	  grep -q '^PASS' $$dir.log || exit 1; \
-	done; done
+	    || { echo "FAIL build LINE_BYTES=$$l (see $$dir.build.log)"; exit 1; }; \
+	  for s in $(SEEDS); do \
+	    $$dir/sim +seed=$$s $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/mesi_tu_l$${l}_s$${s}.dat) \
+	      | tee $${dir}_s$$s.log; \
+	    grep -q '^PASS' $${dir}_s$$s.log || exit 1; \
+	  done; \
+	done
 
 clean:
 	rm -rf $(BUILD)
