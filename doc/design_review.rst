@@ -90,7 +90,7 @@ The findings of the first review are listed below.
      - critical
      - REQ has a separate credit pool for ReqWB, backed by its own input
        buffer and the reserved tracker.
-     - test_r6_wb_credit_starvation, fails, listed in the known issues
+     - test_r6_wb_credit_starvation, passes in make test
    * - R7
      - An accelerator's ReqO waits behind a hold, the owner-ID granule of
        that word reads a double error, and the RvkO broadcast reaches the
@@ -147,10 +147,8 @@ The findings of the first review are listed below.
      - critical
      - The hold lookup moves to T2, and S3 replaces the bypass into T2 with a
        one-cycle gap between passes to one set.
-     - make synth, per-unit timing of the tag pipeline at 400 MHz: fails
-       by 540 ps on a 64-pin fan-out of the sharer read address that the
-       layout flow buffers. The full slice has not completed synthesis, so
-       the T3 path across units is not yet timed
+     - make synth, the whole slice with paths between units at 400 MHz:
+       meets with +151 ps before placement
    * - R14
      - The GPU unit sends every atomic under one client ID, and the
        same-client rule waited for the older atomic to pass T3, exactly 4
@@ -227,7 +225,7 @@ interface specification.
      - Each end drives a link-ready level. A sender clears its counters while
        either level is low, and a receiver returns credits only while both
        are high, starting with one per free entry after both rise.
-     - test_s5_one_sided_link_reset, fails, listed in the known issues
+     - test_s5_one_sided_link_reset, passes in make test
 
 4 Later changes
 ===============

@@ -119,7 +119,7 @@ Other results:
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
-| Unit and top-level tests, all five builds | pass apart from the known failures; 41.6 CPU-minutes, at least 21 minutes on two cores (21 minutes with 2 jobs on a shared 8-core machine) | `make test` |
+| Unit and top-level tests, all five builds | every line passes, no known failure is hit; 41.6 CPU-minutes from a cold build, so at least 21 minutes on two cores; 11.5 minutes with 6 jobs on 8 cores and 33.7 CPU-minutes with a warm compiler cache | `make test` |
 | The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 132 and 230 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 839,434 states (clean) and 940,713 (invalidate), no violation; 176 and 178 CPU-seconds | `make model` |
@@ -128,8 +128,8 @@ Other results:
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,853,607 cells, 707,858 flops, 1,864 macros, 738,376 um2 cell area; one slice 728,408 cells, 87,985 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +151 ps, none of 148,127 endpoints failing | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +835 ps | `make synth` |
-| Coverage over 41 unit runs and 84 of the 90 test list lines (the other 6 hang, see below) | lines 2,760 of 2,797 (98.7%), branches 877 of 888 (98.8%), cover points 59 of 59 (53 home action and maintenance, 6 in the checkers), toggle not collected. 69 minutes and 69 CPU-minutes with 2 jobs from a clean build, 5 minutes when the builds are reused | `make coverage` |
-| Planted faults, 30 one-line deliberate test bugs across every unit | 27 killed by their tests and 2 waived as unobservable in the last full run; fault 9, which survived it, has since been killed by the slice testbench in a run of its row alone | `make mutants` |
+| Coverage over 41 unit runs and 84 of the 90 test list lines (the other 6 hang, see below), measured before the waiting-flit, replay-hold, whole-line revocation and timing changes | lines 2,760 of 2,797 (98.7%), branches 877 of 888 (98.8%), cover points 59 of 59 (53 home action and maintenance, 6 in the checkers), toggle not collected. 69 minutes and 69 CPU-minutes with 2 jobs from a clean build, 5 minutes when the builds are reused | `make coverage` |
+| Planted faults, 30 one-line deliberate test bugs across every unit | 28 killed by their tests, 2 waived as unobservable, none survives; 11.5 minutes with 2 jobs | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
 ## Known issues
@@ -137,19 +137,12 @@ Other results:
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- The MESI translation unit can still stop taking forwards. A forward that
-  takes part of a line needs a writeback buffer for the rest, and a ReqWB can
-  wait for forwards sent after any number of such takes. Once more than
-  FWD_DEPTH + HOLD_DEPTH of them wait, the unit holds the FWD channel. The
-  fix is expected in the home, which could forward every word that a
-  line-granular owner holds. test_r6_wb_credit_starvation on the main build
-  hangs on it and is listed in `dv/tests/known_failures.txt`. The test
-  passed before the fix of the deadlock between a replaying atomic and an
-  older request parked behind it, although no such replay occurs in it. Its
-  first fill read is handshaken two cycles earlier since that fix, so the
-  testbench's random stalls appear to depend on the compiled model. The
-  long test_random runs on the main build (seeds 21 to 24), listed before
-  as hanging on this case, pass since the same fix.
+- The MESI translation unit still holds its FWD channel once more than
+  FWD_DEPTH + HOLD_DEPTH forwards that take part of a line wait for a
+  writeback buffer. The home no longer sends such forwards (next item), so
+  test_r6_wb_credit_starvation and the long test_random runs on the main
+  build (seeds 21 to 24), which hung on it, pass. The unit's own limit is
+  unchanged.
 - The home never takes part of a line from a line-granular owner, so the
   MESI translation unit's handling of partial takes (remainder ReqWB,
   writeback buffer claim, held TAKEs) is reached only by its unit testbench.
@@ -204,19 +197,18 @@ found by a probe, with its reason.
   complete), main test_reset_mid_traffic and slices16 test_random seed 5 (a
   MESI ReqWB that is never committed, as in the seeds 21 to 24). They pass in
   `make test` and are listed in `dv/tests/known_failures.txt` with the
-  +coverage plusarg that only `make coverage` adds.
+  +coverage plusarg that only `make coverage` adds. `make coverage` has not
+  been run again since the replay-hold and whole-line fixes.
 - `make formal` is outside CI. The victim-buffer proof is bounded at depth
   12, and tracker hold exclusivity is checked only by simulation assertions.
-- The models find that a clean whose writeback pass parks for a victim
-  buffer after its revocation lets an older request act on its line,
-  because the RTL turns its line hold into a parked hold, which only younger
-  lookups see (`make -C model variants`, runs pipe_park_release and
-  msg_park_release). The message-level run, which hides the hold from every
-  pass and not only from older ones, shows a ReqV and the clean acting on
-  one word, and the ReqV's forward meets a client that has given the word
-  up, which the home takes as NotOwner and poisons the word. The
-  specification keeps the hold in force until the B response. The case has
-  not been reproduced in a top-level test.
+- The models found that a clean whose writeback pass parks for a victim
+  buffer after its revocation turned its line hold into a parked hold, which
+  only younger lookups see, so an older request could act on its line
+  (`make -C model variants`, runs pipe_park_release and msg_park_release,
+  which keep that behaviour and must fail). The RTL now keeps such a hold a
+  full hold until the B response, as the specification says. No top-level
+  test reproduces the case, so the fix is covered by the models' reasoning
+  and by the maintenance walks passing, not by a directed test.
 - The Murphi models check maintenance line operations by address only. The
   message runs take cleans and invalidates separately, without eviction, and
   only with the MESI, accelerator and GPU mix, because the owning-accelerator
@@ -230,22 +222,14 @@ found by a probe, with its reason.
   installed poisoned and written back loses its poison. The specification
   does not say what follows an RspErr on a ReqWB: the home keeps the words
   owned while the L1 has dropped the line.
-- An atomic that revokes an owned word can hang after its RvkO answer.
-  test_race_amo_parked places a ReqWT+data, a ReqO+data, a ReqWT or the
-  owner's ReqWB behind such an atomic, with and without a clean or an
-  invalidate, and passes on its list seed. With seed 36 a ReqWT of the whole
-  line waits behind one atomic, a younger atomic on the owner's other word
-  passes it and is answered, and neither completes, with no maintenance
-  command running. The random walks hang in a similar way (main
-  test_maint_walk_random seed 7), and an atomic miss hangs after its fill
-  read (seed 54).
-- Seed sweeps of test_maint_walk_random (seeds 1 to 60) fail on every build:
-  main 14 and acc 18 with the list's stress switches, big 11 with its list
-  switches. The slice's DAT or RSP output changes a flit that waits for a
-  credit (shn_llc_netport_chk a_dato_hold and a_rspo_hold), which also fails
-  acc test_random with +net_crd_stall=30 alone and no maintenance command,
-  and trackers never complete, on the accelerator-only build too. Sample
-  seeds are in `dv/tests/known_failures.txt`.
+- Seed sweeps of test_maint_walk_random (seeds 1 to 60 on the main, acc and
+  wide builds, with the list's stress switches and with each switch alone)
+  found slice outputs that changed a flit waiting for a credit and atomics
+  and ReqWTs that never completed after a revocation. Both are fixed. The
+  sweeps passed again with those fixes, before the whole-line revocation
+  and the timing changes were added, and were not repeated after them.
+  `make test` runs sample seeds only (test_race_amo_parked,
+  test_maint_walk_random seeds 6, 7, 54 and 67).
 - The hold lookup ignores the park hold of a tracker whose dependency vector
   names the looker, so an atomic that parks after its revocation commit or
   fill install no longer deadlocks with an older ReqWB parked behind it
