@@ -485,18 +485,19 @@ module shn_llc_resp #(
   wire beat_flit = beat_take && b_need_flit;
 
   assign ms_beat_ready = beat_take;
-  assign bt_valid  = beat_take;
-  assign bt_trk    = ms_beat_trk;
-  assign bt_chunk  = ms_beat_chunk;
+  assign bt_valid = beat_take;
+  assign bt_trk = ms_beat_trk;
+  assign bt_chunk = ms_beat_chunk;
   assign bt_poison = ms_beat_poison;
-  assign bt_err    = ms_beat_err;
-  assign bt_last   = ms_beat_last;
+  assign bt_err = ms_beat_err;
+  assign bt_last = ms_beat_last;
 
   // A last beat that is taken for certain, found from registers only: DAT
-  // credit is there and no data result writes the line buffer. The tracker
-  // issues the install pass on it in the same cycle, because the beat grant
-  // itself comes too late to feed the issue pick.
-  assign bt_last_sure = ms_beat_valid && ms_beat_last && np_dato_ready && !lb_dpw_valid;
+  // credit is there, no queue flit waits for it and no data result writes the
+  // line buffer. The tracker issues the install pass on it in the same cycle,
+  // because the beat grant itself comes too late to feed the issue pick.
+  assign bt_last_sure = ms_beat_valid && ms_beat_last && np_dato_ready && !q_wait_q &&
+                        !lb_dpw_valid;
 
   wire [DAT_W-1:0] b_flit = {
     ms_beat_data,

@@ -35,6 +35,7 @@ bind shn_llc_slice shn_llc_core_chk #(
     .pl_valid     (pl_valid),
     .pl_trk       (pl_trk),
     .bt_valid     (bt_valid),
+    .bt_last_sure (bt_last_sure),
     .bt_trk       (bt_trk),
     .dp_res_valid (dp_res_valid),
     .dp_res_trk   (dp_res_trk),

@@ -38,6 +38,7 @@ module shn_llc_core_chk #(
     input logic pl_valid,
     input logic [$clog2(NUM_TRACKERS)-1:0] pl_trk,
     input logic bt_valid,
+    input logic bt_last_sure,
     input logic [$clog2(NUM_TRACKERS)-1:0] bt_trk,
     input logic dp_res_valid,
     input logic [$clog2(NUM_TRACKERS)-1:0] dp_res_trk,
@@ -157,6 +158,10 @@ NUM_SETS
   a_no_dup_tag :
   assert property (tag_we && init_done |-> !row_dup_tag)
   else $error("one tag written into two ways of a set");
+
+  a_last_sure_taken :
+  assert property (bt_last_sure |-> bt_valid)
+  else $error("last fill beat announced for the install pass was not taken");
 
   // ---------------------------------------------------------------------------
   // Holds
