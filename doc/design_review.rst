@@ -148,7 +148,7 @@ The findings of the first review are listed below.
      - The hold lookup moves to T2, and S3 replaces the bypass into T2 with a
        one-cycle gap between passes to one set.
      - make synth, the whole slice with paths between units at 400 MHz:
-       meets with +151 ps before placement
+       meets with +121 ps before placement
    * - R14
      - The GPU unit sends every atomic under one client ID, and the
        same-client rule waited for the older atomic to pass T3, exactly 4

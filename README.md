@@ -120,14 +120,14 @@ Other results:
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Formal proofs (FIFO, arbiter, network port with the shared link credit block, victim buffers, tracker age order) | 11 proof tasks pass, the victim-buffer task bounded at depth 12 and the others unbounded | `make formal` |
 | Unit and top-level tests, all five builds | every line passes, no known failure is hit; 41.6 CPU-minutes from a cold build, so at least 21 minutes on two cores; 11.5 minutes with 6 jobs on 8 cores and 33.7 CPU-minutes with a warm compiler cache | `make test` |
-| The whole CI run (lint, elab, test, mutants) on a clean clone | passes; 22 minutes on 8 cores, 88 CPU-minutes | `.ci/run` |
+| The whole CI run (lint, elab, test, mutants) on a clean clone | passes; about 27 minutes on 8 cores shared with a synthesis and a coverage run | `.ci/run` |
 | Message model, 3 clients, one two-word line | 649,926 and 1,316,646 states (two client mixes), no violation; 132 and 230 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 839,434 states (clean) and 940,713 (invalidate), no violation; 176 and 178 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate | 1,061,248 states after symmetry reduction, no violation; 134 CPU-seconds | `make model` |
 | Models without either hold rule of the line operations | pipeline: deadlock (682,293 states) and T3-order violation (775,127 states); messages: a forward reaches a client that gave the word up (354,791 states); all as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,853,607 cells, 707,858 flops, 1,864 macros, 738,376 um2 cell area; one slice 728,408 cells, 87,985 flops, 233 macros | `make synth` |
-| Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +151 ps, none of 148,127 endpoints failing | `make synth` |
-| Setup timing of the top level and register block with eight slice models | +835 ps | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,925,679 cells, 712,530 flops, 1,864 macros, 746,328 um2 cell area; one slice 737,417 cells, 88,569 flops, 233 macros | `make synth` |
+| Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +121 ps, none of 148,879 endpoints failing | `make synth` |
+| Setup timing of the top level and register block with eight slice models | +575 ps | `make synth` |
 | Coverage over 41 unit runs and 84 of the 90 test list lines (the other 6 hang, see below), measured before the waiting-flit, replay-hold, whole-line revocation and timing changes | lines 2,760 of 2,797 (98.7%), branches 877 of 888 (98.8%), cover points 59 of 59 (53 home action and maintenance, 6 in the checkers), toggle not collected. 69 minutes and 69 CPU-minutes with 2 jobs from a clean build, 5 minutes when the builds are reused | `make coverage` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 28 killed by their tests, 2 waived as unobservable, none survives; 11.5 minutes with 2 jobs | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
