@@ -128,7 +128,7 @@ Other results:
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,925,679 cells, 712,530 flops, 1,864 macros, 746,328 um2 cell area; one slice 737,417 cells, 88,569 flops, 233 macros | `make synth` |
 | Setup timing at 400 MHz, one slice with paths between units, no exception, before placement | meets, worst +121 ps, none of 148,879 endpoints failing | `make synth` |
 | Setup timing of the top level and register block with eight slice models | +575 ps | `make synth` |
-| Coverage over 41 unit runs and 84 of the 90 test list lines (the other 6 hang, see below), measured before the waiting-flit, replay-hold, whole-line revocation and timing changes | lines 2,760 of 2,797 (98.7%), branches 877 of 888 (98.8%), cover points 59 of 59 (53 home action and maintenance, 6 in the checkers), toggle not collected. 69 minutes and 69 CPU-minutes with 2 jobs from a clean build, 5 minutes when the builds are reused | `make coverage` |
+| Coverage over 41 unit runs and all 102 test list lines | lines 2,814 of 2,850 (98.7%), branches 911 of 922 (98.8%), cover points 60 of 60 (53 home action and maintenance, 7 in the checkers), toggle not collected; 27 minutes and 51 CPU-minutes with 3 jobs from a clean build | `make coverage` |
 | Planted faults, 30 one-line deliberate test bugs across every unit | 28 killed by their tests, 2 waived as unobservable, none survives; 11.5 minutes with 2 jobs | `make mutants` |
 | Layout of the ingress unit, slow and fast corners | routed, no DRC violation, setup +1,089 ps, hold +13 ps | `make pnr` |
 
@@ -182,23 +182,13 @@ found by a probe, with its reason.
   build (seed 5) hang with a tracker busy for 20,000 cycles. These cases pass
   with the default options and have not been looked into.
 - Coverage is not part of CI. `make coverage` measured 98.7% of lines and
-  98.8% of branches and hit all 59 cover points, the four older ones
-  (ERR_OWNED for ReqWT+data and ReqO+data, ReqWB on a line being filled, Inv
-  of a victim's sharers) and the four maintenance ones included, so no new
-  test was needed. Most of the 37 uncovered lines are a constant function
-  that runs only at elaboration (shn_home_table), parks for lack of
-  owner-engine room, poison of an atomic result and a victim word answered
-  with NotOwner. Six list lines, all known failures, stop on an assertion
-  and leave no coverage data, so the figures leave them out and the target
-  lists them. Toggle coverage is not collected.
-- Three list lines hang in the coverage builds only, where the coverage
-  switches change Verilator's process order and so the stimulus: main
-  test_random seed 1 (the first ReqWT and atomic miss to one line never
-  complete), main test_reset_mid_traffic and slices16 test_random seed 5 (a
-  MESI ReqWB that is never committed, as in the seeds 21 to 24). They pass in
-  `make test` and are listed in `dv/tests/known_failures.txt` with the
-  +coverage plusarg that only `make coverage` adds. `make coverage` has not
-  been run again since the replay-hold and whole-line fixes.
+  98.8% of branches and hit all 60 cover points. Most of the 36 uncovered
+  lines are a constant function that runs only at elaboration
+  (shn_home_table), the owner engine's victim update on a NotOwner answer,
+  a tag-parity answer and a maintenance park on a write-pending entry in the
+  T3 decision, parks for lack of sharer room, poison of an atomic result and
+  a forward miss that goes to a commit pass. Toggle coverage is not
+  collected.
 - `make formal` is outside CI. The victim-buffer proof is bounded at depth
   12, and tracker hold exclusivity is checked only by simulation assertions.
 - The models found that a clean whose writeback pass parks for a victim
