@@ -7,6 +7,7 @@
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from the data path, and each line gets the first operator of
 the fixed list that applies to it. Rows already in the table are kept.
+A later draw can be limited to some files: draw.py COUNT SEED FILE...
 """
 import os
 import re
@@ -90,8 +91,21 @@ def main():
             tests[unit] = test
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     seed = sys.argv[2] if len(sys.argv) > 2 else "schilthorn"
+    only = set(sys.argv[3:])
+    if only:
+        units = {unit: [p for p in paths if p in only] for unit, paths in units.items()}
+        missing = only - {p for paths in units.values() for p in paths}
+        if missing:
+            sys.exit("draw.py: not in units.tsv: " + " ".join(sorted(missing)))
     rows = candidates(units)
-    keyed = {"%s:%d" % (r[1], r[2]): r for r in rows}
+    drawn = set()
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line[:1].isdigit():
+                    fields = line.split("\t")
+                    drawn.add("%s:%s" % (fields[2], fields[3]))
+    keyed = {"%s:%d" % (r[1], r[2]): r for r in rows if "%s:%d" % (r[1], r[2]) not in drawn}
     control = [k for k, r in keyed.items() if r[4] == "control"]
     data = [k for k, r in keyed.items() if r[4] == "data"]
     picked = shuf(control, count // 2, seed) + shuf(data, count - count // 2, seed + "-data")
