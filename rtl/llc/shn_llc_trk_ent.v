@@ -423,10 +423,20 @@ module shn_llc_trk_ent #(
       fwd_miss[s] = vact_q[s] ? {WORDS{1'b0}} : (fwd_q[s] & ~rx_q[s] & ~notown_q[s]);
       inst_now[s] = (st_q[s] == TS_INSTALL) ||
                     (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
-      replay_ok[s] = ((dep_q[s] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[s] &&
-                     !retry_vb_q[s] && !retry_rsc_q[s];
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
       look_waits[s] = dep_q[s][look_idx];
+    end
+  end
+
+  // Replay readiness reads the hold of every entry. It has its own block, because
+  // in the loop above it read entries not yet updated, and the simulated
+  // result then depended on process order.
+  integer r;
+
+  always @(*) begin
+    for (r = 0; r < NT; r = r + 1) begin
+      replay_ok[r] = ((dep_q[r] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[r] &&
+                     !retry_vb_q[r] && !retry_rsc_q[r];
     end
   end
 
