@@ -240,11 +240,15 @@ T3 decides from the line state, the owned mask, the sharer vector and the
 named words. It sees no owner IDs, because they live in the data array. The
 cases that need an owner ID are therefore resolved after T3.
 
-* ReqWB clears the owned bits of its named owned words at T3 and holds them,
-  leaving the dirty bit as it is. The data unit writes only the words whose
-  stored owner ID is the requester (dp_cmd_own_check). A commit pass then sets
-  owned again any word found owned by another client, and sets dirty only if
-  a word was written, before the hold is released.
+* ReqWB clears the owned bits of its named owned words at T3, sets dirty and
+  holds the words. The data unit writes only the words whose stored owner ID
+  is the requester (dp_cmd_own_check). When every word matched, the hold is
+  released from the data result and the ReqWB takes no further pass. A commit
+  pass runs only when a word was found owned by another client, and sets its
+  owned bit again before the hold is released. A stale ReqWB that wrote no
+  word leaves the line dirty without a write. A second pass for every ReqWB,
+  which avoided this, brought the uniform mix down to 0.854 requests per
+  cycle and was removed.
 * ReqS to an O line holds the line. The owner engine reads the owner IDs and
   chooses a forwarded ReqS or RvkO, and a commit pass writes the S state and
   the sharer vector.
@@ -304,9 +308,10 @@ request's park hold in the replay would let the two wait for each other.
 
 A write or ReqO that names an owned word of a fully owned line acts on the
 whole line (section 6). While a ReqWB of the line is in flight its owned bits
-are cleared until its commit pass restores those owned elsewhere, so such a
-request also acts on the whole line when the T2 lookup finds an acting ReqWB
-hold on the line (tk_t2_wb_line), and parks until the ReqWB is done.
+are cleared, and a stale ReqWB restores those owned elsewhere only in its
+commit pass, so such a request also acts on the whole line when the T2 lookup
+finds an acting ReqWB hold on the line (tk_t2_wb_line), and parks until the
+ReqWB is done.
 
 A release clears the releasing tracker's bit in every parked tracker's
 dependency vector, in the vector held in the T3 input register and in the T2

@@ -1446,10 +1446,10 @@ per client. The line states are listed below.
 
 The data field of an owned word holds the owner's client ID instead of data.
 The owned mask and the sharer vector of a line are never both non-zero. The
-dirty bit is set when data is written into the line (ReqWT, ReqWT+data, ReqWB,
-and data returned by a revocation or forwarded ReqS) and marks a line that
-differs from memory. V copies held by clients are not tracked, and clients
-self-invalidate them.
+dirty bit is set when data is written into the line (ReqWT, ReqWT+data, and
+data returned by a revocation or forwarded ReqS) and by a ReqWB that names an
+owned word (section 6.2). A line that is not dirty equals memory. V copies
+held by clients are not tracked, and clients self-invalidate them.
 
 The block keeps the following properties, which the checkers assert.
 
@@ -1601,11 +1601,17 @@ requester.
      - in pipeline
    * - ReqWB
      - O, named words owned
-     - The owned bits of the named owned words are cleared. Each word whose
-       owner is the requester is written with the payload. A word found owned
-       by another client stays owned by it. Line V if no owned word remains,
-       dirty if a word was written. RspWB.
+     - The owned bits of the named owned words are cleared and the line is
+       dirty. Each word whose owner is the requester is written with the
+       payload. A word found owned by another client stays owned by it. Line
+       V if no owned word remains. RspWB.
      - named owned words
+
+A ReqWB sets dirty in its one pass, before the owner IDs of its words are
+read, so an ordinary writeback completes without a second pass. A stale ReqWB
+names words that other clients now own. It takes a commit pass, which sets the
+owned bits of those words again. If it wrote no word, a clean line is left
+dirty, which costs at most one memory write that was not needed.
 
 A requester that is a sharer and sends ReqO or ReqO+data for the whole line
 (a MESI upgrade) becomes owner of every word, and the line leaves S. Section 7

@@ -579,14 +579,16 @@ module shn_llc_tp_dec #(
 
             default: begin
               // ReqWB: named owned words are cleared now and held until the
-              // data unit reports which of them the sender still owned. The
-              // commit pass sets dirty only if one of them was written.
+              // data unit reports which of them the sender still owned. Dirty
+              // is set here so that an ordinary ReqWB needs no commit pass. A
+              // stale ReqWB whose words another client owns leaves the line
+              // dirty without a write, which costs one spare memory write.
               tp_up_rsp_op = RSP_RSPWB;
               if (own_named != {WORDS{1'b0}}) begin
                 n_owned = hit_owned & ~own_named;
                 n_state = line_state(n_owned, hit_shr);
+                n_dirty = 1'b1;
                 hit_write;
-                tp_up_fwd_words  = own_named;
                 dp_cmd_valid     = 1'b1;
                 dp_cmd_op        = DOP_WRITE;
                 dp_cmd_wmask     = own_named;
@@ -725,9 +727,9 @@ module shn_llc_tp_dec #(
             tp_up_hold_words = {WORDS{1'b1}};
           end
           default: begin
+            // stale ReqWB: words found owned elsewhere are owned again
             n_owned      = hit_owned | t3_wbmiss;
             n_state      = line_state(n_owned, hit_shr);
-            n_dirty      = hit_dirty || ((t3_fwd & ~t3_wbmiss) != {WORDS{1'b0}});
             tp_up_next   = NX_RSP;
             tp_up_rsp_op = RSP_RSPWB;
           end

@@ -572,10 +572,12 @@ module shn_llc_trk_ent #(
             end
             DK_OWN:  w_dp_q[i] <= 1'b0;
             DK_WB: begin
-              // the commit pass restores words owned elsewhere and sets dirty
+              // only a stale ReqWB needs the commit pass
               w_dp_q[i]   <= 1'b0;
               wbmiss_q[i] <= hold_q[i] & ~dp_res_own_match;
-              after_q[i]  <= AF_COMMIT;
+              if ((hold_q[i] & ~dp_res_own_match) != {WORDS{1'b0}}) begin
+                after_q[i] <= AF_COMMIT;
+              end
             end
             DK_VIC:  w_vdp_q[i] <= 1'b0;
             DK_RESP: st_q[i] <= TS_FREE;
