@@ -247,8 +247,8 @@ cases that need an owner ID are therefore resolved after T3.
   pass runs only when a word was found owned by another client, and sets its
   owned bit again before the hold is released. A stale ReqWB that wrote no
   word leaves the line dirty without a write. A second pass for every ReqWB,
-  which avoided this, brought the uniform mix down to 0.854 requests per
-  cycle and was removed.
+  which avoided this, cost the uniform mix most of its throughput margin,
+  because T3 takes one pass per cycle.
 * ReqS to an O line holds the line. The owner engine reads the owner IDs and
   chooses a forwarded ReqS or RvkO, and a commit pass writes the S state and
   the sharer vector.

@@ -1448,8 +1448,9 @@ The data field of an owned word holds the owner's client ID instead of data.
 The owned mask and the sharer vector of a line are never both non-zero. The
 dirty bit is set when data is written into the line (ReqWT, ReqWT+data, and
 data returned by a revocation or forwarded ReqS) and by a ReqWB that names an
-owned word (section 6.2). A line that is not dirty equals memory. V copies
-held by clients are not tracked, and clients self-invalidate them.
+owned word (section 6.2). A line that is not dirty equals memory in every
+unowned word. V copies held by clients are not tracked, and clients
+self-invalidate them.
 
 The block keeps the following properties, which the checkers assert.
 
