@@ -1449,25 +1449,38 @@ module tb_slice;
       else $display("[%0d] ok   ReqS waits for a word hold on its line", cycle);
     end
 
-    // 33: a ReqWB naming a word owned by another client writes nothing and
-    // leaves the line clean
+    // 33: an owner's ReqWB writes its word and sets dirty. A ReqWB naming a
+    // word owned by another client writes nothing, keeps the owner and sets
+    // dirty too, since dirty is set before the owner IDs are read.
     begin
       logic [LADDR_W-1:0] lw = 'h45C;
       line_t d = '0;
+      bit err;
+      int took;
       expect_word(0, lw, 4, mem_line(lw) [4*32+:32], "ReqWB dirty: fill");
       take_owner(0, lw, 4, 32'hB0B0_0004);
-      d[4*32+:32] = 32'hDEAD_0004;
-      do_req(1, REQ_WB, lw, wbit(4), d, word_bytes(wbit(4)), r);
-      if (r.rsp_op !== RSP_RSPWB) fail("ReqWB of a word owned elsewhere: no RspWB");
-      if (line_dirty(lw)) fail("ReqWB of a word owned elsewhere set dirty");
-      else if (line_state(lw) != 3'd3) fail("ReqWB of a word owned elsewhere: line not O");
-      else $display("[%0d] ok   ReqWB of a word owned elsewhere leaves the line clean", cycle);
-      // its owner's ReqWB writes and sets dirty
       d[4*32+:32] = 32'hB0B0_1004;
       do_req(0, REQ_WB, lw, wbit(4), d, word_bytes(wbit(4)), r);
       owned_data[0][lw].delete(4);
       if (!line_dirty(lw)) fail("owner ReqWB did not set dirty");
       expect_word(2, lw, 4, 32'hB0B0_1004, "ReqWB dirty: owner data");
+
+      maint(M_CLEAN, M_ADDR, lw, 0, 0, err, took);
+      if (err || line_dirty(lw)) fail("ReqWB dirty: clean left the line dirty");
+      take_owner(0, lw, 4, 32'hB0B0_2004);
+      d[4*32+:32] = 32'hDEAD_0004;
+      do_req(1, REQ_WB, lw, wbit(4), d, word_bytes(wbit(4)), r);
+      if (r.rsp_op !== RSP_RSPWB) fail("ReqWB of a word owned elsewhere: no RspWB");
+      if (!line_dirty(lw)) fail("ReqWB of a word owned elsewhere left the line clean");
+      else if (line_state(lw) != 3'd3) fail("ReqWB of a word owned elsewhere: line not O");
+      else $display("[%0d] ok   ReqWB of a word owned elsewhere keeps the owner and sets dirty", cycle);
+      expect_word(2, lw, 4, 32'hB0B0_2004, "ReqWB dirty: word kept by its owner");
+
+      // the owner gives the word back
+      d[4*32+:32] = 32'hB0B0_1004;
+      do_req(0, REQ_WB, lw, wbit(4), d, word_bytes(wbit(4)), r);
+      owned_data[0][lw].delete(4);
+      expect_word(2, lw, 4, 32'hB0B0_1004, "ReqWB dirty: owner data after the stale ReqWB");
     end
 
     // 34: clean by address of a dirty line writes it once and keeps it
