@@ -25,7 +25,7 @@ endif
 
 .PHONY: run test build clean
 
-run: test accel
+run: test accel perf
 
 test: build
 	$(BUILD)/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_full.dat) | tee $(BUILD)/tb_slice.log
@@ -46,6 +46,7 @@ perf: $(BUILD)/perf/tb_slice
 	grep -q "^PASS" $(BUILD)/perf/tb_slice.log
 
 $(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+	@mkdir -p $(BUILD)/perf
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/perf -DSLICE_PERF $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 
 # accelerator-only build, no sharer directory
@@ -55,4 +56,5 @@ accel: $(BUILD)/accel/tb_slice
 	grep -q "^PASS" $(BUILD)/accel/tb_slice.log
 
 $(BUILD)/accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+	@mkdir -p $(BUILD)/accel
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/accel -DSLICE_ACCEL $(RTL_FILES) $(SVA_FILES) $(TB_FILES)

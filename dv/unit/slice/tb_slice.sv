@@ -1794,8 +1794,10 @@ module tb_slice;
   int stall_credit = 0;
   int stall_empty = 0;
   int full_trk = 0;
+  int accepted_op[8];
   always @(posedge clk) begin
     if (measuring && lnk_req_valid) accepted++;
+    if (measuring && lnk_req_valid) accepted_op[lnk_req_flit[REQ_OP_LSB+:3]]++;
     if (measuring && !lnk_req_valid && req_q.size() == 0) stall_empty++;
     if (measuring && !lnk_req_valid && req_q.size() != 0) stall_credit++;
     if (measuring && !dut.u_trk.two_free) full_trk++;
@@ -1887,6 +1889,9 @@ module tb_slice;
     $display(
         "[%0d] info cycles without REQ: %0d queue empty, %0d no credit; %0d cycles with trackers full",
         cycle, stall_empty, stall_credit, full_trk);
+    $display("[%0d] info mix: ReqV %0d, ReqS %0d, ReqWT %0d, ReqO %0d, ReqWT+data %0d, ReqO+data %0d, ReqWB %0d",
+             cycle, accepted_op[REQ_V], accepted_op[REQ_S], accepted_op[REQ_WT], accepted_op[REQ_O],
+             accepted_op[REQ_WTDATA], accepted_op[REQ_ODATA], accepted_op[REQ_WB]);
     if (real'(accepted) / real'(cycle - start) < 0.85) fail("throughput below 0.85");
     repeat (2000) begin
       retire();
