@@ -744,14 +744,15 @@ begin
     trk[t].st := T_WAIT;
 
   case OP_WB:
-    -- only words whose owner ID is the sender are written
+    -- only words whose owner ID is the sender are written, but any owned
+    -- word sets dirty, because the pass sets it before the IDs are read
     for w : wid do
       if m[w] & owned(w) then
+        mark_dirty();
         if owner[w] = src then
           assert trk[t].pay[w] = latest[w] "writeback data is stale";
           arr[w] := trk[t].pay[w];
           undefine owner[w];
-          mark_dirty();
         endif;
       endif;
     endfor;
