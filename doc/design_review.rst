@@ -122,8 +122,8 @@ The findings of the first review are listed below.
      - critical
      - The measured mix keeps each client on its own lines, so ReqS meets no
        owned word and ReqWB takes one pass in the common case.
-     - test_target_throughput (also named test_r10_throughput_mix), passes in
-       make test
+     - test_target_throughput (also named test_r10_throughput_mix) and the
+       slice testbench's throughput run, both pass in make test
    * - R11
      - Victim buffers held until the write response, about 124 cycles each,
        limit dirty evictions to about 2 bytes per cycle.
