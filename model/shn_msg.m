@@ -35,6 +35,10 @@ const
   -- 1 lets a clean that waits for a victim buffer after its revocation drop its
   -- line hold from the view of other passes
   PARK_RELEASE : 0;
+  -- 1 passes over the park hold of a tracker whose dependency vector names the looker
+  LOOK_SKIP    : 1;
+  -- 1 makes a request that takes owned words of a fully owned line hold the whole line
+  LINE_TAKE    : 1;
 
   -- trackers: general slot 0, general slot 1, writeback, per client, then eviction
   -- and maintenance
@@ -243,6 +247,27 @@ end;
 function owned(w : wid) : boolean;
 begin
   return !isundefined(owner[w]);
+end;
+
+-- the MESI unit is the only line-granular owner (LINE_OWNERS)
+function line_owner(c : cid) : boolean;
+begin
+  return kind(c) = K_MESI;
+end;
+
+-- a write or ReqO that names an owned word of a fully owned line acts on the line
+function takes_line(t : tid) : boolean;
+begin
+  switch trk[t].op
+  case OP_WT, OP_AT, OP_O, OP_OD:
+    if !valid then
+      return false;
+    endif;
+    return (forall w : wid do owned(w) endforall)
+           & (exists w : wid do trk[t].mask[w] & owned(w) endexists);
+  else
+    return false;
+  endswitch;
 end;
 
 -- memory as a fill would read it once the maintenance write has its B response
@@ -575,6 +600,10 @@ begin
       if m[w] then
         owner[w] := src;
         undefine arr[w];
+      elsif !isundefined(trk[t].buf[w]) then
+        arr[w] := trk[t].buf[w];
+        undefine owner[w];
+        mark_dirty();
       endif;
     endfor;
     respond_nodata(t, R_O);
@@ -582,6 +611,11 @@ begin
   case OP_OD:
     clear_sharers();
     for w : wid do
+      if !m[w] & !isundefined(trk[t].buf[w]) then
+        arr[w] := trk[t].buf[w];
+        undefine owner[w];
+        mark_dirty();
+      endif;
       if m[w] then
         if !isundefined(trk[t].buf[w]) then
           assert trk[t].buf[w] = latest[w] "forwarded data is stale";
@@ -612,6 +646,20 @@ begin
   release(t);
 end;
 
+-- the home never takes part of the words of a line-granular owner that owns the line
+procedure whole_line_check(t : tid);
+begin
+  for c : cid do
+    if line_owner(c) & !isundefined(fwd[t][c].op) then
+      if fwd[t][c].op != F_REQV & fwd[t][c].op != F_REQS & fwd[t][c].op != F_INV
+         & (forall w : wid do owned(w) & owner[w] = c endforall) then
+        assert forall w : wid do fwd[t][c].mask[w] endforall
+          "home takes part of the words of a line-granular owner";
+      endif;
+    endif;
+  endfor;
+end;
+
 -- the T3 decision, once no other tracker holds the footprint
 procedure decide(t : tid);
 var src    : cid;
@@ -622,6 +670,7 @@ var src    : cid;
     single : boolean;
     first  : cid;
     fop    : fwd_t;
+    take   : boolean;
 begin
   src := src_of(t);
   m := trk[t].mask;
@@ -717,11 +766,12 @@ begin
   case OP_WT, OP_AT, OP_O, OP_OD:
     inv := exists c : cid do c != src & shr[c] endexists;
     fw := exists w : wid do m[w] & owned(w) endexists;
+    take := takes_line(t);
     if !inv & !fw then
       commit(t);
       return;
     endif;
-    if inv then
+    if inv | (take & LINE_TAKE = 1) then
       hold_all(t);
     else
       trk[t].hold := m;
@@ -736,11 +786,18 @@ begin
     case OP_OD: fop := F_REQOD;
     else        fop := F_RVKO;
     endswitch;
+    -- a line-granular owner that owns words the request does not name gives up all of them
     for w : wid do
-      if m[w] & owned(w) then
-        send_fwd(t, owner[w], fop, w);
+      if owned(w) then
+        if take & line_owner(owner[w])
+           & (exists v : wid do !m[v] & owner[v] = owner[w] endexists) then
+          send_fwd(t, owner[w], F_RVKO, w);
+        elsif m[w] then
+          send_fwd(t, owner[w], fop, w);
+        endif;
       endif;
     endfor;
+    whole_line_check(t);
     trk[t].st := T_WAIT;
 
   case OP_WB:
@@ -784,13 +841,17 @@ begin
     if trk[t].op != OP_V & (exists c : cid do c != src & shr[c] endexists) then
       return all;
     endif;
+    if LINE_TAKE = 1 & takes_line(t) then
+      return all;
+    endif;
     return trk[t].mask;
   endswitch;
 end;
 
 -- T3 pass: park behind the holders of the footprint, or act. The held words of a
 -- younger parked request are passed over, because parking behind them can close a
--- cycle when the replaying request now needs the whole line.
+-- cycle when the replaying request now needs the whole line. So are those of a
+-- parked request that waits for this one.
 procedure pass(t : tid);
 var foot : mask_t;
     hit  : boolean;
@@ -800,7 +861,8 @@ begin
   for u : tid do
     trk[t].dep[u] := false;
     if u != t & busy(u) then
-      if trk[u].st = T_WAIT | trk[u].st = T_FILL | age[u] < age[t] then
+      if (trk[u].st = T_WAIT | trk[u].st = T_FILL | age[u] < age[t])
+         & !(LOOK_SKIP = 1 & trk[u].st = T_PARK & trk[u].dep[t]) then
         for w : wid do
           if foot[w] & trk[u].hold[w] then
             trk[t].dep[u] := true;

@@ -14,10 +14,14 @@ const
 
   -- 1 turns on line operations (clean and invalidate)
   MAINT        : 1;
-  -- 1 lets a clean's replay after its revocation wait for holds like any replay
+  -- 1 makes a clean's replay after its revocation look up holds like any replay
   REPLAY_WAITS : 0;
   -- 1 turns a clean's line hold into a parked hold when its writeback pass parks
   PARK_RELEASE : 0;
+  -- 1 passes over the park hold of a tracker whose dependency vector names the looker
+  LOOK_SKIP    : 1;
+  -- 1 makes a ReqO that takes owned words of a fully owned line hold the whole line
+  LINE_TAKE    : 1;
 
 type
   -- Lines and words are only compared for equality. As scalarsets they let
@@ -59,8 +63,13 @@ type
     again : mask_t;
     -- line operation past its acting pass, holding its line and way
     acted : boolean;
-    -- clean after its revocation commit
+    -- clean after its revocation commit, and its replay that skips the hold lookup
     again_mc : boolean;
+    nolook   : boolean;
+    -- ReqO that revokes every owned word of its line, and whether the owner was
+    -- line-granular, which unowns the words it does not name
+    take  : boolean;
+    whole : boolean;
     -- line operation parked for a victim buffer, and the hold it keeps meanwhile
     vbwait : boolean;
     phold  : boolean;
@@ -87,6 +96,7 @@ type
     view : row_t;
     dep  : array [tid] of boolean;
     park : boolean;
+    take : boolean;
   end;
 
 -- ----------------------------------------------------------------------------
@@ -228,6 +238,24 @@ begin
   return false;
 end;
 
+-- A parked tracker that waits for the looker was ordered behind it, so its park
+-- hold does not count. Victim choice still counts it.
+function waits_for(u : tid; t : tid) : boolean;
+begin
+  if LOOK_SKIP = 0 | u = t | !busy(u) then
+    return false;
+  endif;
+  return !active(u) & trk[u].dep[t];
+end;
+
+-- an acting ReqWB has cleared its owned bits, so its line counts as fully owned
+function wb_line(t : tid; l : lid) : boolean;
+begin
+  return exists u : tid do
+    u != t & active(u) & trk[u].op = WB & trk[u].line = l & !none(trk[u].hold)
+  endexists;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Word order
 -- ----------------------------------------------------------------------------
@@ -325,8 +353,10 @@ begin
     return;
   endif;
 
+  out.take := false;
+
   -- a clean that kept its line hold after its revocation waits for nobody
-  if trk[t].again_mc & REPLAY_WAITS = 0 then
+  if trk[t].nolook & REPLAY_WAITS = 0 then
     for v : way_t do
       if !isundefined(r[v].tag) then
         if r[v].tag = trk[t].line then
@@ -349,15 +379,21 @@ begin
     endif;
   endfor;
 
-  -- footprint: a miss takes the line
+  -- footprint: a miss takes the line, and so does a ReqO that takes a fully owned line
   if !hit then
     foot := all_words();
   else
     foot := trk[t].mask;
+    if trk[t].op = OW & (exists w : wid do foot[w] & r[out.hit].own[w] endexists) then
+      out.take := (forall w : wid do r[out.hit].own[w] endforall) | wb_line(t, l);
+    endif;
+    if out.take & LINE_TAKE = 1 then
+      foot := all_words();
+    endif;
   endif;
 
   for u : tid do
-    if blocks(u, t, l, foot) then
+    if blocks(u, t, l, foot) & !waits_for(u, t) then
       out.dep[u] := true;
       out.park := true;
     endif;
@@ -471,8 +507,10 @@ procedure mnt_write(t : tid; vbfull : boolean);
 begin
   trk[t].hold := all_words();
   if vbfull then
+    -- the replay after the victim buffer wait looks up holds again
     trk[t].st := K_PARK;
     trk[t].vbwait := true;
+    trk[t].nolook := false;
     trk[t].phold := (PARK_RELEASE = 1);
   else
     trk[t].st := K_WAIT;
@@ -574,7 +612,7 @@ begin
   l := trk[t].line;
   m := trk[t].mask;
   foot := m;
-  if isundefined(p3.hit) then
+  if isundefined(p3.hit) | (p3.take & LINE_TAKE = 1) then
     foot := all_words();
   endif;
 
@@ -611,7 +649,16 @@ begin
       endif;
 
     case OW:
-      if exists w : wid do m[w] & r[v].own[w] endexists then
+      if p3.take then
+        -- every owned word is revoked, the unnamed ones included
+        for u : tid do
+          if u != t & active(u) then
+            assert !holds(u, l, r[v].own) "revocation takes a word another tracker holds";
+          endif;
+        endfor;
+        trk[t].take := true;
+        wait_for_answers(t, foot);
+      elsif exists w : wid do m[w] & r[v].own[w] endexists then
         wait_for_answers(t, m);
       else
         for w : wid do
@@ -694,6 +741,8 @@ begin
     for w : wid do
       if m[w] then
         row[v].own[w] := true;
+      elsif trk[t].take & trk[t].whole then
+        row[v].own[w] := false;
       endif;
     endfor;
   case WB:
@@ -706,6 +755,7 @@ begin
     -- revoked words written into the array, then the line is written back by a replay
     row[v].own := no_words();
     trk[t].again_mc := true;
+    trk[t].nolook := true;
     trk[t].hold := all_words();
     trk[t].st := K_REPLAY;
     return;
@@ -926,6 +976,9 @@ begin
   trk[t].miss := false;
   trk[t].acted := false;
   trk[t].again_mc := false;
+  trk[t].nolook := false;
+  trk[t].take := false;
+  trk[t].whole := false;
   trk[t].vbwait := false;
   trk[t].phold := false;
   trk[t].bwait := false;
@@ -954,13 +1007,17 @@ ruleset t : tid; inval : boolean; l : lid do
   end;
 endruleset;
 
-ruleset t : tid do
+ruleset t : tid; whole : boolean do
   rule "answers and fill arrive"
-    busy(t) & trk[t].st = K_WAIT & trk[t].op != WB & !trk[t].bwait
+    busy(t) & trk[t].st = K_WAIT & trk[t].op != WB & !trk[t].bwait & (whole -> trk[t].take)
   ==>
   begin
+    trk[t].whole := whole;
     trk[t].st := K_READY;
   end;
+endruleset;
+
+ruleset t : tid do
 
   rule "B response of a line operation"
     busy(t) & trk[t].st = K_WAIT & trk[t].bwait
