@@ -296,11 +296,12 @@ owner-engine or Inv room keeps the hold a full one (hpark clear), so older
 parked requests still wait behind it and no other tracker revokes the same
 words meanwhile.
 
-A pass that parks while keeping an acting hold replays without looking at
-other holds. These are the commit pass of an atomic's revocation, the install
-pass of an atomic's miss and the commit pass of a clean's revocation (section
-9). Any request that meets such a hold parks behind it, and counting that
-request's park hold in the replay would let the two wait for each other.
+A pass that parks while keeping an acting hold replays with an ordinary
+lookup. These are the commit pass of an atomic's revocation, the install pass
+of an atomic's miss and the commit pass of a clean's revocation (section 9).
+Any request that meets such a hold parks behind it with a dependency vector
+naming the holder, so its park hold does not count in the replay's lookup,
+and the replay acts ahead of it whatever its age.
 
 A write or ReqO that names an owned word of a fully owned line acts on the
 whole line (section 6). While a ReqWB of the line is in flight its owned bits

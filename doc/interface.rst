@@ -2834,9 +2834,12 @@ model of the messages (three clients, one line of two words) and one of the
 tag pipeline (one set, cycle by cycle, with S3, B1, victim-way reservation,
 parking and replay). Both are run by make model, outside CI. The rules they
 fixed are stated in sections 6 and 7 and in the microarchitecture. The
-maintenance line operations of section 10.5 were added to both models after
-their RTL was written. Each counterexample became a directed test case, listed
-below. No test that runs these cases has landed yet.
+maintenance line operations of section 10.5, the whole-line rule for
+line-granular owners (6.4) and the hold-lookup rule for parked requests that
+wait for the looker (6.5) were added to both models after their RTL was
+written. Each counterexample became a directed test case, listed below. The
+top-level test test_maint_vb_park runs model_clean_vb_park and
+model_clean_vb_replay, and test_line_take_parks runs model_line_take.
 
 .. list-table::
    :header-rows: 1
@@ -2864,8 +2867,9 @@ below. No test that runs these cases has landed yet.
        pass after the clean's acting pass and parked behind it, so the
        clean parks behind the older parked request, which waits for the
        clean.
-     - After the commit pass of its revocation a clean keeps its line hold
-       and replays without a hold lookup.
+     - After the commit pass of its revocation a clean keeps its line hold,
+       and its replay does not wait for the requests parked on the line
+       (6.5).
      - model_clean_replay
    * - The writeback pass of a clean after its revocation finds no free
        victim buffer and parks with a parked hold, which the lookup of an
@@ -2875,6 +2879,19 @@ below. No test that runs these cases has landed yet.
      - A line operation's hold counts for every lookup from its acting pass
        to its B response, also while it waits for a victim buffer (10.5.3).
      - model_clean_vb_park
+   * - The same clean replays after its victim buffer wait and looks up
+       holds. A request allocated before the clean passed T3 after the
+       clean's acting pass and parked behind it. The clean counts that older
+       park hold and parks behind it, and each waits for the other.
+     - A hold lookup passes over the park hold of a tracker whose dependency
+       vector names the looker (6.5).
+     - model_clean_vb_replay
+   * - A ReqO names one word of a line that a line-granular owner owns whole,
+       and revokes every word but holds only the named one. A forwarded ReqV
+       of another word acts beside it and reaches the owner after the owner
+       gave up the line, so it is answered NotOwner.
+     - Such a request holds the whole line (6.4).
+     - model_line_take
    * - With S3 or B1 removed, two misses to one set reserve the same way
        (design review R3).
      - S3 and B1 as specified. The check passes with both in place.
