@@ -845,6 +845,76 @@
     end
   endtask
 
+  // a write or ReqO that takes one word of a line owned whole by a MESI client
+  // parks behind a forwarded ReqV of another word, then revokes the whole line
+  task automatic test_line_take_parks();
+    int m = mesi_id(0), g = gpu_id(0), h = gpu_id(1), a = acc_id(0);
+    if (NUM_MESI < 1 || NUM_GPU < 2) begin
+      fail("test needs a MESI client and two GPU clients");
+      return;
+    end
+    for (int k = 0; k < 8; k++) begin
+      bit [45:0] la = line_at(k % NS, 38 % NUM_SETS, k / NS);
+      int w0 = (5 * k) % WORDS, w1 = (5 * k + 3) % WORDS;
+      int kind = k % 4;
+      int rv = -1, rt = -1;
+      longint t_rel;
+      string kn = (kind == 0) ? "ReqO" : (kind == 1) ? "ReqO+data" : (kind == 2) ? "ReqWT" : "ReqWT+data";
+      bit [2:0] top = (kind == 0) ? REQ_O : (kind == 1) ? REQ_ODATA : (kind == 2) ? REQ_WT : REQ_WTDATA;
+      int tc = (kind < 2) ? a : h;
+      string what = $sformatf("round %0d: %s on word %0d behind a forwarded ReqV", k, kn, w0);
+
+      // the MESI client owns the line, and its forwards are held
+      wr(m, la, wbit(w1));
+      wait_idle();
+      mark();
+      u_net.hold_c[m][0] = 1;
+      rd(g, la, wbit(w1));
+      for (int n = 0; n < 2000 && rv < 0; n++) begin
+        @(posedge clk);
+        rv = find_req(g, la, REQ_V);
+        if (rv >= 0 && !reqs[rv].committed) rv = -1;
+      end
+      checks++;
+      if (rv < 0) fail($sformatf("%s: ReqV of line %0h never passed", what, la));
+
+      case (kind)
+        0: own(a, la, wbit(w0));
+        1: ownd(a, la, wbit(w0));
+        2: wr(h, la, wbit(w0));
+        default: amo(h, la, w0, AMO_ADD, AMO_SIZE_32, 64'd1, 64'd0);
+      endcase
+      cycles(300);
+      rt = find_req(tc, la, top);
+      checks++;
+      if (rt < 0) fail($sformatf("%s: request not seen", what));
+      else if (reqs[rt].committed) fail($sformatf("%s: acted on line %0h while the ReqV held word %0d", what, la, w1));
+      checks++;
+      if (n_fwd - mark_fwd != 1)
+        fail($sformatf("%s: %0d forwards sent before the ReqV finished, only its own expected", what, n_fwd - mark_fwd));
+
+      t_rel = longint'(shn_tb_pkg::cycle);
+      u_net.hold_c[m][0] = 0;
+      wait_idle();
+      checks++;
+      if (rt >= 0 && reqs.exists(rt) && reqs[rt].t_commit < t_rel)
+        fail($sformatf("%s: committed at cycle %0d, before the forward was released", what, reqs[rt].t_commit));
+
+      // one RvkO takes the whole line back from the MESI client
+      expect_msgs(what, 2, 1, 0);
+      for (int w = 0; w < WORDS; w++) begin
+        int want = (w == w0 && kind < 2) ? a : -1;
+        checks++;
+        if (own_get(la, w) != want)
+          fail($sformatf("%s: line %0h word %0d owned by %0d, expected %0d", what, la, w, own_get(la, w), want));
+      end
+      cmd_maker::put(a, CMD_FLUSH, 0, 0);
+      wait_idle();
+      rd(acc_id(1), la, all_words());
+      wait_idle();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // First review
   // ---------------------------------------------------------------------------
@@ -1574,6 +1644,7 @@
   `SHN_TB_TEST("test_race_reqs_two_owners",          test_race_reqs_two_owners)
   `SHN_TB_TEST("test_race_evict_reqo",               test_race_evict_reqo)
   `SHN_TB_TEST("test_race_amo_owned",                test_race_amo_owned)
+  `SHN_TB_TEST("test_line_take_parks",               test_line_take_parks)
   `SHN_TB_TEST("test_r1_inv_during_upgrade",         test_r1_inv_during_upgrade)
   `SHN_TB_TEST("test_r2_wb_after_forwarded_reqo",    test_r2_wb_after_forwarded_reqo)
   `SHN_TB_TEST("test_r3_back_to_back_miss_same_set", test_r3_back_to_back_miss_same_set)

@@ -1259,6 +1259,137 @@
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // test_maint_vb_park: a clean's writeback pass parks for a victim buffer
+  // ---------------------------------------------------------------------------
+  // Every victim buffer of slice 0 holds a dirty victim whose W beats memory
+  // does not take. A GPU store to the clean's line is accepted before the go
+  // write, but its DataPull is held back, so it passes T3 after the clean's
+  // revocation and parks on the clean's hold while the clean waits for a
+  // buffer. The clean's replay must not wait for that older parked store.
+  function automatic int mnt_vb_parked(bit [45:0] la);
+    for (int t = 0; t < NUM_TRACKERS; t++)
+      if (u_dut.g_slice[0].u_slice.u_trk.u_ent.retry_vb_q[t] && u_dut.g_slice[0].u_slice.u_trk.u_ent.mnt_vec[t] &&
+          46'(u_dut.g_slice[0].u_slice.u_trk.u_ent.laddr_q[t]) == la)
+        return t;
+    return -1;
+  endfunction
+
+  function automatic bit trk_parked_on(int t, int holder);
+    logic [3:0] st = u_dut.g_slice[0].u_slice.u_trk.u_ent.st_q[t];
+    return st == u_dut.g_slice[0].u_slice.u_trk.u_ent.TS_PARK && u_dut.g_slice[0].u_slice.u_trk.u_ent.dep_q[t][holder];
+  endfunction
+
+  function automatic int find_req(int c, bit [45:0] la, bit [2:0] op);
+    foreach (reqs[rk]) if (reqs[rk].client == c && reqs[rk].laddr == la && reqs[rk].op == op) return rk;
+    return -1;
+  endfunction
+
+  task automatic test_maint_vb_park();
+    int a = acc_id(0), b = acc_id(1), g = gpu_id(0);
+    int set = 36 % NUM_SETS, vset = 37 % NUM_SETS;
+    int ready = g_mem[0].u_mem.ready_pct;
+    if (NUM_GPU < 1) begin
+      fail("test needs a GPU client");
+      return;
+    end
+    for (int k = 0; k < 4; k++) begin
+      bit [45:0] la = line_at(0, set, k);
+      int w = (3 * k) % WORDS, w2 = (3 * k + 5) % WORDS;
+      bit [31:0] old_w2, own_w;
+      int w0, rk = -1;
+      longint t_park = -1, t_write = -1, t_store = -1;
+      int mt = -1;
+      logic [31:0] st;
+      string what = $sformatf("round %0d: clean parked for a victim buffer", k);
+
+      // dirty lines in every way of the victim set, and an owned word in the clean's line
+      for (int i = 0; i < NUM_WAYS; i++) wr(b, line_at(0, vset, 100 * k + i), all_words());
+      ownd(a, la, wbit(w));
+      fence(a);
+      lwr(a, la, wbit(w));
+      wait_idle();
+      old_w2 = sh_get(la, w2);
+      own_w = sh_get(la, w);
+      w0 = wr_count(la);
+
+      // misses to the victim set take every buffer, none is freed without W beats
+      g_mem[0].u_mem.ready_pct = 0;
+      for (int i = 0; i < NUM_WAYS; i++) rd(b, line_at(0, vset, 100 * k + 50 + i), wbit(0));
+      cycles(300);
+
+      // the store takes its tracker first, then waits for its payload
+      u_net.hold_c[g][1] = 1;
+      wr(g, la, wbit(w2));
+      for (int n = 0; n < 2000 && rk < 0; n++) begin
+        @(posedge clk);
+        rk = find_req(g, la, REQ_WT);
+        if (rk >= 0 && reqs[rk].t_acc < 0) rk = -1;
+      end
+      checks++;
+      if (rk < 0) fail($sformatf("%s: GPU store to line %0h never accepted", what, la));
+      cycles(40);
+      maint_go(MAINT_CLEAN, SCOPE_ADDR, la, 0, 0);
+
+      for (int n = 0; n < 4000 && t_park < 0; n++) begin
+        @(posedge clk);
+        mt = mnt_vb_parked(la);
+        if (mt >= 0) t_park = longint'(shn_tb_pkg::cycle);
+      end
+      checks++;
+      if (t_park < 0) fail($sformatf("%s: the clean's writeback pass never waited for a victim buffer", what));
+      else $display("%s: clean of line %0h waits for a victim buffer at cycle %0d", what, la, t_park);
+
+      // the store's payload arrives while the clean holds the line
+      u_net.hold_c[g][1] = 0;
+      cycles(300);
+      checks++;
+      if (rk >= 0 && reqs.exists(rk) && reqs[rk].committed)
+        fail($sformatf("%s: GPU store acted on line %0h while the clean held it", what, la));
+      checks++;
+      if (rk >= 0 && mt >= 0 && reqs.exists(rk) && reqs[rk].pulled) begin
+        if (!trk_parked_on(reqs[rk].trk, mt))
+          fail($sformatf("%s: GPU store on tracker %0d is not parked behind the clean on tracker %0d", what,
+                         reqs[rk].trk, mt));
+        else $display("%s: GPU store on tracker %0d parked behind the clean on tracker %0d", what, reqs[rk].trk, mt);
+      end else begin
+        fail($sformatf("%s: GPU store was never pulled", what));
+      end
+      checks++;
+      if (wr_count(la) != w0) fail($sformatf("%s: line %0h written before any victim buffer was free", what, la));
+
+      // memory takes the writes again, and the clean must go ahead of the parked store
+      g_mem[0].u_mem.ready_pct = ready;
+      for (int n = 0; n < 20000 && (t_write < 0 || t_store < 0); n++) begin
+        @(posedge clk);
+        if (t_write < 0 && wr_count(la) != w0) begin
+          t_write = longint'(shn_tb_pkg::cycle);
+          checks++;
+          if (mem_peek_word(la, w2) != old_w2 || mem_peek_word(la, w) != own_w)
+            fail($sformatf("%s: clean wrote %08h %08h to words %0d and %0d, expected %08h %08h", what,
+                           mem_peek_word(la, w), mem_peek_word(la, w2), w, w2, own_w, old_w2));
+        end
+        if (t_store < 0 && rk >= 0 && (!reqs.exists(rk) || reqs[rk].committed))
+          t_store = reqs.exists(rk) ? reqs[rk].t_commit : longint'(shn_tb_pkg::cycle);
+      end
+      checks++;
+      if (t_write < 0 || t_store < 0 || t_store < t_write)
+        fail($sformatf("%s: clean write at cycle %0d, store committed at cycle %0d", what, t_write, t_store));
+      maint_wait(what, 0, st);
+      checks++;
+      if (st[MST_ERROR] || st[MST_REFUSED]) fail($sformatf("%s: MAINT_STATUS %08h", what, st));
+      wait_idle();
+
+      // a quiet clean then puts the store in memory
+      cmd_maker::put(a, CMD_FLUSH, 0, 0);
+      wait_idle();
+      maint_run({what, ", quiet clean"}, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0, 1, 0);
+      wait_idle();
+      expect_unowned(what, la, 0);
+      expect_mem_line(what, la);
+    end
+  endtask
+
   `SHN_TB_TEST("test_maint_addr",            test_maint_addr)
   `SHN_TB_TEST("test_maint_setway",          test_maint_setway)
   `SHN_TB_TEST("test_maint_all",             test_maint_all)
@@ -1275,3 +1406,4 @@
   `SHN_TB_TEST("test_wb_dirty_only_written", test_wb_dirty_only_written)
   `SHN_TB_TEST("test_race_amo_parked",       test_race_amo_parked)
   `SHN_TB_TEST("test_maint_gpu_acquire",     test_maint_gpu_acquire)
+  `SHN_TB_TEST("test_maint_vb_park",         test_maint_vb_park)
