@@ -18,8 +18,14 @@ worked the client obligations, fill errors and link reset through again and
 found the cases S1 to S5.
 
 Each finding below gives the failing case, its severity, the fix and the test
-or run that covers it, with its result in the last run of make test, make
-model or make synth. Tests are in dv/tests/tests.list.
+or run that covers it, with its result on the RTL of this revision. Every
+named top-level test is a line of dv/tests/tests.list and was run on the main
+build, one list line at a time as make -C dv run TEST=<name> runs it, with
+every list line of that test on that build. The unit testbenches were run
+with make -C dv/unit/<unit> run and the models with make model and
+make -C model variants. The figures of make synth are from its last run,
+which was not repeated for this table. The lines of the same tests on the
+other builds were not run for it either.
 
 2 First review
 ==============
@@ -44,7 +50,7 @@ The findings of the first review are listed below.
      - A client never holds an Inv. With a ReqS outstanding it acks at once,
        uses the data for that one access and does not install it. A client
        holds only forwards for words whose ownership it has requested.
-     - test_r1_inv_during_upgrade, passes in make test
+     - test_r1_inv_during_upgrade, passes
    * - R2
      - A MESI client writes back all 16 words of a line just after an
        accelerator took word 3 by a forwarded ReqO. T3 sees word 3 owned and
@@ -55,7 +61,7 @@ The findings of the first review are listed below.
        writes only words whose owner ID is the sender, and a commit pass sets
        a word owned by another client owned again. ReqS to an O line holds
        the line and finishes with a commit pass.
-     - test_r2_wb_after_forwarded_reqo, passes in make test. The pipeline
+     - test_r2_wb_after_forwarded_reqo, passes. The pipeline
        model passes with both ReqWB release paths.
    * - R3
      - Two misses to one set in back-to-back cycles both see invalid way 5
@@ -63,7 +69,7 @@ The findings of the first review are listed below.
      - critical
      - S3 spaces passes to one set by a cycle, and a miss writes its new tag
        as fill pending into the victim way at T3.
-     - test_r3_back_to_back_miss_same_set passes in make test, and the case
+     - test_r3_back_to_back_miss_same_set passes, and the case
        model_same_set_misses passes in the slice testbench. The pipeline model passes,
        and fails with S3 or B1 removed.
    * - R4
@@ -73,7 +79,7 @@ The findings of the first review are listed below.
      - critical
      - The miss takes a victim buffer at T3. Revoked data merges there, and
        the line buffer receives only the fill.
-     - test_r4_revoked_victim_and_fill, passes in make test
+     - test_r4_revoked_victim_and_fill, passes
    * - R5
      - A CPU writes byte 1 of word 3, then the GPU stores byte 0 of the same
        word. With a word mask only, the GPU unit must send bytes 1 to 3 from a
@@ -81,7 +87,7 @@ The findings of the first review are listed below.
      - critical
      - DAT payloads carry byte enables and ReqWT writes only enabled bytes.
        Coherence stays per word.
-     - test_r5_gpu_byte_store, passes in make test
+     - test_r5_gpu_byte_store, passes
    * - R6
      - A MESI client owns many lines and the GPU stores to one word of each.
        The stores fill the REQ buffer, the client must write back the rest of
@@ -90,7 +96,7 @@ The findings of the first review are listed below.
      - critical
      - REQ has a separate credit pool for ReqWB, backed by its own input
        buffer and the reserved tracker.
-     - test_r6_wb_credit_starvation, passes in make test
+     - test_r6_wb_credit_starvation, passes
    * - R7
      - An accelerator's ReqO waits behind a hold, the owner-ID granule of
        that word reads a double error, and the RvkO broadcast reaches the
@@ -98,7 +104,7 @@ The findings of the first review are listed below.
      - critical
      - The owner ID is stored five times in its word and read by majority
        vote, and the broadcast is removed.
-     - test_r7_owner_id_double_error, passes in make test
+     - test_r7_owner_id_double_error, passes
    * - R8
      - A GPU ReqWT to word 4 is acknowledged, the victim read finds a double
        error in words 4 and 5, and memory keeps the old value without poison,
@@ -106,7 +112,7 @@ The findings of the first review are listed below.
      - critical
      - The granule is written with its WUSER poison bit, memory returns it on
        RUSER, and the array stores poison as a reserved check pattern.
-     - test_r8_victim_double_error_poison, passes in make test
+     - test_r8_victim_double_error_poison, passes
    * - R9
      - A MESI GetM becomes ReqO+data, its fill returns SLVERR, and the
        poisoned RspO+data still grants ownership. An accelerator then fills the
@@ -114,7 +120,7 @@ The findings of the first review are listed below.
      - critical
      - A fill read error answers a waiting ReqV with poisoned data and every
        other waiting request with RspErr ERR_FILL, and installs nothing.
-     - test_r9_fill_error_no_grant, passes in make test
+     - test_r9_fill_error_no_grant, passes
    * - R10
      - With all seven request types in equal shares, and ReqWB and ReqS to O
        lines taking a second pass, the tag pipeline needs 1.24 slots per
@@ -122,15 +128,16 @@ The findings of the first review are listed below.
      - critical
      - The measured mix keeps each client on its own lines, so ReqS meets no
        owned word and ReqWB takes one pass in the common case.
-     - test_target_throughput (also named test_r10_throughput_mix), passes in
-       make test
+     - test_target_throughput (also named test_r10_throughput_mix), passes
+       with 0.853 requests per cycle
    * - R11
      - Victim buffers held until the write response, about 124 cycles each,
        limit dirty evictions to about 2 bytes per cycle.
      - critical
      - A victim buffer frees on its last W beat, and a write-pending table
        serves the miss-waits-for-writeback check.
-     - test_r11_dirty_victim_bandwidth, passes in make test
+     - test_r11_dirty_victim_bandwidth, passes with 14.29 victim bytes per
+       cycle
    * - R12
      - A miss holds its tracker for the memory latency plus about 15 cycles
        and one tracker is reserved, so the bandwidth is 22.3, not 25.6,
@@ -139,8 +146,8 @@ The findings of the first review are listed below.
      - The fill read leaves the cycle after T3 and the response leaves from
        the fill data, bounding the overhead at 8 cycles for 23.5 bytes per
        cycle. The test requires 23.5 and reports the figure.
-     - test_target_membw (also named test_r12_miss_bandwidth), passes in make
-       test
+     - test_target_membw (also named test_r12_miss_bandwidth), passes with
+       23.59 bytes per cycle
    * - R13
      - The hold CAM, the T3 decision, the RAM writes and a bypass into T2
        were in series, about 3.7 ns against a 2.5 ns cycle.
@@ -157,7 +164,7 @@ The findings of the first review are listed below.
      - A same-client request waits only for the older one's issue, so one
        atomic per word can complete every 2 cycles. The bound for a MESI
        client that re-reads the word in S between atomics is stated.
-     - test_r14_hot_atomic_one_client, passes in make test
+     - test_r14_hot_atomic_one_client, passes with 3.74 cycles per atomic
 
 Two minor findings were also taken into the plan. The line buffer is banked by
 chunk, so an install moves a whole line in one cycle and an AXI beat and a DAT
@@ -188,7 +195,7 @@ interface specification.
      - Before it sends ReqWT, ReqWT+data, or a ReqO or ReqO+data that names
        part of a line, a client drops its S copy of the line and does not
        install the data of an earlier outstanding ReqS of it.
-     - test_s1_stale_s_after_sharer_write, passes in make test. The message
+     - test_s1_stale_s_after_sharer_write, passes. The message
        model passes, and finds a stale S copy with the rule removed.
    * - S2
      - Client C owns word 3 and sends ReqWB with value A. A forwarded ReqO
@@ -198,7 +205,7 @@ interface specification.
      - critical
      - After it sends ReqWB a client sends no other request naming any of
        its words until RspWB arrives.
-     - test_s2_delayed_wb_after_regain, passes in make test
+     - test_s2_delayed_wb_after_regain, passes
    * - S3
      - A GPU load misses in the L1 and sends ReqV. An acquire then completes
        and invalidates the L1. The ReqV response arrives afterwards and
@@ -206,7 +213,7 @@ interface specification.
      - critical
      - A ReqV outstanding when an acquire invalidates the L1 serves its load
        and is not installed (l1_rsp_install low).
-     - test_s3_gpu_load_across_acquire, passes in make test
+     - test_s3_gpu_load_across_acquire, passes
    * - S4
      - A ReqO+data misses and is answered from the first fill beat, which
        grants ownership. The second beat returns SLVERR, so nothing can be
@@ -215,7 +222,7 @@ interface specification.
      - Only ReqV is answered before the last fill beat. Every other miss is
        answered after every beat has arrived without an error, and otherwise
        gets RspErr ERR_FILL.
-     - test_s4_fill_error_later_beat, passes in make test
+     - test_s4_fill_error_later_beat, passes
    * - S5
      - A client end of a link is reset while the slice stays up. The slice
        keeps counting credits for buffers that the reset emptied, while the
@@ -225,7 +232,7 @@ interface specification.
      - Each end drives a link-ready level. A sender clears its counters while
        either level is low, and a receiver returns credits only while both
        are high, starting with one per free entry after both rise.
-     - test_s5_one_sided_link_reset, passes in make test
+     - test_s5_one_sided_link_reset, passes
 
 4 Later changes
 ===============
@@ -254,4 +261,114 @@ the requirements and the specification in the same way.
        or ReqO that names only some of them sends RvkO for all of them and
        holds the line, and the request is served from the home.
      - test_random on the main build, seeds 21 to 24 with 2,000 operations,
-       pass when run alone
+       pass when run alone. test_line_take_parks passes. The model variants
+       pipe_line_words and msg_line_words, which drop the line hold, fail as
+       they must.
+
+5 Code review
+=============
+
+The findings below came from code review, seed sweeps and model runs after
+the RTL was written, and each changed the RTL. They are listed in the order
+in which they were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - An atomic on a word owned elsewhere computes on the array value, not
+       the revoked one. An answer reaches a tracker that waits for none. A
+       parked request waits on a younger parked one (model case
+       model_park_cycle). A ReqWB releases its hold while a request that
+       found it moves from T2 to T3, which then parks on a free tracker
+       (model case model_release_in_flight).
+     - critical
+     - The atomic operates on the revoked value, stray answers are dropped
+       and logged, a lookup passes over younger park holds, and a release
+       also clears the vector entering T3.
+     - Slice testbench directed cases (make -C dv/unit/slice run), passes
+       in both of its builds
+   * - C2
+     - A read of stored poison counts as a correctable error, an error in a
+       granule that a write fully overwrites is reported, and an atomic with
+       a poisoned operand writes a good result.
+     - major
+     - Stored poison counts as uncorrectable, a fully overwritten granule is
+       not checked, and the atomic result is poisoned.
+     - Data unit testbench (make -C dv/unit/data run), passes
+   * - C3
+     - A replayed atomic counts twice in CNT_HIT and CNT_MISS.
+     - minor
+     - A replay is not counted again. The slice testbench checks hits plus
+       misses against the commit reports.
+     - Slice testbench, passes in both of its builds
+   * - C4
+     - A ReqS to a line partly owned by one S-capable client is forwarded
+       as ReqS. The owner may keep S while other words of its copy are
+       stale.
+     - critical
+     - A forwarded ReqS goes only to the single owner of every word of the
+       line. Otherwise every owner gets RvkO.
+     - test_home_actions (row "ReqS O partly owned"), passes
+   * - C5
+     - A slice output presents a FWD, RSP or DAT flit, finds no credit and
+       changes the flit before it is taken, so another message leaves than
+       the one presented.
+     - critical
+     - A waiting flit is held until it is taken, and the network-port
+       checker asserts it in every top-level test.
+     - test_maint_walk_random seeds 6, 7, 54 and 67, pass
+   * - C6
+     - The MESI translation unit keeps the FWD credit of a partial take that
+       waits for a writeback buffer, and the FWD channel stops.
+     - critical
+     - Up to HOLD_DEPTH such takes return their credit as they park.
+     - MESI unit testbench (make -C dv/unit/mesi_tu run, seeds 1 to 3 with
+       64- and 128-byte lines) and test_r6_wb_credit_starvation, pass
+   * - C7
+     - A ReqWB that names a word now owned by another client sets the line
+       dirty without writing it, so a clean line is written back.
+     - minor
+     - ReqWB sets dirty only for written words, in a commit pass.
+     - test_wb_dirty_only_written, passes
+   * - C8
+     - An atomic or ReqWT parks on the words of an atomic that kept its
+       hold after its revocation, and the atomic's replay waits for it. Neither
+       completes.
+     - critical
+     - The replay of an atomic or clean that kept its hold acts ahead of the
+       requests parked on its words.
+     - test_race_amo_parked (main build, two seeds), pass
+   * - C9
+     - An atomic that parks after its revocation commit and an older ReqWB
+       parked behind it wait for each other (test_random seed 1 and
+       test_s5_one_sided_link_reset hung).
+     - critical
+     - A hold lookup ignores the park hold of a tracker whose dependency
+       vector names the looker.
+     - test_random seed 1 and test_s5_one_sided_link_reset, pass.
+       The model run pipe_replay_looks passes, and the variant
+       pipe_look_all fails as it must.
+   * - C10
+     - A clean whose writeback pass parks for a victim buffer after its
+       revocation keeps only a park hold, and an older request acts on the
+       line while the clean holds it.
+     - critical
+     - The clean's hold stays a full hold until its B response.
+     - test_maint_vb_park, passes. The variants pipe_park_release and
+       msg_park_release fail as they must.
+   * - C11
+     - The install pass issues on a last fill beat announced as taken while
+       a queued DAT flit keeps the beat from being taken in that cycle.
+     - critical
+     - The announcement waits while a queued flit waits, and the core
+       checker asserts that an announced last beat is taken.
+     - The core checker in every top-level test, with test_random seeds 21
+       to 24, pass
+
