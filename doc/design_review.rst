@@ -70,8 +70,9 @@ The findings of the first review are listed below.
      - S3 spaces passes to one set by a cycle, and a miss writes its new tag
        as fill pending into the victim way at T3.
      - test_r3_back_to_back_miss_same_set passes, and the case
-       model_same_set_misses passes in the slice testbench. The pipeline model passes,
-       and fails with S3 or B1 removed.
+       model_same_set_misses passes in the slice testbench. The pipeline
+       model passes. It failed with S3 or B1 removed in a run before the
+       whole-line and hold-lookup rules were added, which was not repeated.
    * - R4
      - A ReqV misses and its victim has word 3 owned by an accelerator. The
        late RvkO answer overwrites word 3 of the fill, or the fill overwrites
@@ -196,7 +197,9 @@ interface specification.
        part of a line, a client drops its S copy of the line and does not
        install the data of an earlier outstanding ReqS of it.
      - test_s1_stale_s_after_sharer_write, passes. The message
-       model passes, and finds a stale S copy with the rule removed.
+       model passes. It found a stale S copy with the rule removed in a run
+       before the whole-line and hold-lookup rules were added, which was not
+       repeated.
    * - S2
      - Client C owns word 3 and sends ReqWB with value A. A forwarded ReqO
        moves the word to another client, and C answers from its writeback
