@@ -264,9 +264,11 @@ the requirements and the specification in the same way.
        or ReqO that names only some of them sends RvkO for all of them and
        holds the line, and the request is served from the home.
      - test_random on the main build, seeds 21 to 24 with 2,000 operations,
-       pass when run alone. test_line_take_parks passes. The model variants
-       pipe_line_words and msg_line_words, which drop the line hold, fail as
-       they must.
+       pass when run alone. test_line_take_parks passes, and on a copy of
+       the RTL whose take does not hold the line (line_take left out of
+       line_act in shn_llc_tp_t3.v) it stops on the hold-exclusivity
+       assertion. The model variants pipe_line_words and msg_line_words,
+       which drop the line hold, fail as they must.
 
 5 Code review
 =============
@@ -355,9 +357,12 @@ in which they were fixed.
      - critical
      - A hold lookup ignores the park hold of a tracker whose dependency
        vector names the looker.
-     - test_random seed 1 and test_s5_one_sided_link_reset, pass.
-       The model run pipe_replay_looks passes, and the variant
-       pipe_look_all fails as it must.
+     - test_random seed 1, test_s5_one_sided_link_reset and
+       test_maint_vb_park, pass. On a copy of the RTL without the rule
+       (t2_waits left out in shn_llc_trk_hold.v) test_maint_vb_park stops
+       on the tracker completion assertion after 20,000 cycles. The model
+       run pipe_replay_looks passes, and the variant pipe_look_all fails as
+       it must.
    * - C10
      - A clean whose writeback pass parks for a victim buffer after its
        revocation keeps only a park hold, and an older request acts on the
