@@ -520,9 +520,6 @@ The parameters of shn_mesi_tu are listed below.
    * - FWD_DEPTH, RSP_DEPTH, DAT_DEPTH
      - 4, 4, 8
      - Receive buffers for FWD, RSP and DAT
-   * - HOLD_DEPTH
-     - 16
-     - Forwards that wait for a writeback buffer without keeping a FWD credit
 
 The L1-side ports of shn_mesi_tu are listed below.
 
@@ -555,6 +552,10 @@ The L1-side ports of shn_mesi_tu are listed below.
      - in
      - LINE_BYTES x 8
      - Line data of PutM
+   * - l1_req_poison
+     - in
+     - LINE_BYTES / 8
+     - Bit g marks granule g of l1_req_data poisoned (PutM only)
    * - l1_rsp_valid
      - out
      - 1
@@ -570,20 +571,21 @@ The L1-side ports of shn_mesi_tu are listed below.
    * - l1_rsp_data
      - out
      - LINE_BYTES x 8
-     - Line data for S and M
+     - Line data for S and M, and the returned line of a refused PutM
    * - l1_rsp_install
      - out
      - 1
-     - 0 when the L1 must use the data once and not install it (an Inv met
-       the outstanding GetS)
+     - For S and M, 0 when the L1 must use the data once and not install it
+       (an Inv met the outstanding GetS). For a refused PutM, 1 when the L1
+       still owns the line and must install it again in M.
    * - l1_rsp_err
      - out
      - 1
      - The request was refused with RspErr
    * - l1_rsp_poison
      - out
-     - 1
-     - The data holds a poisoned granule
+     - LINE_BYTES / 8
+     - Bit g marks granule g of l1_rsp_data poisoned
    * - l1_snp_valid, l1_snp_ready
      - out, in
      - 1, 1
@@ -610,10 +612,14 @@ The L1-side ports of shn_mesi_tu are listed below.
      - in
      - LINE_BYTES x 8
      - Line data for READ, DOWN and TAKE
+   * - l1_sna_poison
+     - in
+     - LINE_BYTES / 8
+     - Bit g marks granule g of l1_sna_data poisoned (READ, DOWN and TAKE)
    * - mtu_proto_err
      - out
      - 1
-     - Sticky, set on a malformed forward
+     - Sticky, set on a malformed or unexpected message from the home
 
 The parameters of shn_gpu_tu are listed below.
 
@@ -711,7 +717,7 @@ The L1-side ports of shn_gpu_tu are listed below.
    * - l1_rsp_err, l1_rsp_poison
      - out
      - 1, 1
-     - Refused with RspErr, data holds a poisoned granule
+     - Refused with RspErr, data holds a poisoned granule (see below)
    * - l1_inv_valid, l1_inv_ready
      - out, in
      - 1, 1
@@ -722,22 +728,77 @@ The L1-side ports of shn_gpu_tu are listed below.
      - Sticky, set when a forward or Inv reaches the unit
 
 The MESI unit maps GetS to ReqS, GetM and upgrades to ReqO+data for the whole
-line and PutM to ReqWB. It never grants E and keeps one request per line.
-Because the L1 tracks lines, a forwarded ReqO, ReqO+data or RvkO for part of a
-line takes the whole line from the L1, answers for the named words and writes
-the remaining words back with ReqWB. A forward for a line whose ReqO+data is outstanding is held until the
-response arrives and keeps its FWD credit (rule 6 of section 7). A partial
-forward that takes the line needs a free writeback buffer for the remaining
-words. When none is free it waits in the hold store, which has FWD_DEPTH +
-HOLD_DEPTH entries. Up to HOLD_DEPTH such forwards return their FWD credit as
-they are parked, because a writeback buffer is freed only by RspWB and the
-ReqWB can wait at the home for forwards that cross it. Further waiting
-forwards keep their credits. A waiting forward is answered from the
-writeback copy as soon as another forward of its line has taken the line.
-The unit can still stop taking forwards when more than FWD_DEPTH +
-HOLD_DEPTH partial forwards wait for writeback buffers whose ReqWBs wait for
-forwards sent after them. This is a limit of the unit, which then breaks
-rule 6 of section 7.
+line and PutM to ReqWB for the whole line. It never grants E and keeps one
+request per line. The home must treat the unit's client as a line-granular
+owner (its LINE_OWNERS bit set, section 6.4), so every forward that moves
+ownership names every word of the line. Both shipped builds keep the default
+LINE_OWNERS, which sets every bit. The forwards and Inv of the home reach the
+L1 as the snoops listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - FWD
+     - Snoop
+     - Answer to the home when the L1 held the line
+   * - ReqV
+     - READ
+     - FwdData of the named words. The L1 keeps M.
+   * - ReqS
+     - DOWN
+     - FwdData of every word with keep_shared set. The L1 keeps S.
+   * - ReqO
+     - TAKE
+     - FwdAck. The L1 drops the line.
+   * - ReqO+data, RvkO
+     - TAKE
+     - FwdData of every word. The L1 drops the line.
+   * - Inv
+     - INV
+     - InvAck. The L1 drops its S copy.
+
+A snoop other than INV that finds no line (l1_sna_had = 0) is answered
+NotOwner. A forward for a line whose PutM is outstanding is answered from the
+writeback copy without a snoop (rule 3 of section 7), and a forwarded ReqS
+answered this way does not set keep_shared. A forward for a line whose
+ReqO+data is outstanding is held until the response arrives and keeps its FWD
+credit (rule 6 of section 7). Held forwards and the forward queue share the
+FWD_DEPTH credits, so the hold store never overflows.
+
+Poison is carried per granule. The unit returns the poison bits of the fill
+flits of RspS or RspO+data in l1_rsp_poison, and the L1 installs a poisoned
+line like any other. The L1 keeps the marks with the line and returns them in
+l1_req_poison with PutM and in l1_sna_poison with the answer to READ, DOWN and
+TAKE. It may clear a mark only after it has written every byte of that
+granule. The unit copies the marks into the poison field of the Payload and
+FwdData flits, a forward answered from the writeback copy included, so the
+home stores those granules poisoned (section 8.4).
+
+A PutM refused with RspErr is answered on the L1 port with l1_rsp_op
+MTU_RSP_PUT and l1_rsp_err set, and with the written-back line and its marks
+in l1_rsp_data and l1_rsp_poison. When no ReqO, ReqO+data, RvkO or ReqS was
+answered from the writeback copy while the PutM was outstanding,
+l1_rsp_install is 1. The L1 then still owns the line and must install it again
+in M with that data and those marks. Otherwise l1_rsp_install is 0, and the
+L1 keeps nothing. Section 8.6 gives the rule for every client.
+
+A forward is malformed in the cases listed below.
+
+* op is 6 or 7, or dst is not CLIENT_ID.
+* laddr has a bit set at or above LADDR_W, or slice is not the home slice of
+  laddr.
+* wmask is zero or has a bit set at or above WORDS.
+* It is a ReqO, ReqO+data, RvkO or ReqS whose wmask does not name every word
+  of the line.
+
+A malformed forward is answered NotOwner without a snoop and sets
+mtu_proto_err. The last case can reach the unit only from a home whose
+LINE_OWNERS bit for the unit is clear, which the rule above forbids, and the
+unit's bound checker asserts that it is handled this way. An RSP or DAT flit
+that names no outstanding request of the unit, a DAT flit of the wrong kind
+for its request, and a DataPull that finds the payload queue full are dropped
+and set mtu_proto_err.
 
 The GPU unit maps loads to ReqV, stores
 to ReqWT and atomics to ReqWT+data. No access behind an acquire or release is
@@ -748,6 +809,12 @@ the acquire is taken serves its loads without being installed, and so does a
 ReqV outstanding when a store or atomic to its line is taken. The GPU L1 has no O state and
 never becomes a sharer, so the unit answers any forward or RvkO with NotOwner
 and any Inv with InvAck, and raises gtu_proto_err.
+
+The GPU unit sets l1_rsp_poison on a load or acquire response when any DAT
+flit of the RspV that serves it had a poison bit set, and on an atomic
+response when the RspWT+data flit had one. Load data with l1_rsp_poison set
+has l1_rsp_install 0, so the L1 uses it once and never installs it. The unit
+sends no ReqWB, so the rule of section 8.6 does not concern it.
 
 3 Link
 ======
@@ -1356,7 +1423,8 @@ atomic. An atomic never clears poison.
 Every FWD is answered with exactly one message, listed below. The answer
 carries the FWD's slice and trk and the answering client in client. FwdData
 carries one flit for each chunk that holds a word of the FWD's wmask, with
-wval set for all of them, and be is ignored.
+wval set for all of them, and be is ignored. Its poison bits are set as for
+a Payload (rule 14 of section 7).
 
 .. list-table::
    :header-rows: 1
@@ -1674,7 +1742,8 @@ several FWDs for one line outstanding at once, from different trackers and
 for disjoint words.
 
 A client whose LINE_OWNERS bit is set is a line-granular owner, such as
-shn_mesi_tu in front of a MESI L1. The home never takes part of its words from
+shn_mesi_tu in front of a MESI L1, and every client attached through
+shn_mesi_tu must have its bit set. The home never takes part of its words from
 it. A ReqWT, ReqWT+data, ReqO or ReqO+data that names some but not all of the
 words it owns in a line sends it RvkO for every word it owns there. Its
 FwdData is written to the array, the words that the request does not name
@@ -1766,7 +1835,10 @@ is listed below.
        words not owned by it, writes nothing for them and gets RspWB.
    * - ReqWB and a regained word
      - Excluded by the client rule that a client names no word of an
-       outstanding ReqWB until RspWB arrives
+       outstanding ReqWB until RspWB or RspErr arrives
+   * - ReqWB refused after crossing a forward or RvkO
+     - The words answered from the writeback copy are given up, and the
+       others stay owned by the client (section 8.6)
    * - ReqS to a line owned by two accelerators
      - RvkO to every owner, then the line is granted in S
    * - ReqS to a line whose words are all owned by one S-capable client
@@ -1890,12 +1962,13 @@ testbench models keep them, and the translation units keep them for their L1s.
        requester, so a kept copy would go stale unseen.
    * - 2
      - After it sends ReqWB, a client sends no other request naming any of
-       its words until RspWB arrives.
+       its words until RspWB or RspErr arrives.
      - A delayed ReqWB would otherwise overwrite newer data after the client
        regained the words.
    * - 3
-     - A client keeps the data of a ReqWB until RspWB arrives and answers a
-       forward or RvkO for those words from it.
+     - A client keeps the data of a ReqWB, with its poison bits, until RspWB
+       or RspErr arrives and answers a forward or RvkO for those words from
+       it.
      - The ReqWB may cross a forward or RvkO.
    * - 4
      - A client answers an RvkO or a forward for words it does not own with
@@ -1945,10 +2018,26 @@ testbench models keep them, and the translation units keep them for their L1s.
        line in each ReqO and ReqO+data it sends.
      - The home takes its words back whole only from a fully owned line
        (section 6.4).
+   * - 14
+     - A client that received a granule poisoned keeps the mark and sets
+       poison for that granule in every Payload and FwdData flit that
+       carries a word of it. It may clear the mark only after it has written
+       every byte of the granule.
+     - Otherwise the home stores the data as good, and memory later returns
+       it as good.
+   * - 15
+     - A client whose ReqWB is answered RspErr still owns every word that it
+       named and owned when it sent the ReqWB, except those it gave up since
+       by answering a forwarded ReqO, ReqO+data or ReqS, or an RvkO, from its
+       writeback copy. It keeps their data and poison and answers for them as
+       their owner (section 8.6).
+     - The home performed nothing, so its records still name the client as
+       owner.
 
-A client that breaks rule 1, 2, 3, 9 or 11 can corrupt its own view of
-memory, and the home cannot see it. Breaking rule 4, 5, 6 or 10 can deadlock
-the block. A client that breaks rule 13 can be asked for part of its words.
+A client that breaks rule 1, 2, 3, 9, 11 or 15 can corrupt its own view of
+memory, and the home cannot see it. Breaking rule 14 turns bad data into good
+data for every later reader. Breaking rule 4, 5, 6 or 10 can deadlock the
+block. A client that breaks rule 13 can be asked for part of its words.
 
 8 Errors
 ========
@@ -2113,6 +2202,13 @@ with that granule's WUSER bit set. The memory returns it on RUSER, so a later
 fill brings the poison back. A clean victim is dropped unread, and memory
 keeps its good copy.
 
+A client that reads a poisoned granule receives it with its poison bit set in
+the DAT flit (RspV, RspS, RspO+data or RspWT+data). A client that owns or
+writes back such a granule returns the mark with it under rule 14 of
+section 7, and the translation units do this for their L1s (section 2.2).
+Poison therefore follows a granule through every owner and back to memory
+until every byte of it is written with good data.
+
 8.5 AXI errors
 --------------
 
@@ -2122,6 +2218,61 @@ failing beat, and sets IRQ_AXI_RD_ERR. A write error (BRESP not OKAY) is
 captured with write = 1 and sets IRQ_AXI_WR_ERR. The write is not retried. Its
 write-pending entry is released, and what memory holds for the line is then
 whatever the memory controller kept.
+
+8.6 Refused writebacks
+----------------------
+
+The home answers a ReqWB with RspErr only in the cases listed below. Every
+other ReqWB is answered RspWB, and a ReqWB that has passed T3 without a tag
+parity error is never refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Codes and timing
+   * - An ingress check of section 8.1 fails
+     - ERR_SRC, ERR_ADDR, ERR_SLICE, ERR_ZERO_MASK, ERR_MASK_RANGE or
+       ERR_GRAN_MASK. No DataPull is sent and no payload is taken.
+   * - The tag lookup of a pass finds a parity error in the set
+     - ERR_TAG_PAR (section 8.2), after the payload has been pulled. A
+       ReqWB that parked and replays can meet it at the replay.
+
+A refused ReqWB performs nothing. No owned bit is cleared, no word is
+written, the line state and dirty bit are unchanged and a pulled payload is
+dropped. It is not reported at T3. Every named word keeps the owner that the
+home recorded for it, and the home sends no RvkO because of the refusal. A
+word still recorded as owned by the requester stays owned by it until a later
+forward, revocation or ReqWB moves it, as for any owned word.
+
+The requester therefore keeps ownership under rule 15 of section 7. What each
+kind of client does with an RspErr to its ReqWB is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Client
+     - Action
+   * - Accelerator
+     - Keeps as owned, with their data and poison, the named words it owned
+       when it sent the ReqWB and has not given up since by answering a
+       forward or RvkO from its writeback copy. It may send a ReqWB for them
+       again. Words it gave up are dropped.
+   * - MESI translation unit
+     - Frees the writeback buffer and answers the PutM with l1_rsp_err set
+       and the written-back line and marks (section 2.2). l1_rsp_install is
+       1 when no forwarded ReqO, ReqO+data or ReqS and no RvkO was answered
+       from the writeback copy, and the L1 then installs the line in M
+       again. Otherwise it is 0 and the L1 keeps nothing.
+   * - GPU translation unit
+     - Not applicable, because the unit sends no ReqWB
+
+A forwarded ReqV answered from the writeback copy leaves the words owned, so
+it does not count as giving them up. While a set has a tag parity error,
+every ReqWB to it is refused again, so the client keeps ownership until
+maintenance has cleared the set (section 10.5.2).
 
 9 AXI4 master
 =============
