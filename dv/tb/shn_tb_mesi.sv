@@ -40,6 +40,7 @@ module shn_tb_mesi #(
   localparam int LINE_W     = LINE_BYTES * 8;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
   localparam int LADDR_W    = PADDR_WIDTH - LINE_SHIFT;
+  localparam int GRANULES   = LINE_BYTES / 8;
 
   localparam [1:0] OP_GETS = 2'd0, OP_GETM = 2'd1, OP_UPGRADE = 2'd2, OP_PUTM = 2'd3;
   localparam [1:0] RSP_S = 2'd0, RSP_M = 2'd1, RSP_PUT = 2'd2;
@@ -54,13 +55,14 @@ module shn_tb_mesi #(
   logic [LADDR_W-1:0] l1_req_laddr;
   logic [7:0]         l1_req_id;
   logic [LINE_W-1:0]  l1_req_data;
+  logic [GRANULES-1:0] l1_req_poison;
   logic               l1_rsp_valid;
   logic [7:0]         l1_rsp_id;
   logic [1:0]         l1_rsp_op;
   logic [LINE_W-1:0]  l1_rsp_data;
   logic               l1_rsp_install;
   logic               l1_rsp_err;
-  logic               l1_rsp_poison;
+  logic [GRANULES-1:0] l1_rsp_poison;
   logic               l1_snp_valid;
   logic               l1_snp_ready;
   logic [1:0]         l1_snp_op;
@@ -68,6 +70,11 @@ module shn_tb_mesi #(
   logic               l1_sna_valid;
   logic               l1_sna_had;
   logic [LINE_W-1:0]  l1_sna_data;
+  logic [GRANULES-1:0] l1_sna_poison;
+
+  // the model sends no poison
+  assign l1_req_poison = '0;
+  assign l1_sna_poison = '0;
 
   shn_mesi_tu #(
       .CLIENT_ID   (CLIENT),
@@ -83,6 +90,7 @@ module shn_tb_mesi #(
       .l1_req_laddr    (l1_req_laddr),
       .l1_req_id       (l1_req_id),
       .l1_req_data     (l1_req_data),
+      .l1_req_poison   (l1_req_poison),
       .l1_rsp_valid    (l1_rsp_valid),
       .l1_rsp_id       (l1_rsp_id),
       .l1_rsp_op       (l1_rsp_op),
@@ -97,6 +105,7 @@ module shn_tb_mesi #(
       .l1_sna_valid    (l1_sna_valid),
       .l1_sna_had      (l1_sna_had),
       .l1_sna_data     (l1_sna_data),
+      .l1_sna_poison   (l1_sna_poison),
       .mtu_proto_err   (proto_err),
       .lnk_rdy_o       (lnk_rdy_o),
       .lnk_rdy_i       (lnk_rdy_i),
@@ -278,7 +287,7 @@ module shn_tb_mesi #(
       e.id = l1_rsp_id;
       e.laddr = r.laddr;
       e.err = l1_rsp_err;
-      e.poison = l1_rsp_poison;
+      e.poison = |l1_rsp_poison;
       e.install = l1_rsp_install;
       e.data = l1_rsp_data;
       seen_q.push_back(e);

@@ -786,7 +786,8 @@
     end
     u_net.release_parked(m);
     wait_idle();
-    expect_seen("MESI PutM answered RspErr", mesi_seen(TU_SEEN_RSP, -1, la, t0), 3'b100);
+    // no forward took the line from the writeback copy, so it comes back
+    expect_seen("MESI PutM answered RspErr", mesi_seen(TU_SEEN_RSP, -1, la, t0), 3'b101);
     checks++;
     if (hit_op != TU_RSP_PUT) fail($sformatf("MESI PutM answered RspErr reached the L1 with opcode %0d", hit_op));
     // the line can be taken again

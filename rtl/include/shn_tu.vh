@@ -11,6 +11,7 @@
 // ---------------------------------------------------------------------------
 localparam TU_WORDS       = LINE_BYTES / 4;
 localparam TU_CHUNKS      = LINE_BYTES / 32;
+localparam TU_GRANULES    = LINE_BYTES / 8;
 localparam TU_LINE_W      = LINE_BYTES * 8;
 localparam TU_LINE_SHIFT  = (LINE_BYTES == 128) ? 7 : 6;
 localparam TU_LADDR_W     = PADDR_WIDTH - TU_LINE_SHIFT;

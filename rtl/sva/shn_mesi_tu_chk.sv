@@ -37,6 +37,9 @@ module shn_mesi_tu_chk #(
     input wire class_hold,
     input wire class_go,
     input wire fwd_bad,
+    input wire fwd_partial,
+    input wire [3:0] ans_op_q,
+    input wire mtu_proto_err,
     input wire fe_dat_valid,
     input wire fe_dat_ready,
     input wire send_pl,
@@ -45,6 +48,8 @@ module shn_mesi_tu_chk #(
 
   localparam [2:0] FWD_INV = 3'd5;
   localparam [2:0] FE_SNOOP = 3'd2;
+  localparam [2:0] FE_ANSWER = 3'd4;
+  localparam [3:0] RSP_NOTOWNER = 4'd10;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -124,6 +129,13 @@ module shn_mesi_tu_chk #(
   assert property (class_hold |-> fwd_op != FWD_INV);
   a_inv_to_l1 :
   assert property (class_go && fwd_op == FWD_INV && !fwd_bad |=> fe_state_q == FE_SNOOP);
+
+  // a forward that moves part of a line is malformed, never a snoop
+  a_partial_refused :
+  assert property (class_go && fwd_partial |=> fe_state_q == FE_ANSWER && ans_op_q == RSP_NOTOWNER && mtu_proto_err)
+  else $error("partial take not handled as a malformed forward");
+  a_snoop_whole :
+  assert property (l1_snp_valid |-> !fwd_partial);
 
   // the engine and the payload sender never share a DAT cycle
   a_dat_one :

@@ -650,6 +650,7 @@ module shn_gpu_tu #(
       .pl_mask   (wr_mask_q[pl_wr]),
       .pl_line   (wr_data_q[pl_wr]),
       .pl_line_be(wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : wr_be_q[pl_wr]),
+      .pl_poison ({TU_GRANULES{1'b0}}),
       .pl_valid  (pl_valid),
       .pl_send   (send_dat),
       .pl_flit   (pl_flit)

@@ -12,8 +12,7 @@ module shn_mesi_tu #(
     parameter L1_ID_W         = 8,
     parameter FWD_DEPTH       = 4,
     parameter RSP_DEPTH       = 4,
-    parameter DAT_DEPTH       = 8,
-    parameter HOLD_DEPTH      = 16
+    parameter DAT_DEPTH       = 8
 ) (
     clk,
     rst_n,
@@ -23,6 +22,7 @@ module shn_mesi_tu #(
     l1_req_laddr,
     l1_req_id,
     l1_req_data,
+    l1_req_poison,
     l1_rsp_valid,
     l1_rsp_id,
     l1_rsp_op,
@@ -37,6 +37,7 @@ module shn_mesi_tu #(
     l1_sna_valid,
     l1_sna_had,
     l1_sna_data,
+    l1_sna_poison,
     mtu_proto_err,
     lnk_rdy_o,
     lnk_rdy_i,
@@ -79,6 +80,7 @@ module shn_mesi_tu #(
   input wire [TU_LADDR_W-1:0] l1_req_laddr;
   input wire [L1_ID_W-1:0] l1_req_id;
   input wire [TU_LINE_W-1:0] l1_req_data;
+  input wire [TU_GRANULES-1:0] l1_req_poison;
 
   // L1 responses
   output reg l1_rsp_valid;
@@ -87,7 +89,7 @@ module shn_mesi_tu #(
   output reg [TU_LINE_W-1:0] l1_rsp_data;
   output reg l1_rsp_install;
   output reg l1_rsp_err;
-  output reg l1_rsp_poison;
+  output reg [TU_GRANULES-1:0] l1_rsp_poison;
 
   // L1 snoops and their answers
   output reg l1_snp_valid;
@@ -97,6 +99,7 @@ module shn_mesi_tu #(
   input wire l1_sna_valid;
   input wire l1_sna_had;
   input wire [TU_LINE_W-1:0] l1_sna_data;
+  input wire [TU_GRANULES-1:0] l1_sna_poison;
 
   output reg mtu_proto_err;
 
@@ -202,22 +205,22 @@ module shn_mesi_tu #(
   reg [LINES_IN_FLIGHT-1:0] slot_valid_q;
   reg [LINES_IN_FLIGHT-1:0] slot_own_q;
   reg [LINES_IN_FLIGHT-1:0] slot_noinst_q;
-  reg [LINES_IN_FLIGHT-1:0] slot_poison_q;
   reg [TU_LADDR_W-1:0] slot_laddr_q[0:LINES_IN_FLIGHT-1];
   reg [L1_ID_W-1:0] slot_id_q[0:LINES_IN_FLIGHT-1];
   reg [TU_LINE_W-1:0] slot_data_q[0:LINES_IN_FLIGHT-1];
+  reg [TU_GRANULES-1:0] slot_poison_q[0:LINES_IN_FLIGHT-1];
 
   reg [WB_DEPTH-1:0] wb_valid_q;
-  reg [WB_DEPTH-1:0] wb_putm_q;
+  reg [WB_DEPTH-1:0] wb_given_q;
   reg [TU_LADDR_W-1:0] wb_laddr_q[0:WB_DEPTH-1];
-  reg [TU_WORDS-1:0] wb_mask_q[0:WB_DEPTH-1];
   reg [L1_ID_W-1:0] wb_id_q[0:WB_DEPTH-1];
   reg [TU_LINE_W-1:0] wb_data_q[0:WB_DEPTH-1];
+  reg [TU_GRANULES-1:0] wb_poison_q[0:WB_DEPTH-1];
 
   wire [LINES_IN_FLIGHT*TU_LADDR_W-1:0] slot_laddr_flat;
   wire [WB_DEPTH*TU_LADDR_W-1:0] wb_laddr_flat;
-  wire [WB_DEPTH*TU_WORDS-1:0] wb_mask_flat;
   wire [WB_DEPTH*TU_LINE_W-1:0] wb_data_flat;
+  wire [WB_DEPTH*TU_GRANULES-1:0] wb_poison_flat;
 
   genvar gs;
   generate
@@ -226,8 +229,8 @@ module shn_mesi_tu #(
     end
     for (gs = 0; gs < WB_DEPTH; gs = gs + 1) begin : g_wb_flat
       assign wb_laddr_flat[gs*TU_LADDR_W+:TU_LADDR_W] = wb_laddr_q[gs];
-      assign wb_mask_flat[gs*TU_WORDS+:TU_WORDS] = wb_mask_q[gs];
       assign wb_data_flat[gs*TU_LINE_W+:TU_LINE_W] = wb_data_q[gs];
+      assign wb_poison_flat[gs*TU_GRANULES+:TU_GRANULES] = wb_poison_q[gs];
     end
   endgenerate
 
@@ -237,12 +240,6 @@ module shn_mesi_tu #(
   // One request per line: a request waits while its line has a request slot,
   // a writeback buffer or a forward in the engine.
 
-  wire [WB_DEPTH-1:0] fe_wb_claim;
-  wire fe_wb_want;
-  wire fe_wb_fill;
-  wire [WBI_W-1:0] fe_wb_fill_idx;
-  wire [TU_WORDS-1:0] fe_wb_fill_mask;
-  wire [TU_LINE_W-1:0] fe_wb_fill_data;
   wire fe_line_valid;
   wire [TU_LADDR_W-1:0] fe_line;
 
@@ -272,7 +269,7 @@ module shn_mesi_tu #(
       if (wb_valid_q[a] && (wb_laddr_q[a] == l1_req_laddr)) begin
         req_line_busy = 1'b1;
       end
-      if (!wb_valid_q[a] && !fe_wb_claim[a]) begin
+      if (!wb_valid_q[a]) begin
         wb_free_any = 1'b1;
         wb_free_idx = a[WBI_W-1:0];
       end
@@ -280,14 +277,13 @@ module shn_mesi_tu #(
   end
 
   wire req_putm = (l1_req_op == MTU_OP_PUTM);
-  // a parked TAKE has first claim on a writeback buffer
-  wire req_room = req_putm ? (wb_free_any && !fe_wb_fill && !fe_wb_want) : slot_free_any;
+  wire req_room = req_putm ? wb_free_any : slot_free_any;
 
   assign l1_req_ready = mtu_up && !req_line_busy && req_room;
 
   wire req_take = l1_req_valid && l1_req_ready;
   wire slot_alloc = req_take && !req_putm;
-  wire wb_alloc_putm = req_take && req_putm;
+  wire wb_alloc = req_take && req_putm;
 
   // ---------------------------------------------------------------------------
   // REQ send
@@ -310,13 +306,12 @@ module shn_mesi_tu #(
       .crd_wb_ok    (tx_nonzero[1]),
       .gen_push     (slot_alloc),
       .gen_push_idx (slot_free_idx),
-      .wb_push      (wb_alloc_putm || fe_wb_fill),
-      .wb_push_idx  (fe_wb_fill ? fe_wb_fill_idx : wb_free_idx),
+      .wb_push      (wb_alloc),
+      .wb_push_idx  (wb_free_idx),
       .genq_head    (genq_head),
       .gen_own      (slot_own_q[genq_head]),
       .gen_laddr    (slot_laddr_q[genq_head]),
       .wbq_head     (wbq_head),
-      .wb_mask      (wb_mask_q[wbq_head]),
       .wb_laddr     (wb_laddr_q[wbq_head]),
       .send_gen     (send_gen),
       .send_wb      (send_wb),
@@ -348,7 +343,7 @@ module shn_mesi_tu #(
   wire rsp_misrouted = (rsp_client != CLIENT) || (rsp_wb_ok && (rsp_slice != shn_home_slice(
       tu_laddr_ext(wb_laddr_q[rsp_wb])
   )));
-  wire rsp_wants_l1 = rsp_is_slot_err || ((rsp_is_wbdone || rsp_is_wb_err) && wb_putm_q[rsp_wb]);
+  wire rsp_wants_l1 = rsp_is_slot_err || rsp_is_wbdone || rsp_is_wb_err;
 
   wire [MSG_TXN_W-1:0] dat_txn = dati_head[DAT_TXN_LSB+:MSG_TXN_W];
   wire [DAT_OP_W-1:0] dat_op = dati_head[DAT_OP_LSB+:DAT_OP_W];
@@ -357,7 +352,7 @@ module shn_mesi_tu #(
   wire [MSG_CHUNK_W-1:0] dat_chunk_full = dati_head[DAT_CHUNK_LSB+:MSG_CHUNK_W];
   wire [TU_CHUNK_IDX_W-1:0] dat_chunk = dat_chunk_full[TU_CHUNK_IDX_W-1:0];
   wire dat_last = dati_head[DAT_LAST_LSB];
-  wire dat_poison = (dati_head[DAT_POISON_LSB+:MSG_CGRAN] != {MSG_CGRAN{1'b0}});
+  wire [MSG_CGRAN-1:0] dat_poison = dati_head[DAT_POISON_LSB+:MSG_CGRAN];
   wire [MSG_CDATA_W-1:0] dat_data = dati_head[DAT_DATA_LSB+:MSG_CDATA_W];
   wire dat_slot_ok = !dat_txn[TU_TXN_POOL] && (dat_idx < SLOTS_IDX) && slot_valid_q[dat_slot];
   wire dat_kind_ok = slot_own_q[dat_slot] ? (dat_op == DAT_RSPODATA) : (dat_op == DAT_RSPS);
@@ -377,10 +372,17 @@ module shn_mesi_tu #(
       | ({{(LINES_IN_FLIGHT - 1) {1'b0}}, rsp_go && rsp_is_slot_err} << rsp_slot);
 
   reg [TU_LINE_W-1:0] fill_line;
+  reg [TU_GRANULES-1:0] fill_poison;
   always @(*) begin
     fill_line = slot_data_q[dat_slot];
     fill_line[dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] = dat_data;
+    fill_poison = slot_poison_q[dat_slot];
+    fill_poison[dat_chunk*MSG_CGRAN+:MSG_CGRAN] = dat_poison;
   end
+
+  // a forward answered from the copy in the same cycle counts as well
+  wire [WB_DEPTH-1:0] fe_wb_given;
+  wire [WB_DEPTH-1:0] wb_given_now = wb_given_q | fe_wb_given;
 
   // ---------------------------------------------------------------------------
   // Slot and buffer state
@@ -394,16 +396,12 @@ module shn_mesi_tu #(
       slot_valid_q  <= {LINES_IN_FLIGHT{1'b0}};
       slot_own_q    <= {LINES_IN_FLIGHT{1'b0}};
       slot_noinst_q <= {LINES_IN_FLIGHT{1'b0}};
-      slot_poison_q <= {LINES_IN_FLIGHT{1'b0}};
       wb_valid_q    <= {WB_DEPTH{1'b0}};
-      wb_putm_q     <= {WB_DEPTH{1'b0}};
+      wb_given_q    <= {WB_DEPTH{1'b0}};
     end else begin
       for (u = 0; u < LINES_IN_FLIGHT; u = u + 1) begin
         if (fe_noinst[u]) begin
           slot_noinst_q[u] <= 1'b1;
-        end
-        if (dat_go && dat_is_fill && (dat_slot == u[SLOT_W-1:0]) && dat_poison) begin
-          slot_poison_q[u] <= 1'b1;
         end
         if (slot_done[u]) begin
           slot_valid_q[u] <= 1'b0;
@@ -412,20 +410,18 @@ module shn_mesi_tu #(
           slot_valid_q[u]  <= 1'b1;
           slot_own_q[u]    <= (l1_req_op != MTU_OP_GETS);
           slot_noinst_q[u] <= 1'b0;
-          slot_poison_q[u] <= 1'b0;
         end
       end
       for (u = 0; u < WB_DEPTH; u = u + 1) begin
+        if (fe_wb_given[u]) begin
+          wb_given_q[u] <= 1'b1;
+        end
         if (rsp_go && (rsp_is_wbdone || rsp_is_wb_err) && (rsp_wb == u[WBI_W-1:0])) begin
           wb_valid_q[u] <= 1'b0;
         end
-        if (wb_alloc_putm && (wb_free_idx == u[WBI_W-1:0])) begin
+        if (wb_alloc && (wb_free_idx == u[WBI_W-1:0])) begin
           wb_valid_q[u] <= 1'b1;
-          wb_putm_q[u]  <= 1'b1;
-        end
-        if (fe_wb_fill && (fe_wb_fill_idx == u[WBI_W-1:0])) begin
-          wb_valid_q[u] <= 1'b1;
-          wb_putm_q[u]  <= 1'b0;
+          wb_given_q[u] <= 1'b0;
         end
       end
     end
@@ -436,22 +432,19 @@ module shn_mesi_tu #(
       if (slot_alloc && (slot_free_idx == u[SLOT_W-1:0])) begin
         slot_laddr_q[u] <= l1_req_laddr;
         slot_id_q[u]    <= l1_req_id;
+        slot_poison_q[u] <= {TU_GRANULES{1'b0}};
       end
       if (dat_go && dat_is_fill && (dat_slot == u[SLOT_W-1:0])) begin
         slot_data_q[u][dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] <= dat_data;
+        slot_poison_q[u][dat_chunk*MSG_CGRAN+:MSG_CGRAN]   <= dat_poison;
       end
     end
     for (u = 0; u < WB_DEPTH; u = u + 1) begin
-      if (wb_alloc_putm && (wb_free_idx == u[WBI_W-1:0])) begin
-        wb_laddr_q[u] <= l1_req_laddr;
-        wb_mask_q[u]  <= ALL_WORDS;
-        wb_id_q[u]    <= l1_req_id;
-        wb_data_q[u]  <= l1_req_data;
-      end
-      if (fe_wb_fill && (fe_wb_fill_idx == u[WBI_W-1:0])) begin
-        wb_laddr_q[u] <= fe_line;
-        wb_mask_q[u]  <= fe_wb_fill_mask;
-        wb_data_q[u]  <= fe_wb_fill_data;
+      if (wb_alloc && (wb_free_idx == u[WBI_W-1:0])) begin
+        wb_laddr_q[u]  <= l1_req_laddr;
+        wb_id_q[u]     <= l1_req_id;
+        wb_data_q[u]   <= l1_req_data;
+        wb_poison_q[u] <= l1_req_poison;
       end
     end
   end
@@ -477,13 +470,16 @@ module shn_mesi_tu #(
       l1_rsp_data    <= fill_line;
       l1_rsp_install <= slot_own_q[dat_slot] || !slot_noinst_q[dat_slot];
       l1_rsp_err     <= 1'b0;
-      l1_rsp_poison  <= slot_poison_q[dat_slot] || dat_poison;
+      l1_rsp_poison  <= fill_poison;
     end else if (rsp_l1_go) begin
       l1_rsp_id <= rsp_is_slot_err ? slot_id_q[rsp_slot] : wb_id_q[rsp_wb];
       l1_rsp_op <= rsp_is_slot_err ? (slot_own_q[rsp_slot] ? MTU_RSP_M : MTU_RSP_S) : MTU_RSP_PUT;
-      l1_rsp_install <= 1'b0;
       l1_rsp_err <= rsp_is_slot_err || rsp_is_wb_err;
-      l1_rsp_poison <= 1'b0;
+      // A refused PutM hands the line back, because the home still records
+      // the L1 as its owner, unless a forward has taken it from the copy.
+      l1_rsp_data <= wb_data_q[rsp_wb];
+      l1_rsp_poison <= rsp_is_wb_err ? wb_poison_q[rsp_wb] : {TU_GRANULES{1'b0}};
+      l1_rsp_install <= rsp_is_wb_err && !wb_given_now[rsp_wb];
     end
   end
 
@@ -511,9 +507,10 @@ module shn_mesi_tu #(
       .pull_slice(rsp_slice),
       .pull_full (pullq_full),
       .pl_idx    (pl_wb),
-      .pl_mask   (wb_mask_q[pl_wb]),
+      .pl_mask   (ALL_WORDS),
       .pl_line   (wb_data_q[pl_wb]),
       .pl_line_be({LINE_BYTES{1'b1}}),
+      .pl_poison (wb_poison_q[pl_wb]),
       .pl_valid  (pl_valid),
       .pl_send   (send_pl),
       .pl_flit   (pl_flit)
@@ -538,46 +535,41 @@ module shn_mesi_tu #(
       .PADDR_WIDTH    (PADDR_WIDTH),
       .LINES_IN_FLIGHT(LINES_IN_FLIGHT),
       .WB_DEPTH       (WB_DEPTH),
-      .FWD_DEPTH      (FWD_DEPTH),
-      .HOLD_DEPTH     (HOLD_DEPTH)
+      .FWD_DEPTH      (FWD_DEPTH)
   ) u_fwd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fe_fwd_valid   (!fwd_empty),
-      .fe_fwd_flit    (fwd_head),
-      .fe_fwd_pop     (fwd_pop),
-      .fe_occupancy   (fwd_engine_occ),
-      .slot_valid     (slot_valid_q),
-      .slot_own       (slot_own_q),
-      .slot_laddr     (slot_laddr_flat),
-      .slot_release   (slot_done),
-      .fe_noinst      (fe_noinst),
-      .wb_valid       (wb_valid_q),
-      .wb_laddr       (wb_laddr_flat),
-      .wb_mask        (wb_mask_flat),
-      .wb_data        (wb_data_flat),
-      .fe_wb_claim    (fe_wb_claim),
-      .fe_wb_want     (fe_wb_want),
-      .fe_wb_fill     (fe_wb_fill),
-      .fe_wb_fill_idx (fe_wb_fill_idx),
-      .fe_wb_fill_mask(fe_wb_fill_mask),
-      .fe_wb_fill_data(fe_wb_fill_data),
-      .l1_snp_valid   (l1_snp_valid),
-      .l1_snp_ready   (l1_snp_ready),
-      .l1_snp_op      (l1_snp_op),
-      .l1_snp_laddr   (l1_snp_laddr),
-      .l1_sna_valid   (l1_sna_valid),
-      .l1_sna_had     (l1_sna_had),
-      .l1_sna_data    (l1_sna_data),
-      .fe_rsp_valid   (fe_rsp_valid),
-      .fe_rsp_ready   (fe_rsp_ready),
-      .fe_rsp_flit    (fe_rsp_flit),
-      .fe_dat_valid   (fe_dat_valid),
-      .fe_dat_ready   (fe_dat_ready),
-      .fe_dat_flit    (fe_dat_flit),
-      .fe_line_valid  (fe_line_valid),
-      .fe_line        (fe_line),
-      .fe_proto       (fe_proto)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fe_fwd_valid (!fwd_empty),
+      .fe_fwd_flit  (fwd_head),
+      .fe_fwd_pop   (fwd_pop),
+      .fe_occupancy (fwd_engine_occ),
+      .slot_valid   (slot_valid_q),
+      .slot_own     (slot_own_q),
+      .slot_laddr   (slot_laddr_flat),
+      .slot_release (slot_done),
+      .fe_noinst    (fe_noinst),
+      .wb_valid     (wb_valid_q),
+      .wb_laddr     (wb_laddr_flat),
+      .wb_data      (wb_data_flat),
+      .wb_poison    (wb_poison_flat),
+      .fe_wb_given  (fe_wb_given),
+      .l1_snp_valid (l1_snp_valid),
+      .l1_snp_ready (l1_snp_ready),
+      .l1_snp_op    (l1_snp_op),
+      .l1_snp_laddr (l1_snp_laddr),
+      .l1_sna_valid (l1_sna_valid),
+      .l1_sna_had   (l1_sna_had),
+      .l1_sna_data  (l1_sna_data),
+      .l1_sna_poison(l1_sna_poison),
+      .fe_rsp_valid (fe_rsp_valid),
+      .fe_rsp_ready (fe_rsp_ready),
+      .fe_rsp_flit  (fe_rsp_flit),
+      .fe_dat_valid (fe_dat_valid),
+      .fe_dat_ready (fe_dat_ready),
+      .fe_dat_flit  (fe_dat_flit),
+      .fe_line_valid(fe_line_valid),
+      .fe_line      (fe_line),
+      .fe_proto     (fe_proto)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,8 +9,7 @@ module shn_mesi_tu_fwd #(
     parameter PADDR_WIDTH     = 48,
     parameter LINES_IN_FLIGHT = 4,
     parameter WB_DEPTH        = 2,
-    parameter FWD_DEPTH       = 4,
-    parameter HOLD_DEPTH      = 16
+    parameter FWD_DEPTH       = 4
 ) (
     clk,
     rst_n,
@@ -25,14 +24,9 @@ module shn_mesi_tu_fwd #(
     fe_noinst,
     wb_valid,
     wb_laddr,
-    wb_mask,
     wb_data,
-    fe_wb_claim,
-    fe_wb_want,
-    fe_wb_fill,
-    fe_wb_fill_idx,
-    fe_wb_fill_mask,
-    fe_wb_fill_data,
+    wb_poison,
+    fe_wb_given,
     l1_snp_valid,
     l1_snp_ready,
     l1_snp_op,
@@ -40,6 +34,7 @@ module shn_mesi_tu_fwd #(
     l1_sna_valid,
     l1_sna_had,
     l1_sna_data,
+    l1_sna_poison,
     fe_rsp_valid,
     fe_rsp_ready,
     fe_rsp_flit,
@@ -56,11 +51,8 @@ module shn_mesi_tu_fwd #(
   `include "shn_tu.vh"
 
   localparam SLOT_W = (LINES_IN_FLIGHT > 1) ? $clog2(LINES_IN_FLIGHT) : 1;
-  localparam WBI_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
-  localparam HB_N = FWD_DEPTH + HOLD_DEPTH;
-  localparam integer HOLD_NUM = HOLD_DEPTH;
-  localparam [4:0] HOLD_MAX = HOLD_NUM[4:0];
-  localparam HB_W = $clog2(HB_N);
+  localparam HB_N = FWD_DEPTH;
+  localparam HB_W = (HB_N > 1) ? $clog2(HB_N) : 1;
   localparam OCC_W = 5;
 
   // ---------------------------------------------------------------------------
@@ -86,14 +78,9 @@ module shn_mesi_tu_fwd #(
   // writeback buffers
   input wire [WB_DEPTH-1:0] wb_valid;
   input wire [WB_DEPTH*TU_LADDR_W-1:0] wb_laddr;
-  input wire [WB_DEPTH*TU_WORDS-1:0] wb_mask;
   input wire [WB_DEPTH*TU_LINE_W-1:0] wb_data;
-  output wire [WB_DEPTH-1:0] fe_wb_claim;
-  output wire fe_wb_want;
-  output reg fe_wb_fill;
-  output wire [WBI_W-1:0] fe_wb_fill_idx;
-  output reg [TU_WORDS-1:0] fe_wb_fill_mask;
-  output wire [TU_LINE_W-1:0] fe_wb_fill_data;
+  input wire [WB_DEPTH*TU_GRANULES-1:0] wb_poison;
+  output wire [WB_DEPTH-1:0] fe_wb_given;
 
   // L1 snoops
   output reg l1_snp_valid;
@@ -103,6 +90,7 @@ module shn_mesi_tu_fwd #(
   input wire l1_sna_valid;
   input wire l1_sna_had;
   input wire [TU_LINE_W-1:0] l1_sna_data;
+  input wire [TU_GRANULES-1:0] l1_sna_poison;
 
   // answers to the home
   output wire fe_rsp_valid;
@@ -147,17 +135,19 @@ module shn_mesi_tu_fwd #(
   wire [MSG_TRK_W-1:0] fwd_trk = fe_flit_q[FWD_TRK_LSB+:MSG_TRK_W];
 
   wire fwd_is_inv = (fwd_op == FWD_INV);
-  wire fwd_take = (fwd_op == FWD_REQO) || (fwd_op == FWD_REQODATA) || (fwd_op == FWD_RVKO);
-  wire [TU_WORDS-1:0] fwd_rest = ALL_WORDS & ~fwd_mask;
+  wire fwd_moves = (fwd_op == FWD_REQO) || (fwd_op == FWD_REQODATA) || (fwd_op == FWD_RVKO) || (fwd_op == FWD_REQS);
 
-  // a malformed forward is answered NotOwner and flagged
+  // The home takes a line-granular owner's words only whole, so a forward
+  // that moves part of the line is malformed. It is answered NotOwner and
+  // flagged like any other malformed forward.
+  wire fwd_partial = fwd_moves && (fwd_mask != ALL_WORDS);
   wire fwd_bad = (fwd_op > FWD_INV) || (fwd_dst != CLIENT) || (fwd_laddr_full != tu_laddr_ext(
       fwd_laddr
   )) || (fwd_slice != shn_home_slice(
       fwd_laddr_full
   )) || (fwd_mask == {TU_WORDS{1'b0}}) || (fwd_wmask != tu_wmask_ext(
       fwd_mask
-  ));
+  )) || fwd_partial;
 
   assign fe_line_valid = (fe_state_q != FE_IDLE);
   assign fe_line       = fwd_laddr;
@@ -171,8 +161,8 @@ module shn_mesi_tu_fwd #(
   reg [LINES_IN_FLIGHT-1:0] hit_slot_shared;
   reg [WB_DEPTH-1:0] hit_wb;
   reg [SLOT_W-1:0] hit_slot_idx;
-  reg [TU_WORDS-1:0] hit_wb_mask;
   reg [TU_LINE_W-1:0] hit_wb_data;
+  reg [TU_GRANULES-1:0] hit_wb_poison;
   integer s;
   integer w;
 
@@ -193,153 +183,96 @@ module shn_mesi_tu_fwd #(
 
   always @(*) begin
     hit_wb = {WB_DEPTH{1'b0}};
-    hit_wb_mask = {TU_WORDS{1'b0}};
     hit_wb_data = {TU_LINE_W{1'b0}};
+    hit_wb_poison = {TU_GRANULES{1'b0}};
     for (w = 0; w < WB_DEPTH; w = w + 1) begin
       if (wb_valid[w] && (wb_laddr[w*TU_LADDR_W+:TU_LADDR_W] == fwd_laddr)) begin
-        hit_wb[w]   = 1'b1;
-        hit_wb_mask = wb_mask[w*TU_WORDS+:TU_WORDS];
+        hit_wb[w] = 1'b1;
         hit_wb_data = wb_data[w*TU_LINE_W+:TU_LINE_W];
+        hit_wb_poison = wb_poison[w*TU_GRANULES+:TU_GRANULES];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Writeback buffer claim
+  // Classification
   // ---------------------------------------------------------------------------
-  // A TAKE that leaves owned words behind claims a free writeback buffer
-  // before the snoop, so the remainder always has a place to go.
-
-  reg                 resv_q;
-  reg     [WBI_W-1:0] resv_idx_q;
-  reg                 wb_free_any;
-  reg     [WBI_W-1:0] wb_free_idx;
-  integer             f;
-
-  always @(*) begin
-    wb_free_any = 1'b0;
-    wb_free_idx = {WBI_W{1'b0}};
-    for (f = WB_DEPTH - 1; f >= 0; f = f - 1) begin
-      if (!wb_valid[f]) begin
-        wb_free_any = 1'b1;
-        wb_free_idx = f[WBI_W-1:0];
-      end
-    end
-  end
 
   wire class_go = (fe_state_q == FE_CLASS);
   wire class_hold = class_go && !fwd_bad && !fwd_is_inv && (hit_slot_own != {LINES_IN_FLIGHT{1'b0}});
   wire class_wb = class_go && !fwd_bad && !fwd_is_inv && !class_hold && (hit_wb != {WB_DEPTH{1'b0}});
   wire class_l1 = class_go && !fwd_bad && !class_hold && !class_wb;
-  wire class_need_wb = class_l1 && fwd_take && (fwd_rest != {TU_WORDS{1'b0}});
-  wire class_stall = class_need_wb && !wb_free_any;
-  wire class_claim = class_need_wb && wb_free_any;
-  wire class_park = class_hold || class_stall;
 
-  genvar gw;
-  generate
-    for (gw = 0; gw < WB_DEPTH; gw = gw + 1) begin : g_claim
-      assign fe_wb_claim[gw] = (resv_q && (resv_idx_q == gw)) || (class_claim && (wb_free_idx == gw));
-    end
-  endgenerate
-
-  assign fe_wb_fill_idx  = resv_idx_q;
-  assign fe_wb_fill_data = l1_sna_data;
+  // The writeback copy loses the line when a forward that moves ownership is
+  // answered from it, so a refused PutM must not return the line to the L1.
+  assign fe_wb_given = (class_wb && fwd_moves) ? hit_wb : {WB_DEPTH{1'b0}};
 
   // ---------------------------------------------------------------------------
   // Held forwards
   // ---------------------------------------------------------------------------
   // A forward for a line whose ReqO+data is outstanding waits here for the
-  // response and keeps its FWD credit, as that response never waits for a
-  // forward. A TAKE that found no free writeback buffer waits here for one.
-  // It returns its credit when parked, because the buffers are freed by RspWB
-  // and a ReqWB at the home can wait for the very forwards that cross it.
-  // Keeping those credits let waiting TAKEs take every credit and deadlock
-  // the link. Up to HOLD_DEPTH waiting TAKEs are kept without a credit, and
-  // any beyond that keep theirs, so the store never overflows.
+  // response. It keeps its FWD credit, because that response never waits for
+  // a forward, so the store needs no more entries than there are credits.
 
   reg     [  HB_N-1:0] hb_valid_q;
   reg     [  HB_N-1:0] hb_ready_q;
-  reg     [  HB_N-1:0] hb_wb_q;
-  reg     [  HB_N-1:0] hb_freed_q;
-  reg     [SLOT_W-1:0] hb_slot_q      [0:HB_N-1];
-  reg     [ FWD_W-1:0] hb_flit_q      [0:HB_N-1];
-  reg                  eng_freed_q;
+  reg     [SLOT_W-1:0] hb_slot_q    [0:HB_N-1];
+  reg     [ FWD_W-1:0] hb_flit_q    [0:HB_N-1];
 
   reg     [  HB_W-1:0] hb_free_idx;
   reg                  hb_ready_any;
   reg     [  HB_W-1:0] hb_ready_idx;
   reg     [ OCC_W-1:0] hb_count;
-  reg     [ OCC_W-1:0] hb_freed_count;
   integer              h;
 
   always @(*) begin
-    hb_free_idx    = {HB_W{1'b0}};
-    hb_ready_any   = 1'b0;
-    hb_ready_idx   = {HB_W{1'b0}};
-    hb_count       = {OCC_W{1'b0}};
-    hb_freed_count = {OCC_W{1'b0}};
+    hb_free_idx  = {HB_W{1'b0}};
+    hb_ready_any = 1'b0;
+    hb_ready_idx = {HB_W{1'b0}};
+    hb_count     = {OCC_W{1'b0}};
     for (h = HB_N - 1; h >= 0; h = h - 1) begin
       if (!hb_valid_q[h]) begin
         hb_free_idx = h[HB_W-1:0];
       end
-      if (hb_valid_q[h] && (hb_ready_q[h] || (hb_wb_q[h] && wb_free_any))) begin
+      if (hb_valid_q[h] && hb_ready_q[h]) begin
         hb_ready_any = 1'b1;
         hb_ready_idx = h[HB_W-1:0];
       end
-      hb_count = hb_count + {{(OCC_W - 1) {1'b0}}, hb_valid_q[h] && !hb_freed_q[h]};
-      hb_freed_count = hb_freed_count + {{(OCC_W - 1) {1'b0}}, hb_valid_q[h] && hb_freed_q[h]};
+      hb_count = hb_count + {{(OCC_W - 1) {1'b0}}, hb_valid_q[h]};
     end
   end
 
   wire idle_take_hold = (fe_state_q == FE_IDLE) && hb_ready_any;
   wire idle_take_fwd = (fe_state_q == FE_IDLE) && !hb_ready_any && fe_fwd_valid;
 
-  // credit of a TAKE returned as it parks
-  wire park_free = class_stall && !eng_freed_q && (hb_freed_count < HOLD_MAX);
-
   assign fe_fwd_pop   = idle_take_fwd;
-  assign fe_wb_want   = class_stall || ((hb_valid_q & hb_wb_q) != {HB_N{1'b0}});
-  assign fe_occupancy = hb_count + {{(OCC_W - 1) {1'b0}}, fe_line_valid && !eng_freed_q};
+  assign fe_occupancy = hb_count + {{(OCC_W - 1) {1'b0}}, fe_line_valid};
 
   integer r;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_valid_q  <= {HB_N{1'b0}};
-      hb_ready_q  <= {HB_N{1'b0}};
-      hb_wb_q     <= {HB_N{1'b0}};
-      hb_freed_q  <= {HB_N{1'b0}};
-      eng_freed_q <= 1'b0;
+      hb_valid_q <= {HB_N{1'b0}};
+      hb_ready_q <= {HB_N{1'b0}};
     end else begin
-      // a TAKE waiting on a line that just got its writeback buffer is
-      // answered from that copy
       for (r = 0; r < HB_N; r = r + 1) begin
-        if (hb_valid_q[r] && !hb_wb_q[r] && slot_release[hb_slot_q[r]]) begin
-          hb_ready_q[r] <= 1'b1;
-        end
-        if (hb_valid_q[r] && hb_wb_q[r] && fe_wb_fill && (hb_flit_q[r][FWD_LADDR_LSB+:TU_LADDR_W] == fwd_laddr)) begin
+        if (hb_valid_q[r] && slot_release[hb_slot_q[r]]) begin
           hb_ready_q[r] <= 1'b1;
         end
       end
       if (idle_take_hold) begin
         hb_valid_q[hb_ready_idx] <= 1'b0;
         hb_ready_q[hb_ready_idx] <= 1'b0;
-        eng_freed_q              <= hb_freed_q[hb_ready_idx];
-      end else if (idle_take_fwd) begin
-        eng_freed_q <= 1'b0;
       end
       // the slot can complete in the cycle the forward is parked
-      if (class_park) begin
+      if (class_hold) begin
         hb_valid_q[hb_free_idx] <= 1'b1;
-        hb_ready_q[hb_free_idx] <= class_hold && slot_release[hit_slot_idx];
-        hb_wb_q[hb_free_idx]    <= class_stall;
-        hb_freed_q[hb_free_idx] <= eng_freed_q || park_free;
+        hb_ready_q[hb_free_idx] <= slot_release[hit_slot_idx];
       end
     end
   end
 
   always @(posedge clk) begin
-    if (class_park) begin
+    if (class_hold) begin
       hb_slot_q[hb_free_idx] <= hit_slot_idx;
       hb_flit_q[hb_free_idx] <= fe_flit_q;
     end
@@ -349,14 +282,15 @@ module shn_mesi_tu_fwd #(
   // Engine
   // ---------------------------------------------------------------------------
 
-  reg                  ans_rsp_q;
-  reg  [ RSP_OP_W-1:0] ans_op_q;
-  reg                  ans_keeps_q;
-  reg  [TU_CHUNKS-1:0] ans_chunks_q;
-  reg  [ TU_WORDS-1:0] ans_mask_q;
-  reg  [TU_LINE_W-1:0] ans_data_q;
+  reg                    ans_rsp_q;
+  reg  [   RSP_OP_W-1:0] ans_op_q;
+  reg                    ans_keeps_q;
+  reg  [  TU_CHUNKS-1:0] ans_chunks_q;
+  reg  [   TU_WORDS-1:0] ans_mask_q;
+  reg  [  TU_LINE_W-1:0] ans_data_q;
+  reg  [TU_GRANULES-1:0] ans_poison_q;
 
-  wire [TU_CHUNKS-1:0] fwd_chunks;
+  wire [  TU_CHUNKS-1:0] fwd_chunks;
   genvar gc;
   generate
     for (gc = 0; gc < TU_CHUNKS; gc = gc + 1) begin : g_chunks
@@ -373,15 +307,11 @@ module shn_mesi_tu_fwd #(
   assign fe_rsp_valid = answer_go && ans_rsp_q;
   assign fe_dat_valid = answer_go && !ans_rsp_q;
 
-  wire snoop_take = (l1_snp_op == MTU_SNP_TAKE);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_state_q   <= FE_IDLE;
       l1_snp_valid <= 1'b0;
       l1_snp_op    <= MTU_SNP_INV;
-      resv_q       <= 1'b0;
-      resv_idx_q   <= {WBI_W{1'b0}};
       ans_rsp_q    <= 1'b0;
       ans_op_q     <= RSP_NOTOWNER;
       ans_keeps_q  <= 1'b0;
@@ -403,22 +333,18 @@ module shn_mesi_tu_fwd #(
             ans_rsp_q  <= 1'b1;
             ans_op_q   <= RSP_NOTOWNER;
             fe_state_q <= FE_ANSWER;
-          end else if (class_park) begin
+          end else if (class_hold) begin
             fe_state_q <= FE_IDLE;
           end else if (class_wb) begin
             // answered from the copy kept for an unacknowledged ReqWB
-            ans_rsp_q <= ((fwd_mask & hit_wb_mask) == {TU_WORDS{1'b0}}) || (fwd_op == FWD_REQO);
-            ans_op_q <= ((fwd_mask & hit_wb_mask) == {TU_WORDS{1'b0}}) ? RSP_NOTOWNER : RSP_FWDACK;
+            ans_rsp_q  <= (fwd_op == FWD_REQO);
+            ans_op_q   <= RSP_FWDACK;
             fe_state_q <= FE_ANSWER;
           end else begin
             l1_snp_valid <= 1'b1;
             l1_snp_op <= fwd_is_inv ? MTU_SNP_INV :
                          (fwd_op == FWD_REQV) ? MTU_SNP_READ :
                          (fwd_op == FWD_REQS) ? MTU_SNP_DOWN : MTU_SNP_TAKE;
-            if (class_claim) begin
-              resv_q     <= 1'b1;
-              resv_idx_q <= wb_free_idx;
-            end
             fe_state_q <= FE_SNOOP;
           end
         end
@@ -432,7 +358,6 @@ module shn_mesi_tu_fwd #(
 
         FE_WAIT: begin
           if (l1_sna_valid) begin
-            resv_q     <= 1'b0;
             fe_state_q <= FE_ANSWER;
             if (fwd_is_inv) begin
               ans_rsp_q <= 1'b1;
@@ -469,9 +394,11 @@ module shn_mesi_tu_fwd #(
       fe_flit_q <= fe_fwd_flit;
     end
     if (class_wb) begin
-      ans_data_q <= hit_wb_data;
+      ans_data_q   <= hit_wb_data;
+      ans_poison_q <= hit_wb_poison;
     end else if ((fe_state_q == FE_WAIT) && l1_sna_valid) begin
-      ans_data_q <= l1_sna_data;
+      ans_data_q   <= l1_sna_data;
+      ans_poison_q <= l1_sna_poison;
     end
   end
 
@@ -484,9 +411,7 @@ module shn_mesi_tu_fwd #(
     if (class_l1 && fwd_is_inv) begin
       fe_noinst = hit_slot_shared;
     end
-    fe_proto        = class_go && fwd_bad;
-    fe_wb_fill      = (fe_state_q == FE_WAIT) && l1_sna_valid && resv_q && l1_sna_had && snoop_take;
-    fe_wb_fill_mask = fwd_rest;
+    fe_proto = class_go && fwd_bad;
   end
 
   // ---------------------------------------------------------------------------
@@ -496,8 +421,10 @@ module shn_mesi_tu_fwd #(
   reg [TU_CHUNK_IDX_W-1:0] dat_chunk;
   reg [MSG_CWORDS-1:0] dat_wval;
   reg [MSG_CBYTES-1:0] dat_be;
+  reg [MSG_CGRAN-1:0] dat_poison;
   integer c;
   integer b;
+  integer g;
 
   always @(*) begin
     dat_pick  = {TU_CHUNKS{1'b0}};
@@ -513,6 +440,9 @@ module shn_mesi_tu_fwd #(
     for (b = 0; b < MSG_CBYTES; b = b + 1) begin
       dat_be[b] = dat_wval[b/4];
     end
+    for (g = 0; g < MSG_CGRAN; g = g + 1) begin
+      dat_poison[g] = ans_poison_q[dat_chunk*MSG_CGRAN+g] && (dat_wval[2*g] || dat_wval[2*g+1]);
+    end
 
     fe_dat_flit = {DAT_W{1'b0}};
     fe_dat_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_FWDDATA;
@@ -523,6 +453,7 @@ module shn_mesi_tu_fwd #(
     fe_dat_flit[DAT_WVAL_LSB+:MSG_CWORDS] = dat_wval;
     fe_dat_flit[DAT_BE_LSB+:MSG_CBYTES] = dat_be;
     fe_dat_flit[DAT_LAST_LSB] = dat_last;
+    fe_dat_flit[DAT_POISON_LSB+:MSG_CGRAN] = dat_poison;
     fe_dat_flit[DAT_KEEPS_LSB] = ans_keeps_q;
     fe_dat_flit[DAT_DATA_LSB+:MSG_CDATA_W] = ans_data_q[dat_chunk*MSG_CDATA_W+:MSG_CDATA_W];
 

@@ -22,7 +22,6 @@ module shn_mesi_tu_req #(
     gen_own,
     gen_laddr,
     wbq_head,
-    wb_mask,
     wb_laddr,
     send_gen,
     send_wb,
@@ -58,7 +57,6 @@ module shn_mesi_tu_req #(
   input wire gen_own;
   input wire [TU_LADDR_W-1:0] gen_laddr;
   output wire [WBI_W-1:0] wbq_head;
-  input wire [TU_WORDS-1:0] wb_mask;
   input wire [TU_LADDR_W-1:0] wb_laddr;
 
   output wire send_gen;
@@ -131,8 +129,8 @@ module shn_mesi_tu_req #(
     req_flit[REQ_SRC_LSB+:MSG_CLIENT_W] = CLIENT;
     if (send_wb) begin
       req_flit[REQ_OP_LSB+:REQ_OP_W] = REQ_WB;
-      req_flit[REQ_GRAN_LSB] = (wb_mask == ALL_WORDS) ? GRAN_LINE : GRAN_WORD;
-      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(wb_mask);
+      req_flit[REQ_GRAN_LSB] = GRAN_LINE;
+      req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(ALL_WORDS);
       req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(wb_laddr);
       req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WBI_W) {1'b0}}, wbq_head};
     end else begin

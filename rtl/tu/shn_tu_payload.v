@@ -19,6 +19,7 @@ module shn_tu_payload #(
     pl_mask,
     pl_line,
     pl_line_be,
+    pl_poison,
     pl_valid,
     pl_send,
     pl_flit
@@ -49,6 +50,7 @@ module shn_tu_payload #(
   input wire [TU_WORDS-1:0] pl_mask;
   input wire [TU_LINE_W-1:0] pl_line;
   input wire [LINE_BYTES-1:0] pl_line_be;
+  input wire [TU_GRANULES-1:0] pl_poison;
 
   // DAT flit
   output wire pl_valid;
@@ -139,12 +141,17 @@ module shn_tu_payload #(
 
   reg [MSG_CWORDS-1:0] pl_wval;
   reg [MSG_CBYTES-1:0] pl_be;
+  reg [MSG_CGRAN-1:0] pl_pois;
   integer e;
+  integer g;
 
   always @(*) begin
     pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
     for (e = 0; e < MSG_CBYTES; e = e + 1) begin
       pl_be[e] = pl_wval[e/4] && pl_line_be[pl_chunk*MSG_CBYTES+e];
+    end
+    for (g = 0; g < MSG_CGRAN; g = g + 1) begin
+      pl_pois[g] = pl_poison[pl_chunk*MSG_CGRAN+g] && (pl_wval[2*g] || pl_wval[2*g+1]);
     end
     pl_flit = {DAT_W{1'b0}};
     pl_flit[DAT_OP_LSB+:DAT_OP_W] = DAT_PAYLOAD;
@@ -156,6 +163,7 @@ module shn_tu_payload #(
     pl_flit[DAT_WVAL_LSB+:MSG_CWORDS] = pl_wval;
     pl_flit[DAT_BE_LSB+:MSG_CBYTES] = pl_be;
     pl_flit[DAT_LAST_LSB] = pl_last;
+    pl_flit[DAT_POISON_LSB+:MSG_CGRAN] = pl_pois;
     pl_flit[DAT_DATA_LSB+:MSG_CDATA_W] = pl_line[pl_chunk*MSG_CDATA_W+:MSG_CDATA_W];
   end
 

@@ -17,7 +17,6 @@ module tb_mesi_tu #(
   localparam FWD_DEPTH = 4;
   localparam RSP_DEPTH = 4;
   localparam DAT_DEPTH = 8;
-  localparam HOLD_DEPTH = 16;
 
 `include "shn_msg.vh"
 `include "shn_home.vh"
@@ -26,6 +25,7 @@ module tb_mesi_tu #(
   localparam NL = 8;
   localparam W = TU_WORDS;
   localparam C = TU_CHUNKS;
+  localparam G = TU_GRANULES;
   localparam HOME_GEN = 4;
   localparam HOME_WB = 2;
   localparam HOME_RSP = 4;
@@ -46,13 +46,14 @@ module tb_mesi_tu #(
   logic [TU_LADDR_W-1:0] l1_req_laddr;
   logic [L1_ID_W-1:0] l1_req_id;
   logic [TU_LINE_W-1:0] l1_req_data;
+  logic [G-1:0] l1_req_poison;
   logic l1_rsp_valid;
   logic [L1_ID_W-1:0] l1_rsp_id;
   logic [1:0] l1_rsp_op;
   logic [TU_LINE_W-1:0] l1_rsp_data;
   logic l1_rsp_install;
   logic l1_rsp_err;
-  logic l1_rsp_poison;
+  logic [G-1:0] l1_rsp_poison;
   logic l1_snp_valid;
   logic l1_snp_ready;
   logic [1:0] l1_snp_op;
@@ -60,6 +61,7 @@ module tb_mesi_tu #(
   logic l1_sna_valid;
   logic l1_sna_had;
   logic [TU_LINE_W-1:0] l1_sna_data;
+  logic [G-1:0] l1_sna_poison;
   logic mtu_proto_err;
   logic lnk_rdy_o;
   logic lnk_rdy_i;
@@ -93,8 +95,7 @@ module tb_mesi_tu #(
       .L1_ID_W        (L1_ID_W),
       .FWD_DEPTH      (FWD_DEPTH),
       .RSP_DEPTH      (RSP_DEPTH),
-      .DAT_DEPTH      (DAT_DEPTH),
-      .HOLD_DEPTH     (HOLD_DEPTH)
+      .DAT_DEPTH      (DAT_DEPTH)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -104,6 +105,7 @@ module tb_mesi_tu #(
       .l1_req_laddr   (l1_req_laddr),
       .l1_req_id      (l1_req_id),
       .l1_req_data    (l1_req_data),
+      .l1_req_poison  (l1_req_poison),
       .l1_rsp_valid   (l1_rsp_valid),
       .l1_rsp_id      (l1_rsp_id),
       .l1_rsp_op      (l1_rsp_op),
@@ -118,6 +120,7 @@ module tb_mesi_tu #(
       .l1_sna_valid   (l1_sna_valid),
       .l1_sna_had     (l1_sna_had),
       .l1_sna_data    (l1_sna_data),
+      .l1_sna_poison  (l1_sna_poison),
       .mtu_proto_err  (mtu_proto_err),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
@@ -157,23 +160,28 @@ module tb_mesi_tu #(
   // named events and races, each must be seen at least once
   localparam EV_INV_REQS = 0;
   localparam EV_INV_UPG = 1;
-  localparam EV_RVKO_PART = 2;
+  localparam EV_PARTIAL = 2;
   localparam EV_FWD_WB = 3;
   localparam EV_FWD_EARLY = 4;
   localparam EV_NOTOWNER = 5;
   localparam EV_RSPERR = 6;
-  localparam EV_TAKE_WB = 7;
-  localparam EV_STALE_PUTM = 8;
-  localparam EV_DOWNGRADE = 9;
-  localparam EV_TAKE_PARK = 10;
-  localparam EV_HOLD_RACE = 11;
-  localparam EV_N = 12;
+  localparam EV_STALE_PUTM = 7;
+  localparam EV_DOWNGRADE = 8;
+  localparam EV_HOLD_RACE = 9;
+  localparam EV_POIS_FILL = 10;
+  localparam EV_POIS_PUT = 11;
+  localparam EV_POIS_FWD = 12;
+  localparam EV_POIS_COPY = 13;
+  localparam EV_WB_BACK = 14;
+  localparam EV_WB_GIVEN = 15;
+  localparam EV_N = 16;
   int events[EV_N];
-  string ev_name[EV_N] = '{"Inv during ReqS", "Inv during upgrade", "partial RvkO on M line",
+  string ev_name[EV_N] = '{"Inv during ReqS", "Inv during upgrade", "partial take refused",
                            "forward crossing writeback", "forward before RspO", "RvkO not owned",
-                           "RspErr", "TAKE with ReqWB remainder", "snoop with PutM waiting",
-                           "forwarded ReqS downgrade", "TAKE parked for a buffer",
-                           "response as forward parks"};
+                           "RspErr", "snoop with PutM waiting", "forwarded ReqS downgrade",
+                           "response as forward parks", "poisoned fill", "poisoned PutM",
+                           "poisoned snoop answer", "poisoned writeback copy answer",
+                           "refused PutM returned", "refused PutM after a take"};
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
     line_addr = TU_LADDR_W'(64'h2400 + i * 64'h1_0137);
@@ -199,6 +207,11 @@ module tb_mesi_tu #(
   logic [W-1:0] own[NL];
   bit sharer[NL];
 
+  // poison per granule, kept beside truth and mem
+  logic [G-1:0] truth_pois[NL];
+  logic [G-1:0] mem_pois[NL];
+  int poison_pct = 10;
+
   // home line state
   localparam H_IDLE = 0;
   localparam H_INV = 1;
@@ -215,7 +228,6 @@ module tb_mesi_tu #(
   bit pstarted[NL];
   bit pcrossed[NL];
   bit l1_took[NL];
-  logic [W-1:0] take_rest[NL];
   bit allow_noinst[NL];
   logic [2:0] pop[NL];
   logic [7:0] ptxn[NL];
@@ -229,14 +241,17 @@ module tb_mesi_tu #(
   bit fcross[NL];
   logic [W-1:0] fgot[NL];
   logic [31:0] fdata[NL][W];
+  logic [G-1:0] fpois[NL];
   bit fkeeps[NL];
 
   // payload in flight per line
   logic [W-1:0] paygot[NL];
   logic [31:0] paydata[NL][W];
+  logic [G-1:0] paypois[NL];
 
   // expectations on the L1 side
   logic [31:0] exp_rsp[NL][W];
+  logic [G-1:0] exp_pois[NL];
   bit exp_noinst[NL];
   bit l1_got_rsp[NL];
 
@@ -283,7 +298,9 @@ module tb_mesi_tu #(
   bit l1_force_over = 0;
   bit expect_proto = 0;
   bit force_wb_err = 0;
+  bit wb_err_after_cross = 0;
   int wb_err_seen = 0;
+  int snoops_seen = 0;
   bit put_over[NL];
   logic [L1_ID_W-1:0] put_id[NL];
 
@@ -326,6 +343,7 @@ module tb_mesi_tu #(
     d[DAT_WVAL_LSB+:8] = 8'hFF;
     d[DAT_BE_LSB+:32] = 32'hFFFF_FFFF;
     d[DAT_LAST_LSB] = last;
+    d[DAT_POISON_LSB+:4] = mem_pois[i][chunk*4+:4];
     for (int k = 0; k < 8; k++) d[DAT_DATA_LSB+32*k+:32] = mem[i][chunk*8+k];
     return d;
   endfunction
@@ -338,6 +356,10 @@ module tb_mesi_tu #(
     end
     for (int k = 0; k < W; k++) if (m[k]) return W'(1) << k;
     return m;
+  endfunction
+
+  function automatic logic [G-1:0] gran_of(input logic [W-1:0] m);
+    for (int g = 0; g < G; g++) gran_of[g] = m[2*g] || m[2*g+1];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -371,6 +393,7 @@ module tb_mesi_tu #(
   localparam ST_M = 2;
   int st[NL];
   logic [31:0] l1d[NL][W];
+  logic [G-1:0] l1p[NL];
   int lpend[NL];
   logic [L1_ID_W-1:0] lid[NL];
   logic [3:0] lseq[NL];
@@ -382,6 +405,7 @@ module tb_mesi_tu #(
   int snp_line;
   bit snp_had;
   logic [TU_LINE_W-1:0] snp_data;
+  logic [G-1:0] snp_pois;
 
   function automatic logic [TU_LINE_W-1:0] l1_line(input int i);
     logic [TU_LINE_W-1:0] v;
@@ -398,6 +422,7 @@ module tb_mesi_tu #(
   task automatic reset_models();
     for (int i = 0; i < NL; i++) begin
       for (int k = 0; k < W; k++) truth[i][k] = mem[i][k];
+      truth_pois[i] = mem_pois[i];
       own[i] = '0;
       sharer[i] = 0;
       hs[i] = H_IDLE;
@@ -441,12 +466,16 @@ module tb_mesi_tu #(
   // ---------------------------------------------------------------------------
 
   task automatic phantom_write(input int i, input logic [W-1:0] mask);
+    logic [G-1:0] touched;
     if (st[i] != ST_I) fail($sformatf("line %0d: another client writes while the L1 holds state %0d", i, st[i]));
     for (int k = 0; k < W; k++)
     if (mask[k]) begin
       mem[i][k] = $urandom;
       truth[i][k] = mem[i][k];
     end
+    touched = gran_of(mask);
+    for (int g = 0; g < G; g++) if (touched[g]) mem_pois[i][g] = ($urandom_range(99) < poison_pct);
+    truth_pois[i] = mem_pois[i];
   endtask
 
   task automatic send_line(input int i, input logic [2:0] op, input logic [7:0] txn, input bit hold,
@@ -460,6 +489,7 @@ module tb_mesi_tu #(
       else dat_q.push_back(h.flit);
     end
     for (int k = 0; k < W; k++) exp_rsp[i][k] = mem[i][k];
+    exp_pois[i] = mem_pois[i];
   endtask
 
   task automatic start_fwd(input int i, input logic [2:0] op, input logic [W-1:0] mask, input bit early,
@@ -469,9 +499,9 @@ module tb_mesi_tu #(
     fearly[i] = early;
     fexpect_no[i] = expect_no;
     fgot[i] = '0;
+    fpois[i] = '0;
     hs[i] = H_FWD;
     fwd_q.push_back(mk_fwd(op, i, mask, 6'(i)));
-    if (op == FWD_RVKO && mask != ALL && own[i] == ALL) events[EV_RVKO_PART]++;
     if (op == FWD_REQS) events[EV_DOWNGRADE] += (st[i] == ST_M);
     if (lreq_v && lreq_line == i && lreq_op == MTU_OP_PUTM && st[i] == ST_M) events[EV_STALE_PUTM]++;
   endtask
@@ -523,33 +553,27 @@ module tb_mesi_tu #(
           send_line(i, DAT_RSPODATA, ptxn[i], 1, now + (force_fwd_early ? 30 : $urandom_range(12)));
           events[EV_FWD_EARLY]++;
           l1_got_rsp[i] = 0;
-          start_fwd(i, op, (op == FWD_REQS) ? ALL : rand_subset(ALL, 0), 1, 0);
+          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(ALL, 0) : ALL, 1, 0);
         end else begin
           send_line(i, DAT_RSPODATA, ptxn[i], 0, 0);
         end
         pv[i] = 0;
       end
       REQ_WB: begin
-        if (force_wb_err) begin
+        if (force_wb_err && (!wb_err_after_cross || pcrossed[i])) begin
           rsp_q.push_back(mk_rsp(RSP_ERR, i, ptxn[i], 6'd0, ERR_TAG_PAR));
           events[EV_RSPERR]++;
           pv[i] = 0;
           return;
         end
-        // a writeback after a TAKE names exactly the words still owned, and
-        // no writeback leaves an owned word behind
-        if (!pcrossed[i]) begin
-          if ((own[i] & ~pmask[i]) != 0) fail($sformatf("line %0d: ReqWB leaves owned words", i));
-          if (lpend[i] != MTU_OP_PUTM + 1 && pmask[i] != take_rest[i])
-            fail($sformatf("line %0d: remainder ReqWB mask %h, expected %h", i, pmask[i], take_rest[i]));
-        end
+        if (pmask[i] != ALL) fail($sformatf("line %0d: ReqWB mask %h is not the whole line", i, pmask[i]));
         if ((own[i] & pmask[i]) != 0 && cross_line == i && cross_ops.size() > 0) begin
           logic [2:0] op;
           pcrossed[i] = 1;
           op = cross_ops.pop_front();
           events[EV_FWD_WB]++;
           pstarted[i] = 0;
-          start_fwd(i, op, (op == FWD_REQS) ? own[i] : rand_subset(own[i] & pmask[i], 1'(cross_ops.size() > 0)), 0, 0);
+          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i] & pmask[i], 0) : own[i] & pmask[i], 0, 0);
           fcross[i] = 1;
           return;
         end
@@ -559,12 +583,13 @@ module tb_mesi_tu #(
           op = force_wb_cross ? force_fwd_op : 3'($urandom_range(4));
           events[EV_FWD_WB]++;
           pstarted[i] = 0;
-          start_fwd(i, op, (op == FWD_REQS) ? own[i] : rand_subset(own[i] & pmask[i], 0), 0, 0);
+          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i] & pmask[i], 0) : own[i] & pmask[i], 0, 0);
           fcross[i] = 1;
           return;
         end
         hs[i] = H_PAY;
         paygot[i] = '0;
+        paypois[i] = '0;
         rsp_q.push_back(mk_rsp(RSP_PULL, i, ptxn[i], 6'(16 + i), ERR_NONE));
       end
       default: fail($sformatf("line %0d: unexpected request op %0d", i, pop[i]));
@@ -587,6 +612,13 @@ module tb_mesi_tu #(
           fail($sformatf("line %0d word %0d: forward data %h, expected %h", i, k, fdata[i][k], truth[i][k]));
         mem[i][k] = fdata[i][k];
       end
+      if (!ack) begin
+        logic [G-1:0] named = gran_of(fmask[i]);
+        if ((fpois[i] & named) != (truth_pois[i] & named))
+          fail($sformatf("line %0d: forward poison %h, expected %h", i, fpois[i] & named, truth_pois[i] & named));
+        mem_pois[i] = (mem_pois[i] & ~named) | (fpois[i] & named);
+        if ((fpois[i] & named) != 0) events[fcross[i] ? EV_POIS_COPY : EV_POIS_FWD]++;
+      end
       case (fop[i])
         FWD_REQV: ;
         FWD_REQS: begin
@@ -599,10 +631,7 @@ module tb_mesi_tu #(
         end
         default: own[i] &= ~fmask[i];
       endcase
-      if (l1_took[i]) begin
-        take_rest[i] = own[i];
-        if (fmask[i] != ALL) events[EV_TAKE_WB]++;
-      end
+      if (l1_took[i] && own[i] != 0) fail($sformatf("line %0d: words %h still owned after a take", i, own[i]));
       l1_took[i] = 0;
     end
     fearly[i] = 0;
@@ -617,7 +646,7 @@ module tb_mesi_tu #(
     if (hs[i] != H_IDLE || pv[i]) return;
     if (own[i] != 0) begin
       op = 3'($urandom_range(4));
-      start_fwd(i, op, (op == FWD_REQS) ? own[i] : rand_subset(own[i], 1'($urandom_range(1))), 0, 0);
+      start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i], 1'($urandom_range(1))) : own[i], 0, 0);
     end else if (sharer[i]) begin
       start_inv(i, A_WRITE);
     end else if (st[i] == ST_I && !(lreq_v && lreq_line == i) && !(snp_busy && snp_line == i)) begin
@@ -675,6 +704,7 @@ module tb_mesi_tu #(
     logic [7:0] wval = d[DAT_WVAL_LSB+:8];
     int i;
     logic [W-1:0] m;
+    logic [G-1:0] carried;
     if (d[DAT_CLIENT_LSB+:5] != 5'(CLIENT_ID)) fail("DAT with wrong client");
     if (c >= C) fail("DAT chunk out of range");
     if (op == DAT_FWDDATA) begin
@@ -703,6 +733,10 @@ module tb_mesi_tu #(
       if (op == DAT_FWDDATA) fdata[i][c*8+k] = d[DAT_DATA_LSB+32*k+:32];
       else paydata[i][c*8+k] = d[DAT_DATA_LSB+32*k+:32];
     end
+    carried = gran_of(W'(wval) << (c * 8));
+    if ((d[DAT_POISON_LSB+:4] & ~carried[c*4+:4]) != 0) fail("poison set on a granule not carried");
+    if (op == DAT_FWDDATA) fpois[i][c*4+:4] = d[DAT_POISON_LSB+:4];
+    else paypois[i][c*4+:4] = d[DAT_POISON_LSB+:4];
     if (op == DAT_FWDDATA) begin
       if (fgot[i][c*8+:8] != 0) fail("chunk sent twice");
       fgot[i][c*8+:8] = wval;
@@ -720,6 +754,12 @@ module tb_mesi_tu #(
           if (paydata[i][k] !== truth[i][k])
             fail($sformatf("line %0d word %0d: writeback %h, expected %h", i, k, paydata[i][k], truth[i][k]));
           mem[i][k] = paydata[i][k];
+        end
+        if (own[i] == ALL) begin
+          if (paypois[i] != truth_pois[i])
+            fail($sformatf("line %0d: writeback poison %h, expected %h", i, paypois[i], truth_pois[i]));
+          mem_pois[i] = paypois[i];
+          if (paypois[i] != 0) events[EV_POIS_PUT]++;
         end
         own[i] &= ~pmask[i];
         rsp_q.push_back(mk_rsp(RSP_RSPWB, i, ptxn[i], 6'd0, ERR_NONE));
@@ -777,11 +817,29 @@ module tb_mesi_tu #(
       if (force_wb_err) begin
         if (lpend[i] != MTU_OP_PUTM + 1 || l1_rsp_op != MTU_RSP_PUT) fail("writeback refusal answered with the wrong op");
         wb_err_seen++;
+        // the line comes back while the home still records the L1 as owner
+        if (l1_rsp_install != (own[i] != 0))
+          fail($sformatf("line %0d: refused PutM install %0d with owned words %h", i, l1_rsp_install, own[i]));
+        if (l1_rsp_install) begin
+          for (int k = 0; k < W; k++)
+          if (l1_rsp_data[32*k+:32] !== truth[i][k]) fail($sformatf("line %0d word %0d: returned line differs", i, k));
+          if (l1_rsp_poison != truth_pois[i]) fail($sformatf("line %0d: returned poison %h, expected %h", i, l1_rsp_poison, truth_pois[i]));
+          st[i] = ST_M;
+          for (int k = 0; k < W; k++) l1d[i][k] = l1_rsp_data[32*k+:32];
+          l1p[i] = l1_rsp_poison;
+          events[EV_WB_BACK]++;
+        end else begin
+          events[EV_WB_GIVEN]++;
+        end
+      end else if (l1_rsp_install) begin
+        fail("install on an error response");
       end
-      if (l1_rsp_install) fail("install on an error response");
       lpend[i] = 0;
       return;
     end
+    if (lpend[i] - 1 != MTU_OP_PUTM && l1_rsp_poison != exp_pois[i])
+      fail($sformatf("line %0d: response poison %h, expected %h", i, l1_rsp_poison, exp_pois[i]));
+    if (l1_rsp_poison != 0) events[EV_POIS_FILL]++;
     case (lpend[i] - 1)
       MTU_OP_GETS: begin
         if (l1_rsp_op != MTU_RSP_S) fail("GetS answered with the wrong op");
@@ -795,6 +853,7 @@ module tb_mesi_tu #(
         if (l1_rsp_install) begin
           st[i] = ST_S;
           for (int k = 0; k < W; k++) l1d[i][k] = l1_rsp_data[32*k+:32];
+          l1p[i] = l1_rsp_poison;
         end
       end
       MTU_OP_GETM, MTU_OP_UPGRADE: begin
@@ -803,11 +862,14 @@ module tb_mesi_tu #(
         if (l1_rsp_data[32*k+:32] !== exp_rsp[i][k]) fail($sformatf("line %0d word %0d: RspO+data differs", i, k));
         st[i] = ST_M;
         for (int k = 0; k < W; k++) l1d[i][k] = l1_rsp_data[32*k+:32];
+        l1p[i] = l1_rsp_poison;
         l1_got_rsp[i] = 1;
       end
-      default: if (l1_rsp_op != MTU_RSP_PUT) fail("PutM answered with the wrong op");
+      default: begin
+        if (l1_rsp_op != MTU_RSP_PUT) fail("PutM answered with the wrong op");
+        if (l1_rsp_poison != 0 || l1_rsp_install) fail("PutM answered with poison or install");
+      end
     endcase
-    if (l1_rsp_poison) fail("unexpected poison");
     lpend[i] = 0;
   endtask
 
@@ -818,9 +880,11 @@ module tb_mesi_tu #(
       return;
     end
     snp_busy = 1;
+    snoops_seen++;
     snp_cnt = $urandom_range(3, 1);
     snp_line = i;
     snp_data = l1_line(i);
+    snp_pois = l1p[i];
     snp_had = 0;
     case (l1_snp_op)
       MTU_SNP_INV: begin
@@ -851,6 +915,7 @@ module tb_mesi_tu #(
     l1_req_laddr <= line_addr(i);
     l1_req_id <= {lseq[i], 4'(i)};
     l1_req_data <= l1_line(i);
+    l1_req_poison <= l1p[i];
   endtask
 
   task automatic l1_write(input int i);
@@ -1042,6 +1107,7 @@ module tb_mesi_tu #(
           l1_sna_valid <= 1'b1;
           l1_sna_had <= snp_had;
           l1_sna_data <= snp_data;
+          l1_sna_poison <= snp_pois;
           snp_busy = 0;
         end
       end
@@ -1077,8 +1143,8 @@ module tb_mesi_tu #(
       if (mtu_proto_err && !expect_proto) fail("protocol error flagged");
 
       // a forward parked for a response waits only while that response is due
-      for (int h = 0; h < FWD_DEPTH + HOLD_DEPTH; h++)
-      if (dut.u_fwd.hb_valid_q[h] && !dut.u_fwd.hb_wb_q[h] && !dut.u_fwd.hb_ready_q[h]) begin
+      for (int h = 0; h < FWD_DEPTH; h++)
+      if (dut.u_fwd.hb_valid_q[h] && !dut.u_fwd.hb_ready_q[h]) begin
         int sl;
         sl = int'(dut.u_fwd.hb_slot_q[h]);
         if (!dut.slot_valid_q[sl] || dut.slot_laddr_q[sl] != dut.u_fwd.hb_flit_q[h][FWD_LADDR_LSB+:TU_LADDR_W])
@@ -1086,7 +1152,6 @@ module tb_mesi_tu #(
       end
 
       // internal corners, counted for coverage only
-      if (dut.u_fwd.class_stall) events[EV_TAKE_PARK]++;
       if (dut.u_fwd.class_hold && dut.slot_done[dut.u_fwd.hit_slot_idx]) events[EV_HOLD_RACE]++;
     end
   end
@@ -1165,13 +1230,24 @@ module tb_mesi_tu #(
   localparam PE_DAT_RANGE = 3;
   localparam PE_FWD_DST = 4;
   localparam PE_FWD_MASK = 5;
-  localparam PE_N = 6;
+  localparam PE_PART_RVKO = 6;
+  localparam PE_PART_REQO = 7;
+  localparam PE_PART_REQODATA = 8;
+  localparam PE_PART_REQS = 9;
+  localparam PE_N = 10;
+  logic [2:0] pe_part_op[4] = '{FWD_RVKO, FWD_REQO, FWD_REQODATA, FWD_REQS};
 
   task automatic proto_case(input int kind);
     logic [FWD_W-1:0] f;
     logic [RSP_W-1:0] r;
     logic [DAT_W-1:0] d;
     int t = 0;
+    int snoops = 0;
+    if (kind >= PE_PART_RVKO) begin
+      l1_do(7, (st[7] == ST_S) ? MTU_OP_UPGRADE : MTU_OP_GETM, 0);
+      settle();
+    end
+    snoops = snoops_seen;
     expect_proto = 1;
     case (kind)
       PE_RSP_IDLE: rsp_q.push_back(mk_rsp(RSP_RSPWB, 1, 8'h81, 6'd0, ERR_NONE));
@@ -1183,10 +1259,12 @@ module tb_mesi_tu #(
       PE_DAT_IDLE: dat_q.push_back(mk_dat(DAT_RSPS, 1, 8'h02, 0, 1));
       PE_DAT_RANGE: dat_q.push_back(mk_dat(DAT_RSPODATA, 1, 8'h7F, 0, 1));
       default: begin
-        f = mk_fwd(FWD_RVKO, 7, W'(3), 6'd7);
+        // a partial take reaches a unit only from a home that does not
+        // treat it as a line-granular owner, so it is malformed
+        f = mk_fwd((kind >= PE_PART_RVKO) ? pe_part_op[kind-PE_PART_RVKO] : FWD_RVKO, 7, W'(3), 6'd7);
         if (kind == PE_FWD_DST) f[FWD_DST_LSB+:5] = 5'(CLIENT_ID + 1);
-        else f[FWD_WMASK_LSB+:32] = 32'd0;
-        fop[7] = FWD_RVKO;
+        else if (kind == PE_FWD_MASK) f[FWD_WMASK_LSB+:32] = 32'd0;
+        fop[7] = f[FWD_OP_LSB+:3];
         fmask[7] = f[FWD_WMASK_LSB+:W];
         fearly[7] = 0;
         fexpect_no[7] = 1;
@@ -1201,6 +1279,11 @@ module tb_mesi_tu #(
     end
     if (!mtu_proto_err) fail($sformatf("malformed message %0d not flagged", kind));
     settle();
+    if (kind >= PE_PART_RVKO) begin
+      if (snoops_seen != snoops) fail($sformatf("partial forward %0d reached the L1", kind));
+      if (st[7] != ST_M) fail($sformatf("line 7 left M on partial forward %0d", kind));
+      events[EV_PARTIAL]++;
+    end
     l1_do(1, (st[1] == ST_S) ? MTU_OP_UPGRADE : (st[1] == ST_M) ? MTU_OP_PUTM : MTU_OP_GETS, 0);
     settle();
     do_reset(5);
@@ -1260,6 +1343,9 @@ module tb_mesi_tu #(
         mem[i][k] = $urandom;
         truth[i][k] = mem[i][k];
       end
+      mem_pois[i] = '0;
+      truth_pois[i] = '0;
+      l1p[i] = '0;
       lseq[i] = 0;
       lrsp_cnt[i] = 0;
       ph_done_cnt[i] = 0;
@@ -1287,21 +1373,20 @@ module tb_mesi_tu #(
     settle();
     if (st[1] != ST_M) fail("line 1 not in M after the upgrade");
 
-    // partial RvkO, ReqO and ReqO+data on an M line: named words answered,
-    // the rest written back
+    // RvkO, ReqO and ReqO+data take the whole M line
     l1_do(2, MTU_OP_GETM, 4);
     settle();
     l1_do(3, MTU_OP_GETM, 0);
     settle();
     l1_force_writes = 0;
-    home_do(3, FWD_RVKO, W'(16'h000F), 0);
+    home_do(3, FWD_RVKO, ALL, 0);
     settle();
-    if (st[3] != ST_I || own[3] != 0) fail("line 3 not released after partial RvkO");
+    if (st[3] != ST_I || own[3] != 0) fail("line 3 not released after RvkO");
     l1_do(3, MTU_OP_GETM, 0);
-    home_do(3, FWD_REQO, W'(16'h0F00), 0);
+    home_do(3, FWD_REQO, ALL, 0);
     settle();
     l1_do(3, MTU_OP_GETM, 0);
-    home_do(3, FWD_REQODATA, W'(16'h8001), 0);
+    home_do(3, FWD_REQODATA, ALL, 0);
     settle();
 
     // forwarded ReqV keeps M, forwarded ReqS downgrades
@@ -1333,10 +1418,10 @@ module tb_mesi_tu #(
       settle();
     end
 
-    // Both writeback buffers wait for RspWB while partial RvkOs for four
-    // other M lines arrive, and the forwards that cross the writebacks come
-    // only after them. The TAKEs wait for a buffer without keeping their
-    // credits, so the crossing forwards still get in.
+    // Both writeback buffers wait for RspWB while RvkOs for four other M
+    // lines arrive, and the forwards that cross the writebacks come only
+    // after them. The TAKEs need no buffer, so they and the crossing
+    // forwards all get through.
     for (int i = 0; i < 6; i++) begin
       if (st[i] != ST_M) l1_do(i, (st[i] == ST_S) ? MTU_OP_UPGRADE : MTU_OP_GETM, 0);
       settle();
@@ -1346,7 +1431,7 @@ module tb_mesi_tu #(
     l1_start(1, MTU_OP_PUTM);
     while (!(pv[0] && pv[1])) @(posedge clk);
     burst_op = FWD_RVKO;
-    burst_mask = W'(16'h0301);
+    burst_mask = ALL;
     burst_lines = 8'b0011_1100;
     cycles(200);
     force_wb_cross = 1;
@@ -1358,22 +1443,22 @@ module tb_mesi_tu #(
     for (int i = 0; i < 6; i++) if (st[i] != ST_I) fail($sformatf("line %0d still held after the TAKE flood", i));
 
     // every order of crossing forwards, RspWB and a new own request of a line
-    wb_order(6, 0, '{FWD_RVKO, FWD_REQV});
     wb_order(6, 0, '{FWD_REQV, FWD_RVKO});
-    wb_order(6, 0, '{FWD_REQO, FWD_REQODATA});
-    wb_order(6, 0, '{FWD_RVKO, FWD_REQS});
+    wb_order(6, 0, '{FWD_REQV, FWD_REQO});
+    wb_order(6, 0, '{FWD_REQV, FWD_REQV, FWD_REQODATA});
+    wb_order(6, 0, '{FWD_REQV, FWD_REQS});
     wb_order(6, 1, '{});
-    wb_order(6, 1, '{FWD_REQODATA, FWD_RVKO});
+    wb_order(6, 1, '{FWD_REQODATA});
     wb_order(6, 1, '{FWD_REQV, FWD_REQS});
-    home_do(6, FWD_RVKO, W'(16'h0110), 0);
+    home_do(6, FWD_RVKO, ALL, 0);
     settle();
     wb_order(6, 0, '{FWD_REQO});
-    home_do(6, FWD_RVKO, W'(16'h0003), 1);
-    home_do(6, FWD_REQODATA, W'(16'h8000), 1);
+    home_do(6, FWD_RVKO, ALL, 1);
+    home_do(6, FWD_REQODATA, ALL, 1);
     settle();
 
     // RvkO for words the unit does not own
-    home_do(7, FWD_RVKO, W'(16'h0003), 1);
+    home_do(7, FWD_RVKO, ALL, 1);
     settle();
 
     // error response
@@ -1381,6 +1466,25 @@ module tb_mesi_tu #(
     l1_do(7, MTU_OP_GETS, 0);
     force_err = 0;
     settle();
+
+    // a poisoned line through GetM, PutM, snoop answers and the writeback copy
+    mem_pois[7] = G'(5);
+    truth_pois[7] = mem_pois[7];
+    l1_do(7, MTU_OP_GETM, 2);
+    l1_do(7, MTU_OP_PUTM, 0);
+    settle();
+    if (mem_pois[7] != G'(5)) fail("poison lost through PutM");
+    l1_do(7, MTU_OP_GETM, 0);
+    home_do(7, FWD_REQV, ALL, 0);
+    home_do(7, FWD_RVKO, ALL, 0);
+    settle();
+    l1_do(7, MTU_OP_GETM, 0);
+    force_wb_cross = 1;
+    force_fwd_op = FWD_RVKO;
+    l1_do(7, MTU_OP_PUTM, 0);
+    force_wb_cross = 0;
+    settle();
+    if (mem_pois[7] != G'(5)) fail("poison lost through the writeback copy");
 
     // random traffic with every race enabled
     race_pct = 15;
@@ -1415,19 +1519,39 @@ module tb_mesi_tu #(
     settle();
     cycles(50);
 
-    // a refused writeback reaches the L1 as an erroring PutM answer and frees
-    // its buffer; the home keeps the words, so the models restart after it
+    // A refused writeback frees its buffer and hands the line back to the
+    // L1, which the home still records as owner. A forward that moved the
+    // line out of the writeback copy first leaves the L1 nothing.
     race_pct = 0;
     if (st[1] != ST_M) l1_do(1, (st[1] == ST_S) ? MTU_OP_UPGRADE : MTU_OP_GETM, 0);
     settle();
     force_err = 1;
     force_wb_err = 1;
     l1_do(1, MTU_OP_PUTM, 0);
+    if (st[1] != ST_M) fail("line 1 not returned after a refused PutM");
+    wb_err_after_cross = 1;
+    force_wb_cross = 1;
+    force_fwd_op = FWD_REQV;
+    l1_do(1, MTU_OP_PUTM, 0);
+    if (st[1] != ST_M) fail("line 1 not returned after a refused PutM crossed by a forwarded ReqV");
+    foreach (force_fwd_op_list[n]) begin
+      if (force_fwd_op_list[n] == FWD_REQV) continue;
+      if (st[1] != ST_M) l1_do(1, MTU_OP_GETM, 0);
+      force_fwd_op = force_fwd_op_list[n];
+      l1_do(1, MTU_OP_PUTM, 0);
+      settle();
+      if (st[1] != ST_I || own[1] != 0) fail($sformatf("line 1 returned after forward %0d took it", force_fwd_op));
+    end
+    force_wb_cross = 0;
+    wb_err_after_cross = 0;
     force_err = 0;
     force_wb_err = 0;
-    if (wb_err_seen != 1) fail("refused writeback not seen by the L1");
+    if (wb_err_seen != 6) fail($sformatf("%0d refused writebacks seen by the L1, expected 6", wb_err_seen));
     if (dut.wb_valid_q != '0) fail("writeback buffer kept after RspErr");
-    do_reset(5);
+    l1_do(1, MTU_OP_GETM, 0);
+    l1_do(1, MTU_OP_PUTM, 0);
+    settle();
+    if (st[1] != ST_I || own[1] != 0) fail("line 1 held after a PutM that followed the refusals");
     cycles(10);
 
     for (int k = 0; k < PE_N; k++) proto_case(k);
