@@ -230,9 +230,11 @@ interface specification.
 4 Later changes
 ===============
 
-The finding below came from a long random run after the design was built.
-It changes the home's forwarding rule, so its fix was worked through against
-the requirements and the specification in the same way.
+The findings below came after the design was built. L1 came from a long
+random run and changes the home's forwarding rule. L2 to L4 change the MESI
+translation unit's L1 port and the rule for a refused ReqWB. Each fix was
+worked through against the requirements and the specification in the same
+way.
 
 .. list-table::
    :header-rows: 1
@@ -255,3 +257,39 @@ the requirements and the specification in the same way.
        holds the line, and the request is served from the home.
      - test_random on the main build, seeds 21 to 24 with 2,000 operations,
        pass when run alone
+   * - L2
+     - A MESI L1 installs a line with a poisoned granule and later writes it
+       back with PutM or gives it up in a snoop answer. The L1 port has no
+       poison bit, so the Payload or FwdData carries the granule as good
+       data, the home clears its poison and memory later returns the bad
+       data as good.
+     - critical
+     - Poison per granule on the L1 port (l1_rsp_poison, l1_req_poison,
+       l1_sna_poison), copied into the Payload and FwdData flits, a forward
+       answered from the writeback copy included. Client rule 14 makes
+       every owner return the mark.
+     - tb_mesi_tu poisoned fill, PutM, snoop answer and writeback copy
+       cases
+   * - L3
+     - The ReqWB of a PutM meets a tag parity error and is answered RspErr.
+       The home performed nothing and still records the MESI client as
+       owner, while the L1 has dropped the line. A later forward finds
+       nothing, and the data of the line is lost.
+     - critical
+     - A refused ReqWB changes nothing at the home (section 8.6). The MESI
+       unit hands the line back to the L1 in M unless a forward took it from
+       the writeback copy first, and an accelerator keeps the words that it
+       still owns (client rule 15).
+     - tb_mesi_tu refused PutM cases, plain and crossed by each forward
+   * - L4
+     - After L1 the MESI unit's partial-take logic (remainder ReqWB,
+       writeback buffer claim, held TAKEs) can be reached only from its unit
+       testbench, and it keeps the unit's limit of FWD_DEPTH + HOLD_DEPTH
+       waiting takes.
+     - minor
+     - The logic and HOLD_DEPTH are removed. A ReqO, ReqO+data, RvkO or ReqS
+       that names part of the line is a malformed forward, answered NotOwner
+       with mtu_proto_err set and asserted in the unit's checker. Every
+       client behind shn_mesi_tu must have its LINE_OWNERS bit set, as both
+       shipped builds have.
+     - tb_mesi_tu malformed-forward cases
