@@ -161,11 +161,13 @@ module tb_gpu_tu #(
   localparam EV_CAS_OK = 6;
   localparam EV_ATOMIC64 = 7;
   localparam EV_STORE_MARK = 8;
-  localparam EV_N = 9;
+  localparam EV_POIS_LOAD = 9;
+  localparam EV_POIS_AMO = 10;
+  localparam EV_N = 11;
   int events[EV_N];
   string ev_name[EV_N] = '{"load across acquire", "no merge after acquire", "release waits for acks",
                            "forward answered", "loads merged", "L1 hits", "CAS success", "64-bit atomic",
-                           "store after load miss"};
+                           "store after load miss", "poisoned load", "poisoned atomic"};
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
     line_addr = TU_LADDR_W'(64'h1_7000 + i * 64'h3_0419);
@@ -305,6 +307,14 @@ module tb_gpu_tu #(
   int reqv_count[NL];
   bit fwd_phase = 0;
 
+  // granules of one line that the home returns poisoned
+  int pois_line = -1;
+  logic [TU_GRANULES-1:0] pois_gran = '0;
+
+  function automatic logic [TU_GRANULES-1:0] gran_of(input logic [W-1:0] m);
+    for (int g = 0; g < TU_GRANULES; g++) gran_of[g] = m[2*g] || m[2*g+1];
+  endfunction
+
   function automatic [DAT_W-1:0] mk_dat(input logic [2:0] op, input int i, input logic [7:0] txn, input int c,
                                         input logic [W-1:0] m, input bit last, input logic [TU_LINE_W-1:0] line);
     logic [DAT_W-1:0] d = '0;
@@ -317,6 +327,7 @@ module tb_gpu_tu #(
     for (int b = 0; b < 32; b++) d[DAT_BE_LSB+b] = m[c*8+b/4];
     d[DAT_LAST_LSB] = last;
     d[DAT_DATA_LSB+:256] = line[c*256+:256];
+    if (i == pois_line) d[DAT_POISON_LSB+:4] = 4'((pois_gran & gran_of(m)) >> (c * 4));
     return d;
   endfunction
 
@@ -490,6 +501,7 @@ module tb_gpu_tu #(
     pay_got[i][c*8+:8] = wv;
     pay_data[i][c*256+:256] = d[DAT_DATA_LSB+:256];
     pay_be[i][c*32+:32] = d[DAT_BE_LSB+:32];
+    if (d[DAT_POISON_LSB+:4] != 0) fail("GPU payload with poison set");
     if (d[DAT_LAST_LSB] != (pay_got[i] == hq[i][0].mask)) fail("payload last flag misplaced");
     if (d[DAT_LAST_LSB]) begin
       apply_write(i, hq[i][0]);
@@ -650,7 +662,11 @@ module tb_gpu_tu #(
       return;
     end
     if (l1_rsp_op != a.op) fail($sformatf("id %0d: response op %0d for access op %0d", id, l1_rsp_op, a.op));
-    if (l1_rsp_err || l1_rsp_poison) fail($sformatf("id %0d: unexpected error or poison", id));
+    if (l1_rsp_err) fail($sformatf("id %0d: unexpected error", id));
+    if (l1_rsp_poison != (a.line == pois_line && (gran_of(a.mask) & pois_gran) != 0))
+      fail($sformatf("id %0d: poison %0d on line %0d", id, l1_rsp_poison, a.line));
+    if (l1_rsp_poison && l1_rsp_install) fail($sformatf("id %0d: poisoned data installed", id));
+    if (l1_rsp_poison) events[(a.op == GTU_OP_ATOMIC) ? EV_POIS_AMO : EV_POIS_LOAD]++;
     acc[id].valid = 0;
     acc_out--;
     case (a.op)
@@ -977,6 +993,21 @@ module tb_gpu_tu #(
     issue(GTU_OP_STORE, 3, W'(32'h0000_0F00), id0);
     issue(GTU_OP_ACQUIRE, 3, W'(32'h0000_0100), id1);
     settle();
+
+    // a poisoned granule in RspV or RspWT+data reaches the L1 as poison, and
+    // the load data is not installed; a load of clean granules is installed
+    pois_line = 5;
+    pois_gran = TU_GRANULES'(2);
+    issue(GTU_OP_LOAD, 5, W'(32'h0000_000C), id0);
+    wait_done(id0);
+    issue(GTU_OP_LOAD, 5, W'(32'h0000_0030), id1);
+    wait_done(id1);
+    issue(GTU_OP_ATOMIC, 5, W'(32'h0000_0004), id2);
+    wait_done(id2);
+    settle();
+    pois_line = -1;
+    if (lv[5][2] || lv[5][3]) fail("poisoned load data installed");
+    if (!lv[5][4] || !lv[5][5]) fail("clean load data not installed");
 
     // random traffic with other writers
     random_l1 = 1;
