@@ -2271,8 +2271,8 @@ kind of client does with an RspErr to its ReqWB is listed below.
 
 A forwarded ReqV answered from the writeback copy leaves the words owned, so
 it does not count as giving them up. While a set has a tag parity error,
-every ReqWB to it is refused again, so the client keeps ownership until
-maintenance has cleared the set (section 10.5.2).
+every ReqWB to it is refused again and the client keeps ownership. The set
+stays in error until maintenance rewrites the erroring way (section 10.5.2).
 
 9 AXI4 master
 =============
