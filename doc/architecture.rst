@@ -542,7 +542,7 @@ and to the units through the signals below.
      - Tag walk finished, lnk_rdy_o may rise
    * - np_link_up
      - out
-     - Both link-ready levels high
+     - Both link-ready levels high, as registered
    * - np_reqg_valid, np_reqg_flit, np_reqg_pop
      - out, out, in
      - General REQ buffer head, pop returns a credit
@@ -570,6 +570,11 @@ and to the units through the signals below.
 
 Output flits are registered. Ready means a credit is available and follows the
 RSP grant, so a source raises valid without waiting for ready.
+
+shn_link_credit registers lnk_rdy_i, and the link as the port sees it is up
+while lnk_rdy_o and that register are both high. Sending, credit return and
+the clearing of counters all follow this view, so lnk_rdy_i reaches no output
+through logic. np_link_up is set one cycle after this view.
 
 11.2 Ingress
 ------------

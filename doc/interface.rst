@@ -831,8 +831,9 @@ below.
 * A slice holds lnk_rdy_o low in reset and until its tag walk has finished
   (section 11), and then holds it high until the next reset.
 * While either level is low a sender clears its credit counters and takes no
-  new flit. A flit taken in the cycle the level falls still appears on the
-  link one cycle later.
+  new flit. A credit that arrives while the level of the receiving end is low
+  is discarded. A flit taken in the cycle the level falls still appears on
+  the link one cycle later.
 * Once a level falls, it stays low for at least 3 cycles. The slice keeps its
   own level low for the whole tag walk, so this is a rule for the peer.
 * A receiver returns credits only while both levels are high. From the second
@@ -845,12 +846,21 @@ below.
   reserved entry and is kept. A flit that finds its buffer full was sent
   without a credit. It is dropped, and the bound checkers flag it as an error.
 
+The slice and the translation units register lnk_rdy_i before it gates a
+credit or clears a counter, so no path runs from lnk_rdy_i to an output. The
+rules above apply to each end as it sees the levels, and such an end acts on a
+change of the peer level one cycle after its pins. In the first cycle the peer
+level is low at its pins it can still take a flit with a credit it holds, and
+still return a credit. The flit has a reserved entry at the peer. The credit
+reaches the peer while the level of the peer is low, and the peer discards it.
+
 The peer attaches directly to the link. Levels, flits and credits must cross
 the link with the same delay, of zero or one register stage. With one register
 stage, a low pulse of 1 or 2 cycles lets a credit sent before the fall be
 counted after the rise, which overfills a buffer. The 3-cycle minimum above
-prevents this. The proofs of make formal check the link both ways, with the
-3-cycle minimum assumed for the registered case.
+prevents this, and it also covers the register on lnk_rdy_i. The proofs of
+make formal check the link both ways, with the 3-cycle minimum assumed for
+the registered case, and show that a 2-cycle minimum is not enough.
 
 3.3 Network
 -----------

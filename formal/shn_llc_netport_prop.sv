@@ -281,18 +281,24 @@ module shn_llc_netport_prop #(
   // Link views
   // ---------------------------------------------------------------------------
 
+  // The unit registers the peer level, so its own view of the link is one
+  // cycle behind lnk_rdy_i. The peer model sees both levels at its pins.
+
+  reg  peer_seen_q;
   reg  dut_up_q;
   reg  peer_up_q = 1'b0;
-  wire dut_up = lnk_rdy_o && lnk_rdy_i;
+  wire dut_up = lnk_rdy_o && peer_seen_q;
   wire dut_steady = dut_up && dut_up_q;
   wire peer_up = peer_rdy && far_rdy_o;
   wire peer_steady = peer_up && peer_up_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dut_up_q <= 1'b0;
+      peer_seen_q <= 1'b0;
+      dut_up_q    <= 1'b0;
     end else begin
-      dut_up_q <= dut_up;
+      peer_seen_q <= lnk_rdy_i;
+      dut_up_q    <= dut_up;
     end
   end
 

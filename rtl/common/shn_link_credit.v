@@ -54,15 +54,18 @@ module shn_link_credit #(
   // ---------------------------------------------------------------------------
   // Link state
   // ---------------------------------------------------------------------------
-  // Credits leave from the second cycle with both levels high, so a peer that
-  // sees the rising edge a cycle late misses none. A flit taken in the cycle
-  // the peer level falls still leaves in the next cycle. Its credit reserved
-  // an entry at the peer, which keeps it.
+  // The peer level is registered before it reaches any credit or counter, so
+  // no path runs from lnk_rdy_i to an output. A fall is seen one cycle late,
+  // and in that cycle this end can still take a flit or return a credit. The
+  // flit has a reserved entry at the peer, and the peer drops the credit
+  // because its own level is low. Credits leave from the second cycle with
+  // both levels high, so a peer that sees the rise a cycle late misses none.
 
   reg rdy_o_q;
+  reg peer_q;
   reg up_q;
 
-  assign link_now = rdy_o_q && lnk_rdy_i;
+  assign link_now = rdy_o_q && peer_q;
   assign link_q   = up_q;
 
   wire link_steady = link_now && up_q;
@@ -70,9 +73,11 @@ module shn_link_credit #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdy_o_q <= 1'b0;
+      peer_q  <= 1'b0;
       up_q    <= 1'b0;
     end else begin
       rdy_o_q <= rdy_in;
+      peer_q  <= lnk_rdy_i;
       up_q    <= link_now;
     end
   end
@@ -85,9 +90,7 @@ module shn_link_credit #(
   // held counts the credits the peer holds. A credit leaves whenever the
   // occupancy plus held is below the depth, so a link-up returns one credit
   // per free entry, one pulse per cycle, and then one per freed entry. While
-  // the link is down the peer has cleared its counter and held is zero. The
-  // credit outputs are gated by lnk_rdy_i without a register, which is a port
-  // to port path, so that no credit leaves in a cycle with the peer level low.
+  // the link is down the peer has cleared its counter and held is zero.
 
   genvar q;
   generate

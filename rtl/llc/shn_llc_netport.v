@@ -250,8 +250,8 @@ module shn_llc_netport #(
   wire [NUM_TXC-1:0] tx_can;
   wire [NUM_TXC-1:0] tx_take;
   wire [NUM_RXQ-1:0] rx_crd;
+  wire link_now;
   wire link_q;
-  wire link_now_unused;
 
   // read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -270,7 +270,7 @@ module shn_llc_netport #(
       .rdy_in      (init_done),
       .lnk_rdy_o   (lnk_rdy_o),
       .lnk_rdy_i   (lnk_rdy_i),
-      .link_now    (link_now_unused),
+      .link_now    (link_now),
       .link_q      (link_q),
       .tx_crd_in   ({lnk_dato_crd, lnk_rspo_crd, lnk_fwd_crd}),
       .tx_take     (tx_take),
@@ -283,7 +283,7 @@ module shn_llc_netport #(
   );
 
   assign np_link_up      = link_q;
-  assign tx_can          = {NUM_TXC{link_q}} & tx_nonzero;
+  assign tx_can          = {NUM_TXC{link_now}} & tx_nonzero;
   assign lnk_req_crd_gen = rx_crd[RXQ_REQG];
   assign lnk_req_crd_wb  = rx_crd[RXQ_REQW];
   assign lnk_rspi_crd    = rx_crd[RXQ_RSPI];

@@ -33,8 +33,21 @@ module shn_link_credit_chk #(
   // Levels
   // ---------------------------------------------------------------------------
 
+  // the peer level is seen through one register
+  reg peer_seen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_seen_q <= 1'b0;
+    end else begin
+      peer_seen_q <= lnk_rdy_i;
+    end
+  end
+
   a_up_def :
-  assert property (link_now == (lnk_rdy_o && lnk_rdy_i));
+  assert property (link_now == (lnk_rdy_o && peer_seen_q));
+
+  a_up_late :
+  assert property (link_q == $past(link_now));
 
   // ---------------------------------------------------------------------------
   // Send counters

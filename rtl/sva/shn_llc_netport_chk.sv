@@ -157,16 +157,20 @@ module shn_llc_netport_chk #(
   // Link levels
   // ---------------------------------------------------------------------------
 
-  // credits leave only from the second cycle with both levels high
+  // The port sees lnk_rdy_i through one register, and credits leave only from
+  // the second cycle in which that view and lnk_rdy_o are both high.
+  reg  peer_q;
   reg  up_q;
-  wire up_now = lnk_rdy_o && lnk_rdy_i;
+  wire up_now = lnk_rdy_o && peer_q;
   wire link_steady = up_now && up_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_q <= 1'b0;
+      peer_q <= 1'b0;
+      up_q   <= 1'b0;
     end else begin
-      up_q <= up_now;
+      peer_q <= lnk_rdy_i;
+      up_q   <= up_now;
     end
   end
 
@@ -258,12 +262,12 @@ module shn_llc_netport_chk #(
 
       a_credit_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
-          tx_crd_in[c] && lnk_rdy_o && lnk_rdy_i |-> credits < CRD_MAX || tx_take[c])
+          tx_crd_in[c] && up_now |-> credits < CRD_MAX || tx_take[c])
       else $error("netport: class %0d credit beyond %0d", c, CRD_MAX);
 
       a_clear_unlinked :
       assert property (@(posedge clk) disable iff (!rst_n) armed_q && !$past(
-          lnk_rdy_o && lnk_rdy_i
+          up_now
       ) |-> credits == 0)
       else $error("netport: class %0d kept credits across a link drop", c);
     end

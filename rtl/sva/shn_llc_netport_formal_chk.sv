@@ -27,15 +27,19 @@ module shn_llc_netport_formal_chk #(
   // Link level
   // ---------------------------------------------------------------------------
 
+  // the peer level as the port sees it, one register late
+  logic peer_q;
   logic up_q;
-  wire  up_now = lnk_rdy_o && lnk_rdy_i;
+  wire  up_now = lnk_rdy_o && peer_q;
   wire  steady = up_now && up_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_q <= 1'b0;
+      peer_q <= 1'b0;
+      up_q   <= 1'b0;
     end else begin
-      up_q <= up_now;
+      peer_q <= lnk_rdy_i;
+      up_q   <= up_now;
     end
   end
 

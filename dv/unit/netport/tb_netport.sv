@@ -230,7 +230,13 @@ module tb_netport;
 
   wire peer_link = lnk_rdy_o && peer_rdy;
 
+  // The slice registers the peer level, so a credit may still leave in the
+  // first cycle the peer level is low. The peer discards it.
+  logic peer_rdy_q = 1'b0;
+  wire  late_credit_ok = lnk_rdy_o && peer_rdy_q;
+
   always @(posedge clk) begin
+    peer_rdy_q <= peer_rdy;
     // what was on the wire in the cycle that ends here
     if (rst_n) begin
       if (lnk_req_valid) begin
@@ -242,7 +248,8 @@ module tb_netport;
     end
 
     if (!peer_link) begin
-      if (lnk_req_crd_gen || lnk_req_crd_wb || lnk_rspi_crd || lnk_dati_crd) pulses_unlinked++;
+      if ((lnk_req_crd_gen || lnk_req_crd_wb || lnk_rspi_crd || lnk_dati_crd) && !late_credit_ok)
+        pulses_unlinked++;
       crd_gen  = 0;
       crd_wb   = 0;
       crd_rspi = 0;
