@@ -373,10 +373,15 @@ never refuses a command and returns one result per command, in command order
 per granule, within DP_LATENCY + 1 cycles when unloaded.
 
 Results are put back in command order by a result buffer of DP_ROB_DEPTH
-slots. Each bank writes its chunk results into a store of its own, one row per
-slot, so every store has one write port and 4,096 bits. The head slot takes
-each chunk from the store of the bank that held it, or straight from the bank
-when the chunk arrives in the same cycle.
+slots. Each bank writes its chunk results, 256 data bits with their poison,
+owner, match and error information, into a one-read one-write RAM of its own
+(shn_ram_1r1w), one row per slot. At 32 clients a row has 320 bits and the
+four RAMs hold 20,480 bits, so they map to macros. Each RAM reads the slot that will be head in the
+next cycle, so its data is ready when the slot becomes head, and a head that
+retires every cycle keeps one result per cycle. A chunk written in the cycle
+of that read is missed by it and is taken from a late register that holds the
+last chunk each bank wrote. A chunk that arrives while its slot is head is
+taken straight from the bank.
 
 The result leaves the data unit from its result register and reaches the
 tracker, the owner engine and the response builder in that cycle. A DK_LBUF
@@ -514,6 +519,9 @@ flops. The RAMs of one slice are listed below.
    * - Data
      - 4 x 1RW
      - NUM_SETS x NUM_WAYS x LINE_BYTES / 128 rows of 288 bits per bank
+   * - Result buffer
+     - 4 x 1R1W
+     - DP_ROB_DEPTH rows of 280 + 8 x log2(NUM_CLIENTS) bits per bank
    * - Line buffers
      - 1R1W per chunk
      - NUM_TRACKERS lines, one bank per chunk

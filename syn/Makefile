@@ -130,7 +130,7 @@ pnr: snapshot
 # The macro tilers are first checked against a flop reference in every
 # shape the slice uses, then the reduced top-level netlist is simulated from
 # unknown state.
-TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1
+TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1 16:320:1:1
 
 tilers: snapshot
 	mkdir -p $(BUILD)/tilers

@@ -183,21 +183,23 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Result buffer
   // ---------------------------------------------------------------------------
-  // One entry per command in command order. Each bank keeps its own store,
-  // indexed by slot, with its own write port, and fills it when the operation
-  // leaves S2. The head retires once every chunk it named has arrived, taking
-  // chunks that arrive in that same cycle straight from the banks.
+  // One entry per command in command order. Each bank writes its chunks into a
+  // RAM of its own, indexed by slot, when the operation leaves S2. The head
+  // retires once every chunk it named has arrived.
   localparam INFO_W = 4 + CHUNK_OWNER_W + 8 + 1 + 1 + 2 + 8;
+  localparam STORE_W = 256 + INFO_W;
 
-  reg     [          CHUNKS-1:0] rob_pending_q [0:ROB_DEPTH-1];
-  reg     [          CHUNKS-1:0] rob_need_q    [0:ROB_DEPTH-1];
-  reg     [                 1:0] rob_rotate_q  [0:ROB_DEPTH-1];
-  reg     [        DP_TAG_W-1:0] rob_tag_q     [0:ROB_DEPTH-1];
+  reg     [          CHUNKS-1:0] rob_pending_q  [0:ROB_DEPTH-1];
+  reg     [          CHUNKS-1:0] rob_need_q     [0:ROB_DEPTH-1];
+  reg     [                 1:0] rob_rotate_q   [0:ROB_DEPTH-1];
+  reg     [        DP_TAG_W-1:0] rob_tag_q      [0:ROB_DEPTH-1];
 
   reg     [ROB_DEPTH*CHUNKS-1:0] arrive;
-  reg     [         INDEX_W-1:0] res_index     [0:NUM_BANKS-1];
-  wire    [               255:0] bank_head_data[0:NUM_BANKS-1];
-  wire    [          INFO_W-1:0] bank_head_info[0:NUM_BANKS-1];
+  reg     [         INDEX_W-1:0] res_index      [0:NUM_BANKS-1];
+  wire    [               255:0] bank_head_data [0:NUM_BANKS-1];
+  wire    [          INFO_W-1:0] bank_head_info [0:NUM_BANKS-1];
+  wire    [          SLOT_W-1:0] rob_head_next;
+  wire    [     ROB_COUNT_W-1:0] rob_count_next;
   integer                        arrive_bank;
 
   always @(*) begin
@@ -218,10 +220,15 @@ module shn_llc_data #(
     end
   end
 
+  // The RAM reads the slot that is head in the next cycle. A chunk written in
+  // the cycle of that read is missed by it, so it is kept one cycle in a late
+  // register, and a chunk written while it is head is taken from the bank.
   generate
     for (bank_gen = 0; bank_gen < NUM_BANKS; bank_gen = bank_gen + 1) begin : g_store
-      reg [255:0] store_data_q[0:ROB_DEPTH-1];
-      reg [INFO_W-1:0] store_info_q[0:ROB_DEPTH-1];
+      wire [STORE_W-1:0] store_rdata;
+      reg late_valid_q;
+      reg [SLOT_W-1:0] late_slot_q;
+      reg [STORE_W-1:0] late_entry_q;
       wire [INFO_W-1:0] res_info = {
         res_poison[bank_gen],
         res_owner[bank_gen],
@@ -231,17 +238,43 @@ module shn_llc_data #(
         res_err_granule[bank_gen],
         res_syndrome[bank_gen]
       };
+      wire [STORE_W-1:0] res_entry = {res_info, res_data[bank_gen]};
       wire head_live = res_valid[bank_gen] & (res_slot[bank_gen] == rob_head_q);
+      wire head_late = late_valid_q & (late_slot_q == rob_head_q);
+      wire [ STORE_W-1:0] head_entry = head_live ? res_entry : head_late ? late_entry_q : store_rdata;
 
-      always @(posedge clk) begin
-        if (res_valid[bank_gen]) begin
-          store_data_q[res_slot[bank_gen]] <= res_data[bank_gen];
-          store_info_q[res_slot[bank_gen]] <= res_info;
+      shn_ram_1r1w #(
+          .DEPTH  (ROB_DEPTH),
+          .WIDTH  (STORE_W),
+          .WMASK_W(1)
+      ) u_store (
+          .clk  (clk),
+          .re   (rob_count_next != {ROB_COUNT_W{1'b0}}),
+          .raddr(rob_head_next),
+          .rdata(store_rdata),
+          .we   (res_valid[bank_gen]),
+          .waddr(res_slot[bank_gen]),
+          .wdata(res_entry),
+          .wmask(1'b1)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_valid_q <= 1'b0;
+        end else begin
+          late_valid_q <= res_valid[bank_gen];
         end
       end
 
-      assign bank_head_data[bank_gen] = head_live ? res_data[bank_gen] : store_data_q[rob_head_q];
-      assign bank_head_info[bank_gen] = head_live ? res_info : store_info_q[rob_head_q];
+      always @(posedge clk) begin
+        if (res_valid[bank_gen]) begin
+          late_slot_q  <= res_slot[bank_gen];
+          late_entry_q <= res_entry;
+        end
+      end
+
+      assign bank_head_data[bank_gen] = head_entry[255:0];
+      assign bank_head_info[bank_gen] = head_entry[STORE_W-1:256];
     end
   endgenerate
 
@@ -315,9 +348,11 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Result buffer control
   // ---------------------------------------------------------------------------
-  wire [ROB_COUNT_W-1:0] rob_count_next = rob_count_q +
-      {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} - {{(ROB_COUNT_W - 1) {1'b0}}, retire};
   integer entry;
+
+  assign rob_count_next = rob_count_q + {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} -
+      {{(ROB_COUNT_W - 1) {1'b0}}, retire};
+  assign rob_head_next = retire ? rob_head_q + 1'b1 : rob_head_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +365,7 @@ module shn_llc_data #(
       end
     end else begin
       if (dp_cmd_valid) rob_tail_q <= rob_tail_q + 1'b1;
-      if (retire) rob_head_q <= rob_head_q + 1'b1;
+      rob_head_q  <= rob_head_next;
       rob_count_q <= rob_count_next;
       rob_room_q  <= (rob_count_next <= ROB_DEPTH - DP_ROOM_OPS);
       for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin

@@ -19,6 +19,7 @@ VFLAGS    += --coverage-line --coverage-user
 endif
 
 RTL       := $(ROOT)/rtl/common/shn_ram_1rw.v \
+             $(ROOT)/rtl/common/shn_ram_1r1w.v \
              $(ROOT)/rtl/common/shn_secded_enc.v \
              $(ROOT)/rtl/common/shn_secded_dec.v \
              $(ROOT)/rtl/llc/shn_llc_amo.v \
