@@ -526,8 +526,9 @@ flops. The RAMs of one slice are listed below.
      - 1R1W per chunk
      - NUM_TRACKERS lines, one bank per chunk
    * - Victim buffers
-     - flops or 1R1W
-     - NUM_VBUFS lines
+     - 1R1W
+     - NUM_VBUFS rows of one line, with a word write mask (flops at 64-byte
+       lines, where the store holds 4,096 bits)
 
 11 Internal interfaces
 ======================

@@ -198,32 +198,29 @@ module shn_llc_vbuf #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Buffer data, one RAM per chunk
+  // Buffer data
   // ---------------------------------------------------------------------------
+  // One RAM holds every chunk, so that a 128-byte line store maps to macros
+  // as a whole. The word mask selects the chunks a write touches.
 
   wire [CHUNKS*AXI_DATA_W-1:0] ms_vb_rdata;
   reg  [      CHUNK_IDX_W-1:0] ms_wrd_chunk_q;
   reg  [       AXI_USER_W-1:0] ms_wrd_poison_q;
 
-  genvar c;
-  generate
-    for (c = 0; c < CHUNKS; c = c + 1) begin : g_chunk
-      shn_ram_1r1w #(
-          .DEPTH  (NUM_VBUFS),
-          .WIDTH  (AXI_DATA_W),
-          .WMASK_W(CHUNK_WORDS)
-      ) u_data (
-          .clk  (clk),
-          .re   (ms_wrd_valid && (ms_wrd_chunk == c)),
-          .raddr(ms_wrd_id),
-          .rdata(ms_vb_rdata[c*AXI_DATA_W+:AXI_DATA_W]),
-          .we   (ms_vbw_valid && (|ms_vbw_wmask[c*CHUNK_WORDS+:CHUNK_WORDS])),
-          .waddr(ms_vbw_id),
-          .wdata(ms_vbw_data[c*AXI_DATA_W+:AXI_DATA_W]),
-          .wmask(ms_vbw_wmask[c*CHUNK_WORDS+:CHUNK_WORDS])
-      );
-    end
-  endgenerate
+  shn_ram_1r1w #(
+      .DEPTH  (NUM_VBUFS),
+      .WIDTH  (CHUNKS * AXI_DATA_W),
+      .WMASK_W(CHUNKS * CHUNK_WORDS)
+  ) u_data (
+      .clk  (clk),
+      .re   (ms_wrd_valid),
+      .raddr(ms_wrd_id),
+      .rdata(ms_vb_rdata),
+      .we   (ms_vbw_valid && (|ms_vbw_wmask)),
+      .waddr(ms_vbw_id),
+      .wdata(ms_vbw_data),
+      .wmask(ms_vbw_wmask)
+  );
 
   always @(posedge clk) begin
     if (ms_wrd_valid) begin
