@@ -376,12 +376,14 @@ Results are put back in command order by a result buffer of DP_ROB_DEPTH
 slots. Each bank writes its chunk results, 256 data bits with their poison,
 owner, match and error information, into a one-read one-write RAM of its own
 (shn_ram_1r1w), one row per slot. At 32 clients a row has 320 bits and the
-four RAMs hold 20,480 bits, so they map to macros. Each RAM reads the slot that will be head in the
-next cycle, so its data is ready when the slot becomes head, and a head that
-retires every cycle keeps one result per cycle. A chunk written in the cycle
-of that read is missed by it and is taken from a late register that holds the
-last chunk each bank wrote. A chunk that arrives while its slot is head is
-taken straight from the bank.
+four RAMs hold 20,480 bits, so they map to macros. Each RAM reads the slot
+after the head in every cycle, with the address taken from a register, so a
+slot has its data in the cycle it becomes head and a head that retires every
+cycle keeps one result per cycle. A chunk written in the cycle of that read
+is missed by it and is taken from a late register that holds the last chunk
+each bank wrote. A chunk that arrives while its slot is head is taken
+straight from the bank, and a hold register per bank keeps the chunk of a
+head that waits.
 
 The result leaves the data unit from its result register and reaches the
 tracker, the owner engine and the response builder in that cycle. A DK_LBUF

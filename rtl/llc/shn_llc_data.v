@@ -199,6 +199,9 @@ module shn_llc_data #(
   wire    [               255:0] bank_head_data [0:NUM_BANKS-1];
   wire    [          INFO_W-1:0] bank_head_info [0:NUM_BANKS-1];
   wire    [          SLOT_W-1:0] rob_head_next;
+  reg     [          SLOT_W-1:0] rob_ahead_q;
+  reg                            rob_moved_q;
+  wire                           rob_nonempty;
   wire    [     ROB_COUNT_W-1:0] rob_count_next;
   integer                        arrive_bank;
 
@@ -220,15 +223,19 @@ module shn_llc_data #(
     end
   end
 
-  // The RAM reads the slot that is head in the next cycle. A chunk written in
-  // the cycle of that read is missed by it, so it is kept one cycle in a late
-  // register, and a chunk written while it is head is taken from the bank.
+  // Every cycle the RAM reads the slot after the head, from a register, so
+  // that a slot has its data when it becomes head. The address must not come
+  // from retire, because the macro address pins load that net past the cycle.
+  // A chunk written in the cycle of that read is missed by it and is kept one
+  // cycle in a late register. A chunk written while its slot is head is taken
+  // from the bank, and the hold register keeps the head chunk from then on.
   generate
     for (bank_gen = 0; bank_gen < NUM_BANKS; bank_gen = bank_gen + 1) begin : g_store
       wire [STORE_W-1:0] store_rdata;
       reg late_valid_q;
       reg [SLOT_W-1:0] late_slot_q;
       reg [STORE_W-1:0] late_entry_q;
+      reg [STORE_W-1:0] hold_entry_q;
       wire [INFO_W-1:0] res_info = {
         res_poison[bank_gen],
         res_owner[bank_gen],
@@ -241,7 +248,8 @@ module shn_llc_data #(
       wire [STORE_W-1:0] res_entry = {res_info, res_data[bank_gen]};
       wire head_live = res_valid[bank_gen] & (res_slot[bank_gen] == rob_head_q);
       wire head_late = late_valid_q & (late_slot_q == rob_head_q);
-      wire [ STORE_W-1:0] head_entry = head_live ? res_entry : head_late ? late_entry_q : store_rdata;
+      wire [ STORE_W-1:0] head_entry = head_live ? res_entry : head_late ? late_entry_q :
+          rob_moved_q ? store_rdata : hold_entry_q;
 
       shn_ram_1r1w #(
           .DEPTH  (ROB_DEPTH),
@@ -249,8 +257,8 @@ module shn_llc_data #(
           .WMASK_W(1)
       ) u_store (
           .clk  (clk),
-          .re   (rob_count_next != {ROB_COUNT_W{1'b0}}),
-          .raddr(rob_head_next),
+          .re   (rob_nonempty),
+          .raddr(rob_ahead_q),
           .rdata(store_rdata),
           .we   (res_valid[bank_gen]),
           .waddr(res_slot[bank_gen]),
@@ -271,6 +279,10 @@ module shn_llc_data #(
           late_slot_q  <= res_slot[bank_gen];
           late_entry_q <= res_entry;
         end
+      end
+
+      always @(posedge clk) begin
+        hold_entry_q <= head_entry;
       end
 
       assign bank_head_data[bank_gen] = head_entry[255:0];
@@ -297,7 +309,6 @@ module shn_llc_data #(
   reg     [        INFO_W-1:0] head_info;
   reg                          head_need;
   wire    [               1:0] head_rotate = rob_rotate_q[rob_head_q];
-  wire                         rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
   wire                         retire;
   integer                      head_chunk;
   integer                      error_chunk;
@@ -353,10 +364,13 @@ module shn_llc_data #(
   assign rob_count_next = rob_count_q + {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} -
       {{(ROB_COUNT_W - 1) {1'b0}}, retire};
   assign rob_head_next = retire ? rob_head_q + 1'b1 : rob_head_q;
+  assign rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_head_q  <= {SLOT_W{1'b0}};
+      rob_ahead_q <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
+      rob_moved_q <= 1'b0;
       rob_tail_q  <= {SLOT_W{1'b0}};
       rob_count_q <= {ROB_COUNT_W{1'b0}};
       rob_room_q  <= 1'b0;
@@ -366,6 +380,8 @@ module shn_llc_data #(
     end else begin
       if (dp_cmd_valid) rob_tail_q <= rob_tail_q + 1'b1;
       rob_head_q  <= rob_head_next;
+      rob_ahead_q <= rob_head_next + 1'b1;
+      rob_moved_q <= retire;
       rob_count_q <= rob_count_next;
       rob_room_q  <= (rob_count_next <= ROB_DEPTH - DP_ROOM_OPS);
       for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
