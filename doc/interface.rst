@@ -852,7 +852,8 @@ rules above apply to each end as it sees the levels, and such an end acts on a
 change of the peer level one cycle after its pins. In the first cycle the peer
 level is low at its pins it can still take a flit with a credit it holds, and
 still return a credit. The flit has a reserved entry at the peer. The credit
-reaches the peer while the level of the peer is low, and the peer discards it.
+reaches the peer while the peer level is still low, which the 3-cycle minimum
+ensures, and the peer discards it.
 
 The peer attaches directly to the link. Levels, flits and credits must cross
 the link with the same delay, of zero or one register stage. With one register
