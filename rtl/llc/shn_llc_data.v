@@ -183,21 +183,26 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Result buffer
   // ---------------------------------------------------------------------------
-  // One entry per command in command order. Each bank keeps its own store,
-  // indexed by slot, with its own write port, and fills it when the operation
-  // leaves S2. The head retires once every chunk it named has arrived, taking
-  // chunks that arrive in that same cycle straight from the banks.
+  // One entry per command in command order. Each bank writes its chunks into a
+  // RAM of its own, indexed by slot, when the operation leaves S2. The head
+  // retires once every chunk it named has arrived.
   localparam INFO_W = 4 + CHUNK_OWNER_W + 8 + 1 + 1 + 2 + 8;
+  localparam STORE_W = 256 + INFO_W;
 
-  reg     [          CHUNKS-1:0] rob_pending_q [0:ROB_DEPTH-1];
-  reg     [          CHUNKS-1:0] rob_need_q    [0:ROB_DEPTH-1];
-  reg     [                 1:0] rob_rotate_q  [0:ROB_DEPTH-1];
-  reg     [        DP_TAG_W-1:0] rob_tag_q     [0:ROB_DEPTH-1];
+  reg     [          CHUNKS-1:0] rob_pending_q  [0:ROB_DEPTH-1];
+  reg     [          CHUNKS-1:0] rob_need_q     [0:ROB_DEPTH-1];
+  reg     [                 1:0] rob_rotate_q   [0:ROB_DEPTH-1];
+  reg     [        DP_TAG_W-1:0] rob_tag_q      [0:ROB_DEPTH-1];
 
   reg     [ROB_DEPTH*CHUNKS-1:0] arrive;
-  reg     [         INDEX_W-1:0] res_index     [0:NUM_BANKS-1];
-  wire    [               255:0] bank_head_data[0:NUM_BANKS-1];
-  wire    [          INFO_W-1:0] bank_head_info[0:NUM_BANKS-1];
+  reg     [         INDEX_W-1:0] res_index      [0:NUM_BANKS-1];
+  wire    [               255:0] bank_head_data [0:NUM_BANKS-1];
+  wire    [          INFO_W-1:0] bank_head_info [0:NUM_BANKS-1];
+  wire    [          SLOT_W-1:0] rob_head_next;
+  reg     [          SLOT_W-1:0] rob_ahead_q;
+  reg                            rob_moved_q;
+  wire                           rob_nonempty;
+  wire    [     ROB_COUNT_W-1:0] rob_count_next;
   integer                        arrive_bank;
 
   always @(*) begin
@@ -218,10 +223,19 @@ module shn_llc_data #(
     end
   end
 
+  // Every cycle the RAM reads the slot after the head, from a register, so
+  // that a slot has its data when it becomes head. The address must not come
+  // from retire, because the macro address pins load that net past the cycle.
+  // A chunk written in the cycle of that read is missed by it and is kept one
+  // cycle in a late register. A chunk written while its slot is head is taken
+  // from the bank, and the hold register keeps the head chunk from then on.
   generate
     for (bank_gen = 0; bank_gen < NUM_BANKS; bank_gen = bank_gen + 1) begin : g_store
-      reg [255:0] store_data_q[0:ROB_DEPTH-1];
-      reg [INFO_W-1:0] store_info_q[0:ROB_DEPTH-1];
+      wire [STORE_W-1:0] store_rdata;
+      reg late_valid_q;
+      reg [SLOT_W-1:0] late_slot_q;
+      reg [STORE_W-1:0] late_entry_q;
+      reg [STORE_W-1:0] hold_entry_q;
       wire [INFO_W-1:0] res_info = {
         res_poison[bank_gen],
         res_owner[bank_gen],
@@ -231,17 +245,48 @@ module shn_llc_data #(
         res_err_granule[bank_gen],
         res_syndrome[bank_gen]
       };
+      wire [STORE_W-1:0] res_entry = {res_info, res_data[bank_gen]};
       wire head_live = res_valid[bank_gen] & (res_slot[bank_gen] == rob_head_q);
+      wire head_late = late_valid_q & (late_slot_q == rob_head_q);
+      wire [ STORE_W-1:0] head_entry = head_live ? res_entry : head_late ? late_entry_q :
+          rob_moved_q ? store_rdata : hold_entry_q;
 
-      always @(posedge clk) begin
-        if (res_valid[bank_gen]) begin
-          store_data_q[res_slot[bank_gen]] <= res_data[bank_gen];
-          store_info_q[res_slot[bank_gen]] <= res_info;
+      shn_ram_1r1w #(
+          .DEPTH  (ROB_DEPTH),
+          .WIDTH  (STORE_W),
+          .WMASK_W(1)
+      ) u_store (
+          .clk  (clk),
+          .re   (rob_nonempty),
+          .raddr(rob_ahead_q),
+          .rdata(store_rdata),
+          .we   (res_valid[bank_gen]),
+          .waddr(res_slot[bank_gen]),
+          .wdata(res_entry),
+          .wmask(1'b1)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_valid_q <= 1'b0;
+        end else begin
+          late_valid_q <= res_valid[bank_gen];
         end
       end
 
-      assign bank_head_data[bank_gen] = head_live ? res_data[bank_gen] : store_data_q[rob_head_q];
-      assign bank_head_info[bank_gen] = head_live ? res_info : store_info_q[rob_head_q];
+      always @(posedge clk) begin
+        if (res_valid[bank_gen]) begin
+          late_slot_q  <= res_slot[bank_gen];
+          late_entry_q <= res_entry;
+        end
+      end
+
+      always @(posedge clk) begin
+        hold_entry_q <= head_entry;
+      end
+
+      assign bank_head_data[bank_gen] = head_entry[255:0];
+      assign bank_head_info[bank_gen] = head_entry[STORE_W-1:256];
     end
   endgenerate
 
@@ -264,7 +309,6 @@ module shn_llc_data #(
   reg     [        INFO_W-1:0] head_info;
   reg                          head_need;
   wire    [               1:0] head_rotate = rob_rotate_q[rob_head_q];
-  wire                         rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
   wire                         retire;
   integer                      head_chunk;
   integer                      error_chunk;
@@ -315,13 +359,18 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Result buffer control
   // ---------------------------------------------------------------------------
-  wire [ROB_COUNT_W-1:0] rob_count_next = rob_count_q +
-      {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} - {{(ROB_COUNT_W - 1) {1'b0}}, retire};
   integer entry;
+
+  assign rob_count_next = rob_count_q + {{(ROB_COUNT_W - 1) {1'b0}}, dp_cmd_valid} -
+      {{(ROB_COUNT_W - 1) {1'b0}}, retire};
+  assign rob_head_next = retire ? rob_head_q + 1'b1 : rob_head_q;
+  assign rob_nonempty = (rob_count_q != {ROB_COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_head_q  <= {SLOT_W{1'b0}};
+      rob_ahead_q <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
+      rob_moved_q <= 1'b0;
       rob_tail_q  <= {SLOT_W{1'b0}};
       rob_count_q <= {ROB_COUNT_W{1'b0}};
       rob_room_q  <= 1'b0;
@@ -330,7 +379,9 @@ module shn_llc_data #(
       end
     end else begin
       if (dp_cmd_valid) rob_tail_q <= rob_tail_q + 1'b1;
-      if (retire) rob_head_q <= rob_head_q + 1'b1;
+      rob_head_q  <= rob_head_next;
+      rob_ahead_q <= rob_head_next + 1'b1;
+      rob_moved_q <= retire;
       rob_count_q <= rob_count_next;
       rob_room_q  <= (rob_count_next <= ROB_DEPTH - DP_ROOM_OPS);
       for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
