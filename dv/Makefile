@@ -12,7 +12,7 @@ SEED      ?=
 # ----------------------------------------------------------------------------
 # Builds, each with its file list, checkers and top-level parameters
 # ----------------------------------------------------------------------------
-BUILDS := main acc big slices16 trackers64
+BUILDS := main acc big slices16 trackers64 acc_alt
 
 SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_link_credit_chk.sv \
             rtl/sva/shn_bind_link.sv rtl/sva/shn_llc_ingress_chk.sv \
@@ -49,20 +49,25 @@ SVA_trackers64   := $(SVA_CORE) $(SVA_TU)
 PARAM_trackers64 := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=16 -GLINE_BYTES=64 -GNUM_CLIENTS=8 \
                     -GNUM_TRACKERS=64 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
 
+# accelerator-only build with rolled loops and no DFG pass
+FLIST_acc_alt := $(FLIST_acc)
+SVA_acc_alt   := $(SVA_acc)
+PARAM_acc_alt := $(PARAM_acc)
+VGEN_acc_alt  := --unroll-count 4 -fno-dfg
+
 # C++ optimization of the models. The runs take seconds and the compiles take
 # minutes, so the models are built at -O0. The main build, which has most of
 # the runs, keeps -O1 on its fast path.
 OPT      ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 OPT_main ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_net.sv \
-           dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv dv/tb/shn_tb_mesi.sv \
-           dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
+TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_ram_fill.sv \
+           dv/tb/shn_tb_net.sv dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv \
+           dv/tb/shn_tb_mesi.sv dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
 TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh)
 
-# Loop unrolling and the DFG pass stay at Verilator's defaults. With
-# --unroll-count 4 or -fno-dfg, which would halve the C++ of the 16-slice
-# build, the random tests on +shn_ram_random take other paths and some hang.
+# Loop unrolling and the DFG pass stay at Verilator's defaults, apart from
+# acc_alt, which changes the order in which processes of one time step run.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
           --output-split 20000 --output-split-cfuncs 2000
@@ -92,7 +97,7 @@ $(BUILD)/%/Vshn_tb_top: $(TB_DEPS) $$(call RTL_DEPS,$$(FLIST_$$*),$$(SVA_$$*))
 	@mkdir -p $(BUILD)/$*
 	@echo "build $*"
 	@cd $(REPO) && /usr/bin/time -o $(BUILD)/$*/build.time -f "%e %U %S" \
-	  $(VERILATOR) $(VFLAGS) -MAKEFLAGS "$(or $(OPT_$*),$(OPT))" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
+	  $(VERILATOR) $(VFLAGS) $(VGEN_$*) -MAKEFLAGS "$(or $(OPT_$*),$(OPT))" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
 	  -Mdir $(BUILD)/$* -j $(JOBS) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 

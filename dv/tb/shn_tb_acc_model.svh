@@ -10,16 +10,18 @@ class acc_model;
   int          CHUNKS;
   int unsigned keep_s_pct = 50;
   int unsigned fwd_delay  = 0;
+  rand_stream  rng;
 
   function new(int client, int line_bytes);
     CLIENT = client;
+    rng = new($sformatf("acc%0d", client));
     WORDS = line_bytes / 4;
     CHUNKS = line_bytes / 32;
     for (int t = 0; t < 256; t++) out[t].valid = 0;
   endfunction
 
   function automatic bit stall();
-    return ($urandom_range(99) < knob_stall[CLIENT]);
+    return rng.chance(knob_stall[CLIENT]);
   endfunction
 
   function automatic void reset();
@@ -39,7 +41,7 @@ class acc_model;
   endfunction
 
   function automatic void step_cmd();
-    if (cmd_q[CLIENT].size() > 0) begin
+    if (cmd_ready(CLIENT)) begin
       if (cmd_q[CLIENT][0].kind == CMD_FLUSH) begin
         void'(cmd_q[CLIENT].pop_front());
         flush_all();
@@ -158,7 +160,7 @@ class acc_model;
       rsp_q.push_back(make_rsp(RSP_NOTOWNER, CLIENT, slice, 0, trk, m, 0));
       return;
     end
-    keeps = (op == FWD_REQS) && ($urandom_range(99) < keep_s_pct) && (have == m);
+    keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (have == m);
     if (op != FWD_REQV) begin
       for (int w = 0; w < WORDS; w++) if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
       bel_clr_own(CLIENT, la, have);
@@ -532,7 +534,7 @@ class acc_model;
       lines[la] = (lines.exists(la) ? lines[la] : 0) | (32'd1 << (key & 31));
     end
     foreach (lines[la]) begin
-      cmd_t c = cmd_new(CMD_WB, 46'(la), lines[la]);
+      cmd_t c = cmd_new(rng, CMD_WB, 46'(la), lines[la]);
       cmd_q[CLIENT].push_front(c);
     end
   endfunction

@@ -109,8 +109,10 @@ module shn_tb_axi_mem #(
     void'($value$plusargs("axi_interleave=%d", interleave));
   end
 
+  rand_stream rng = new($sformatf("axi%0d", SLICE));
+
   function automatic bit rnd_ready();
-    return ($urandom_range(99) < ready_pct);
+    return rng.chance(ready_pct);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -147,7 +149,7 @@ module shn_tb_axi_mem #(
         r.sent = 0;
         // the beat is registered, so it is scheduled one cycle early to be
         // sampled rd_lat cycles after the AR handshake
-        r.t = longint'(cycle) + longint'(rd_lat) - 1 + longint'($urandom_range(jitter));
+        r.t = longint'(cycle) + longint'(rd_lat) - 1 + longint'(rng.range(jitter));
         rd_q.push_back(r);
         if (cfg_verbose) $display("[%0d] axi%0d AR id %0d addr %0h", cycle, SLICE, arid, araddr);
         rd_bursts++;
@@ -174,9 +176,9 @@ module shn_tb_axi_mem #(
         if (pick < 0) begin
           automatic int ready [$];
           foreach (rd_q[i]) if (rd_q[i].t <= longint'(cycle)) ready.push_back(i);
-          if (ready.size() > 0) pick = ready[$urandom_range(ready.size() - 1)];
+          if (ready.size() > 0) pick = ready[rng.range(ready.size() - 1)];
         end
-        if (pick >= 0 && $urandom_range(99) < ready_pct + (100 - ready_pct) / 2) begin
+        if (pick >= 0 && rng.chance(ready_pct + (100 - ready_pct) / 2)) begin
           automatic longint b = rd_q[pick].beat0 + longint'(rd_q[pick].sent);
           automatic longint line = b >> (LINE_SHIFT - 5);
           automatic bit err = axi_rerr.exists(line) && axi_rerr[line][rd_q[pick].sent];
@@ -234,7 +236,7 @@ module shn_tb_axi_mem #(
         axi_wr_count[line] = axi_wr_count.exists(line) ? axi_wr_count[line] + 1 : 1;
         bb.id = a.id;
         bb.resp = axi_werr.exists(line) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-        bb.t = longint'(cycle) + longint'(wr_lat) + longint'($urandom_range(jitter));
+        bb.t = longint'(cycle) + longint'(wr_lat) + longint'(rng.range(jitter));
         bb.line = line;
         b_q.push_back(bb);
       end
@@ -248,7 +250,7 @@ module shn_tb_axi_mem #(
         automatic int ready [$];
         foreach (b_q[i]) if (b_q[i].t <= longint'(cycle)) ready.push_back(i);
         if (ready.size() > 0 && rnd_ready()) begin
-          automatic int k = ready[$urandom_range(ready.size() - 1)];
+          automatic int k = ready[rng.range(ready.size() - 1)];
           bvalid <= 1;
           bid    <= 6'(b_q[k].id);
           bresp  <= b_q[k].resp;

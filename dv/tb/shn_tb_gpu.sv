@@ -36,6 +36,8 @@ module shn_tb_gpu #(
 
   import shn_tb_pkg::*;
 
+  rand_stream rng = new($sformatf("gpu%0d", CLIENT));
+
   localparam int WORDS      = LINE_BYTES / 4;
   localparam int LINE_W     = LINE_BYTES * 8;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
@@ -268,7 +270,7 @@ module shn_tb_gpu #(
         vmask.delete();
         vdata.delete();
       end
-      l1_inv_ready <= ($urandom_range(99) < inv_ready_pct);
+      l1_inv_ready <= rng.chance(inv_ready_pct);
 
       if (l1_acc_valid && l1_acc_ready) begin
         acc[int'(l1_acc_id)] = pend.pop_front();
@@ -278,7 +280,7 @@ module shn_tb_gpu #(
         l1_acc_valid <= 0;
       end
 
-      if (cmd_q[CLIENT].size() > 0) begin
+      if (cmd_ready(CLIENT)) begin
         if (cmd_q[CLIENT][0].kind == CMD_FLUSH) begin
           cmd_q[CLIENT][0].kind = CMD_RELEASE;
         end

@@ -36,6 +36,8 @@ module shn_tb_mesi #(
 
   import shn_tb_pkg::*;
 
+  rand_stream rng = new($sformatf("mesi%0d", CLIENT));
+
   localparam int WORDS      = LINE_BYTES / 4;
   localparam int LINE_W     = LINE_BYTES * 8;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
@@ -251,7 +253,7 @@ module shn_tb_mesi #(
 
   function automatic void flush_all();
     foreach (st[key]) begin
-      cmd_t c = cmd_new(CMD_EVICT, 46'(key), line_mask());
+      cmd_t c = cmd_new(rng, CMD_EVICT, 46'(key), line_mask());
       cmd_q[CLIENT].push_front(c);
     end
   endfunction
@@ -325,7 +327,7 @@ module shn_tb_mesi #(
     bit [45:0] la = 46'(l1_snp_laddr);
     sna_t a;
     a.had = st.exists(key);
-    a.t = longint'(cycle) + longint'($urandom_range(3)) + longint'(sna_extra);
+    a.t = longint'(cycle) + longint'(rng.range(3)) + longint'(sna_extra);
     note($sformatf("MESI client %0d snoop op%0d line %0h, held %0d", CLIENT, l1_snp_op, la, a.had));
     if (log_en) begin
       seen_t e;
@@ -403,7 +405,7 @@ module shn_tb_mesi #(
         l1_req_valid <= 0;
       end
 
-      if (cmd_q[CLIENT].size() > 0) begin
+      if (cmd_ready(CLIENT)) begin
         if (cmd_q[CLIENT][0].kind == CMD_FLUSH) begin
           void'(cmd_q[CLIENT].pop_front());
           flush_all();
@@ -444,7 +446,7 @@ module shn_tb_mesi #(
         l1_sna_had   <= a.had;
         l1_sna_data  <= pack(a.d);
       end
-      l1_snp_ready <= ($urandom_range(99) < snp_ready_pct);
+      l1_snp_ready <= rng.chance(snp_ready_pct);
     end
   end
 

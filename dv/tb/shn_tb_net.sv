@@ -146,8 +146,10 @@ module shn_tb_net #(
     end
   end
 
+  rand_stream rng = new("net");
+
   function automatic bit stall(int unsigned pct);
-    return ($urandom_range(99) < pct);
+    return rng.chance(pct);
   endfunction
 
   function automatic void inject_client(int c, int cls, flit_t f);
@@ -187,7 +189,7 @@ module shn_tb_net #(
   endfunction
 
   function automatic longint due();
-    return longint'(shn_tb_pkg::cycle) + 1 + longint'($urandom_range(max_lat));
+    return longint'(shn_tb_pkg::cycle) + 1 + longint'(rng.range(max_lat));
   endfunction
 
   function automatic void push_slice(int s, int cls, flit_t f);

@@ -140,6 +140,99 @@ package shn_tb_pkg;
 
 
   // ---------------------------------------------------------------------------
+  // Random streams
+  // ---------------------------------------------------------------------------
+  // Every model, client and test process draws from a stream of its own,
+  // seeded from the test seed and the stream's name. Verilator may run the
+  // processes of one time step in any order, and a shared generator would
+  // hand out its values in that order.
+  function automatic int test_seed();
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    return seed;
+  endfunction
+
+  function automatic bit [63:0] mix64(bit [63:0] x);
+    x = x ^ (x >> 30);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 27);
+    x = x * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  typedef class rand_stream;
+  rand_stream streams [$];
+
+  class rand_stream;
+    string           name;
+    bit [63:0]       state;
+    bit [63:0]       name_hash;
+    bit [63:0]       digest;
+    longint unsigned draws;
+
+    function new(string stream_name);
+      bit [63:0] h = 64'hCBF2_9CE4_8422_2325;
+      name = stream_name;
+      for (int i = 0; i < name.len(); i++) h = (h ^ 64'(name[i])) * 64'h0000_0100_0000_01B3;
+      name_hash = h;
+      state = mix64(h ^ mix64(64'(test_seed())));
+      digest = 0;
+      draws = 0;
+      streams.push_back(this);
+    endfunction
+
+    function bit [31:0] next();
+      bit [63:0] x;
+      state = state + 64'h9E37_79B9_7F4A_7C15;
+      x = mix64(state);
+      digest = mix64(digest ^ x);
+      draws++;
+      return x[63:32];
+    endfunction
+
+    // the same bounds as $urandom_range, either order
+    function int unsigned range(int unsigned bound_a, int unsigned bound_b = 0);
+      int unsigned low = (bound_a < bound_b) ? bound_a : bound_b;
+      int unsigned span = (bound_a < bound_b) ? bound_b - bound_a : bound_a - bound_b;
+      bit [31:0] x = next();
+      if (span == 32'hFFFF_FFFF) return x;
+      return low + int'(64'(x) % (64'(span) + 64'd1));
+    endfunction
+
+    function bit chance(int unsigned pct);
+      return range(99) < pct;
+    endfunction
+  endclass
+
+  rand_stream cmd_rng [32];
+  rand_stream test_rng;
+
+  // command data and random choices for one client
+  function automatic rand_stream client_rng(int client);
+    if (cmd_rng[client] == null) cmd_rng[client] = new($sformatf("client%0d", client));
+    return cmd_rng[client];
+  endfunction
+
+  // the test's own choices, outside any one client
+  function automatic rand_stream main_rng();
+    if (test_rng == null) test_rng = new("test");
+    return test_rng;
+  endfunction
+
+  // The streams are created in process order, so the total is summed in an
+  // order-free way.
+  function automatic void report_streams(bit each);
+    bit [63:0] total = 0;
+    longint unsigned draws = 0;
+    foreach (streams[i]) begin
+      total = total + mix64(streams[i].name_hash ^ streams[i].digest);
+      draws += streams[i].draws;
+      if (each) $display("  stream %-10s %0d draws, digest %016h", streams[i].name, streams[i].draws, streams[i].digest);
+    end
+    $display("  stimulus %0d streams, %0d draws, digest %016h", streams.size(), draws, total);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Client commands
   // ---------------------------------------------------------------------------
   localparam int CMD_READ      = 0;
@@ -169,6 +262,7 @@ package shn_tb_pkg;
     bit [2:0]  raw_op;
     bit        raw_gran;
     int        raw_src;
+    longint    t_put;
   } cmd_t;
 
   cmd_t cmd_q [32][$];
@@ -202,7 +296,18 @@ package shn_tb_pkg;
 
   // class methods are not inlined, which keeps the test code small
   class cmd_maker;
-    static function cmd_t make(int kind, bit [45:0] la, bit [31:0] wmask);
+    // A client takes a command in a later time step than the one that queued
+    // it, so a test and the client models may run in either order.
+    static function void push(int client, cmd_t c);
+      c.t_put = $time;
+      cmd_q[client].push_back(c);
+    endfunction
+
+    static function cmd_t make(int client, int kind, bit [45:0] la, bit [31:0] wmask);
+      return build(client_rng(client), kind, la, wmask);
+    endfunction
+
+    static function cmd_t build(rand_stream rng, int kind, bit [45:0] la, bit [31:0] wmask);
       cmd_t c;
       c.kind = kind;
       c.laddr = la;
@@ -213,32 +318,33 @@ package shn_tb_pkg;
       c.raw_gran = 0;
       c.raw_src = -1;
       for (int w = 0; w < 32; w++) begin
-        c.data[w] = $urandom();
+        c.data[w] = rng.next();
         c.be[w] = 4'hF;
       end
+      c.t_put = 0;
       return c;
     endfunction
 
     static function void put(int client, int kind, bit [45:0] la, bit [31:0] wmask);
-      cmd_q[client].push_back(make(kind, la, wmask));
+      push(client, make(client, kind, la, wmask));
     endfunction
 
     static function void put_be(int client, int kind, bit [45:0] la, bit [31:0] wmask, bit [3:0] be);
-      cmd_t c = make(kind, la, wmask);
+      cmd_t c = make(client, kind, la, wmask);
       for (int w = 0; w < 32; w++) c.be[w] = be;
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
 
     static function void put_word(int client, bit [45:0] la, int w, bit [31:0] value);
-      cmd_t c = make(CMD_WRITE, la, 32'd1 << w);
+      cmd_t c = make(client, CMD_WRITE, la, 32'd1 << w);
       c.data[w] = value;
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
 
     // CAS compares against the lanes at word index XOR 4
     static function void put_amo(int client, bit [45:0] la, int w, bit [2:0] op, bit size, bit [63:0] opd,
                                  bit [63:0] cmpv);
-      cmd_t c = make(CMD_AMO, la, size ? (32'd3 << w) : (32'd1 << w));
+      cmd_t c = make(client, CMD_AMO, la, size ? (32'd3 << w) : (32'd1 << w));
       c.amo_op = op;
       c.amo_size = size;
       c.data[w] = opd[31:0];
@@ -247,23 +353,27 @@ package shn_tb_pkg;
         c.data[w + 1] = opd[63:32];
         c.data[(w + 1) ^ 4] = cmpv[63:32];
       end
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
 
     static function void put_raw(int client, bit [2:0] op, bit gran, bit [45:0] la, bit [31:0] wmask, int src,
                                  bit [2:0] amo_op, bit amo_size);
-      cmd_t c = make(CMD_RAW, la, wmask);
+      cmd_t c = make(client, CMD_RAW, la, wmask);
       c.raw_op = op;
       c.raw_gran = gran;
       c.raw_src = src;
       c.amo_op = amo_op;
       c.amo_size = amo_size;
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
   endclass
 
-  function automatic cmd_t cmd_new(int kind, bit [45:0] la, bit [31:0] wmask);
-    return cmd_maker::make(kind, la, wmask);
+  function automatic cmd_t cmd_new(rand_stream rng, int kind, bit [45:0] la, bit [31:0] wmask);
+    return cmd_maker::build(rng, kind, la, wmask);
+  endfunction
+
+  function automatic bit cmd_ready(int client);
+    return cmd_q[client].size() > 0 && cmd_q[client][0].t_put < $time;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -589,7 +699,7 @@ package shn_tb_pkg;
     endfunction
 
     static function automatic void push_cmd(int client, cmd_t c);
-      cmd_q[client].push_back(c);
+      cmd_maker::push(client, c);
     endfunction
 
     static function automatic bit client_idle(int client);

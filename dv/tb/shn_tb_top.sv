@@ -175,6 +175,43 @@ module shn_tb_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Port trace
+  // ---------------------------------------------------------------------------
+  // With +port_trace every cycle prints a hash of what the block receives and
+  // one of what it drives, sampled at the falling edge, and the same for the
+  // client links. Two runs of one seed are compared line by line to find the
+  // first cycle at which they part.
+  localparam int TRACE_W = 32768;
+
+  function automatic bit [63:0] fold(logic [TRACE_W-1:0] x);
+    bit [63:0] h = 0;
+    for (int i = 0; i < TRACE_W / 64; i++) h = mix64(h ^ 64'(x[64*i +: 64]));
+    return h;
+  endfunction
+
+  bit port_trace = 0;
+
+  initial port_trace = $test$plusargs("port_trace");
+
+  always @(negedge clk) begin
+    if (port_trace) begin
+      $display("[%0d] block in %016h out %016h links in %016h out %016h", cycle,
+               fold(TRACE_W'({s_rdy_i, s_req_valid, s_req_flit, s_rspi_valid, s_rspi_flit, s_dati_valid, s_dati_flit,
+                              s_fwd_crd, s_rspo_crd, s_dato_crd, axi_awready, axi_wready, axi_bvalid, axi_bid,
+                              axi_bresp, axi_arready, axi_rvalid, axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_ruser,
+                              apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, rst_n})),
+               fold(TRACE_W'({s_rdy_o, s_req_crd_gen, s_req_crd_wb, s_rspi_crd, s_dati_crd, s_fwd_valid, s_fwd_flit,
+                              s_rspo_valid, s_rspo_flit, s_dato_valid, s_dato_flit, axi_awvalid, axi_awid,
+                              axi_awaddr, axi_wvalid, axi_wdata, axi_wstrb, axi_wlast, axi_wuser, axi_bready,
+                              axi_arvalid, axi_arid, axi_araddr, axi_rready, apb_prdata, apb_pready, irq})),
+               fold(TRACE_W'({c_rdy_i, c_req_crd_gen, c_req_crd_wb, c_rspo_crd, c_dato_crd, c_fwd_valid, c_fwd_flit,
+                              c_rspi_valid, c_rspi_flit, c_dati_valid, c_dati_flit})),
+               fold(TRACE_W'({c_rdy_o, c_req_valid, c_req_flit, c_rspo_valid, c_rspo_flit, c_dato_valid, c_dato_flit,
+                              c_fwd_crd, c_rspi_crd, c_dati_crd, c_proto_err})));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Network
   // ---------------------------------------------------------------------------
   shn_tb_net #(

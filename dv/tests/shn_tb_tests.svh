@@ -106,8 +106,11 @@
   int hang_limit = 400000;
   int idle_wait = 0;
 
+  // The client and network state settles at the rising edge, so it is sampled
+  // at the falling one, where no process of the testbench changes it.
+  always @(negedge clk) idle_now <= all_idle();
+
   always @(posedge clk) begin
-    idle_now <= all_idle();
     if (hang_seen) begin
       hang_seen <= 0;
       fail($sformatf("traffic did not drain in %0d cycles, %0d requests in flight", hang_limit, in_flight()));
@@ -211,6 +214,7 @@
     $display("TEST %s %s %s", test_name, res, figure);
     $display("  %0d checks, %0d errors, %0d commits, %0d requests, %0d forwards (%0d RvkO, %0d Inv, %0d eviction)",
              checks, errors, n_commit, n_done, n_fwd, n_rvk, n_inv, n_evict_fwd);
+    report_streams($test$plusargs("stream_log"));
     $finish;
   endtask
 
@@ -438,9 +442,9 @@
     for (int op = 0; op < 7; op++) begin
       for (int sz = 0; sz < 2; sz++) begin
         for (int k = 0; k < 6; k++) begin
-          int w = sz ? 2 * $urandom_range(WORDS / 2 - 1) : $urandom_range(WORDS - 1);
-          bit [63:0] opd = {$urandom(), $urandom()};
-          bit [63:0] cmpv = {$urandom(), $urandom()};
+          int w = sz ? 2 * main_rng().range(WORDS / 2 - 1) : main_rng().range(WORDS - 1);
+          bit [63:0] opd = {main_rng().next(), main_rng().next()};
+          bit [63:0] cmpv = {main_rng().next(), main_rng().next()};
           if (op == AMO_CAS && k % 2 == 0) cmpv = {sh_get(la, w + 1), sh_get(la, w)};
           if (k == 3) opd = 64'hFFFF_FFFF_FFFF_FFFF;
           if (k == 4) opd = 64'h8000_0000_8000_0000;
@@ -451,7 +455,7 @@
     end
     // back to back on one word
     for (int k = 0; k < 40; k++) amo(a, la, 7, AMO_ADD, 0, k, 0);
-    for (int k = 0; k < 40; k++) amo(b, la, 7, AMO_SMAX, 0, $urandom(), 0);
+    for (int k = 0; k < 40; k++) amo(b, la, 7, AMO_SMAX, 0, main_rng().next(), 0);
     wait_idle();
   endtask
 
@@ -465,12 +469,12 @@
     for (int i = 0; i < lines; i++) pool.push_back(line_at(i % NS, (i * 7) % sets, i / (NS * sets) + i % 3));
   endfunction
 
-  function automatic bit [31:0] rand_mask();
-    int w = $urandom_range(WORDS - 1);
-    case ($urandom_range(3))
+  function automatic bit [31:0] rand_mask(rand_stream rng);
+    int w = rng.range(WORDS - 1);
+    case (rng.range(3))
       0: return wbit(w);
       1: return wbit(w) | wbit((w + 1) % WORDS);
-      2: return $urandom() & all_words() | wbit(w);
+      2: return rng.next() & all_words() | wbit(w);
       default: return all_words();
     endcase
   endfunction
@@ -480,32 +484,33 @@
   bit no_amo = $test$plusargs("no_amo");
 
   function automatic void random_cmd(int c, bit allow_s);
-    bit [45:0] la = pool[$urandom_range(pool.size() - 1)];
+    rand_stream rng = client_rng(c);
+    bit [45:0] la = pool[rng.range(pool.size() - 1)];
     int kind;
-    int r = $urandom_range(99);
+    int r = rng.range(99);
     if (no_amo) while ((c < NUM_MESI && r >= 80 && r < 90) || (c >= NUM_MESI && c < NUM_MESI + NUM_GPU && r >= 75 && r < 90)
-                       || (c >= NUM_MESI + NUM_GPU && r >= 78 && r < 86)) r = $urandom_range(99);
+                       || (c >= NUM_MESI + NUM_GPU && r >= 78 && r < 86)) r = rng.range(99);
     if (c < NUM_MESI) begin
       kind = (r < 40) ? CMD_READ : (r < 80) ? CMD_WRITE : (r < 90) ? CMD_AMO : CMD_EVICT;
-      cmd_maker::put(c, kind, la, (kind == CMD_AMO) ? wbit($urandom_range(WORDS - 1)) : rand_mask());
+      cmd_maker::put(c, kind, la, (kind == CMD_AMO) ? wbit(rng.range(WORDS - 1)) : rand_mask(rng));
       return;
     end
     if (c < NUM_MESI + NUM_GPU) begin
-      if (r < 45) rd(c, la, rand_mask());
-      else if (r < 75) wr_be(c, la, rand_mask(), 4'($urandom_range(1, 15)));
-      else if (r < 90) amo(c, la, $urandom_range(WORDS - 1), 3'($urandom_range(6)), 0, $urandom(), sh_get(la, 0));
+      if (r < 45) rd(c, la, rand_mask(rng));
+      else if (r < 75) wr_be(c, la, rand_mask(rng), 4'(rng.range(1, 15)));
+      else if (r < 90) amo(c, la, rng.range(WORDS - 1), 3'(rng.range(6)), 0, rng.next(), sh_get(la, 0));
       else cmd_maker::put(c, (r < 95) ? CMD_ACQUIRE : CMD_RELEASE, 0, 0);
       return;
     end
-    if (r < 25) rd(c, la, rand_mask());
-    else if (r < 40) wr_be(c, la, rand_mask(), 4'($urandom_range(1, 15)));
-    else if (r < 50) own(c, la, rand_mask());
-    else if (r < 60) ownd(c, la, rand_mask());
+    if (r < 25) rd(c, la, rand_mask(rng));
+    else if (r < 40) wr_be(c, la, rand_mask(rng), 4'(rng.range(1, 15)));
+    else if (r < 50) own(c, la, rand_mask(rng));
+    else if (r < 60) ownd(c, la, rand_mask(rng));
     else if (r < 68) lwr(c, la, all_words());
-    else if (r < 78) wb(c, la, rand_mask());
+    else if (r < 78) wb(c, la, rand_mask(rng));
     else if (r < 86) begin
-      int w = 2 * $urandom_range(WORDS / 2 - 1);
-      amo(c, la, w, 3'($urandom_range(6)), 1'($urandom_range(1)), {$urandom(), $urandom()},
+      int w = 2 * rng.range(WORDS / 2 - 1);
+      amo(c, la, w, 3'(rng.range(6)), 1'(rng.range(1)), {rng.next(), rng.next()},
           {sh_get(la, w + 1), sh_get(la, w)});
     end
     else if (r < 93 && allow_s && SHARERS_EN) share(c, la);
@@ -519,7 +524,7 @@
     make_pool(lines, sets);
     for (int c = 0; c < NC; c++) left[c] = ops;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       more = 0;
       for (int c = 0; c < NC; c++) begin
         if (left[c] > 0 && cmd_q[c].size() < 4) begin
@@ -599,19 +604,20 @@
   endfunction
 
   function automatic void tput_cmd(int c);
+    rand_stream rng = client_rng(c);
     int kinds = SHARERS_EN ? 7 : 6;
-    int t = $urandom_range(kinds - 1);
+    int t = rng.range(kinds - 1);
     bit [45:0] la;
     int w;
     if (t == 6) begin
-      la = shr_lines[c][$urandom_range(shr_lines[c].size() - 1)];
+      la = shr_lines[c][rng.range(shr_lines[c].size() - 1)];
       for (int i = 0; i < WORDS; i++) if (!word_free(c, la, i)) return;
       share(c, la);
       return;
     end
     for (int tries = 0; tries < 8; tries++) begin
-      la = own_lines[c][$urandom_range(own_lines[c].size() - 1)];
-      w = $urandom_range(WORDS - 1);
+      la = own_lines[c][rng.range(own_lines[c].size() - 1)];
+      w = rng.range(WORDS - 1);
       if (!word_free(c, la, w)) continue;
       if (t == 5) begin
         if (bel_own.exists(wkey(la, w)) && bel_own[wkey(la, w)] == c) begin
@@ -673,7 +679,7 @@
     wait_idle();
     apb_rd(sreg(0, SREG_CNT_RVK), rvk0);
     for (int k = 0; k < 40; k++) begin
-      int w = $urandom_range(WORDS / 2 - 1);
+      int w = main_rng().range(WORDS / 2 - 1);
       own(a, la, k % 2 ? even : wbit(2 * w));
       ownd(b, la, k % 2 ? odd : wbit(2 * w + 1));
       lwr(a, la, even);
@@ -780,7 +786,7 @@
       fence(a);
       lwr(a, la, all_words());
       wb(a, la, all_words());
-      cycles($urandom_range(0, 6));
+      cycles(main_rng().range(0, 6));
       wr(b, la, wbit(k % WORDS));
       amo(b, la, (k + 3) % WORDS, AMO_ADD, 0, 1, 0);
       wait_idle();
@@ -839,7 +845,7 @@
       ownd(a, la, wbit(k % WORDS));
       fence(a);
       lwr(a, la, wbit(k % WORDS));
-      amo(b, la, k % WORDS, 3'(k % 7), 0, $urandom(), sh_get(la, k % WORDS));
+      amo(b, la, k % WORDS, 3'(k % 7), 0, main_rng().next(), sh_get(la, k % WORDS));
       if (k % 2) lwr(a, la, wbit(k % WORDS));
       wait_idle();
     end
@@ -875,7 +881,7 @@
       wr(m, la, all_words());
       wait_idle();
       own(a, la, wbit(3));
-      cycles($urandom_range(0, 4));
+      cycles(main_rng().range(0, 4));
       cmd_maker::put(m, CMD_EVICT, la, all_words());
       wait_idle();
       lwr(a, la, wbit(3));
@@ -1257,7 +1263,7 @@
       endcase
       if (i % 8 == 7) wait_idle();
     end
-    push_cmd(b, cmd_new(CMD_FLUSH, 0, 0));
+    push_cmd(b, cmd_new(main_rng(), CMD_FLUSH, 0, 0));
     wait_idle();
     for (int s = 0; s < NS; s++) begin
       apb_rd(sreg(s, SREG_ECC_CE_CNT), d);
@@ -1427,7 +1433,7 @@
     int ops = 200;
     make_pool(16, 4);
     for (int c = 0; c < NC; c++) for (int i = 0; i < 20; i++) random_cmd(c, 1);
-    cycles(300 + $urandom_range(200));
+    cycles(300 + main_rng().range(200));
     // the block and every client are reset together
     rst_n = 0;
     u_net.observe = 0;

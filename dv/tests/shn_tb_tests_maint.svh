@@ -2,6 +2,13 @@
 // shn_tb_tests_maint.svh : maintenance tests, included in shn_tb_tests.svh
 // ============================================================================
 
+  // maintenance commands, one at a time from whichever process runs them
+  rand_stream maint_rng = new("maint");
+
+  // Forked branches take their delays from the parent, which draws them in a
+  // fixed order before the fork.
+  int delay_a, delay_b, delay_c, delay_d;
+
   // ---------------------------------------------------------------------------
   // Memory and residency helpers
   // ---------------------------------------------------------------------------
@@ -114,8 +121,8 @@
       // the miss is a ReqV, or a ReqO+data that leaves the word owned by a
       if (k % 2) ownd(a, la, wbit(w));
       else rd(a, la, wbit(w));
-      while (rd_count(la) == r_line) @(posedge clk);
-      cycles($urandom_range(0, 20));
+      while (rd_count(la) == r_line) @(negedge clk);
+      cycles(main_rng().range(0, 20));
       checks++;
       if (g_mem[0].u_mem.rd_bursts == r0) fail("fill read not seen");
       // b names words it has never owned, one of them a's
@@ -219,7 +226,7 @@
       fork
         maint_run("clean crossing a ReqWB", MAINT_CLEAN, SCOPE_ADDR, la, 0, 0, 0, 0);
         begin
-          while (n_rvk == r0 && n++ < 2000) @(posedge clk);
+          while (n_rvk == r0 && n++ < 2000) @(negedge clk);
           wb(a, la, m);
         end
       join
@@ -263,7 +270,7 @@
 
   // announce the command to the model, then start it
   task automatic maint_go(int action, int scope, bit [45:0] la, int set, int way);
-    bit [63:0] ba = line_byte_addr(la) | 64'($urandom_range(LINE_BYTES - 1));
+    bit [63:0] ba = line_byte_addr(la) | 64'(maint_rng.range(LINE_BYTES - 1));
     for (int s = 0; s < NS; s++) begin
       maint[s].active = (scope != SCOPE_ADDR) || (s == home_of(la));
       maint[s].action = action;
@@ -634,13 +641,15 @@
       fence(a);
       lwr(a, la, m);
       wait_idle();
+      delay_a = main_rng().range(0, 12);
+      delay_b = main_rng().range(0, 12);
       fork
         begin
-          cycles($urandom_range(0, 12));
+          cycles(delay_a);
           maint_run(what, action, SCOPE_ADDR, la, 0, 0, 0, 0);
         end
         begin
-          cycles($urandom_range(0, 12));
+          cycles(delay_b);
           case (race)
             0: ownd(b, la, m | (m << 1));
             1: wb(a, la, m);
@@ -682,7 +691,7 @@
         int r0 = rd_count(la);
         if (k < 2) rd(b, la, all_words());
         else ownd(b, la, wbit(k));
-        while (rd_count(la) == r0) @(posedge clk);
+        while (rd_count(la) == r0) @(negedge clk);
         maint_run($sformatf("%s of a fill-pending line", act_name(action)), action, SCOPE_ADDR, la, 0, 0, 0, 0);
         wait_idle();
         expect_unowned("command on a fill-pending line", la, 0);
@@ -843,7 +852,7 @@
     for (int i = 0; i < 48; i++) wr(a, line_at(i % NS, i % NUM_SETS, 7), all_words());
     wait_idle();
     maint_go(MAINT_INV, SCOPE_ALL, 0, 0, 0);
-    cycles($urandom_range(20, 200));
+    cycles(main_rng().range(20, 200));
     rst_n = 0;
     u_net.observe = 0;
     cycles(2);
@@ -915,14 +924,14 @@
     make_pool(lines, sets);
     for (int c = 0; c < NC; c++) left[c] = ops;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       more = 0;
       for (int c = 0; c < NC; c++) begin
         if (left[c] > 0 && cmd_q[c].size() < 4) begin
           random_cmd(c, 1);
           if (c < NUM_MESI && cmd_q[c][$].kind == CMD_EVICT) cmd_q[c][$].kind = CMD_READ;
           if (c < NUM_MESI && walk_apart && cmd_q[c][$].kind != CMD_FENCE)
-            cmd_q[c][$].laddr = line_at(c % NS, (c + 3 * $urandom_range(3)) % NUM_SETS, 70 + $urandom_range(2));
+            cmd_q[c][$].laddr = line_at(c % NS, (c + 3 * client_rng(c).range(3)) % NUM_SETS, 70 + client_rng(c).range(2));
           left[c]--;
         end
         if (left[c] > 0) more = 1;
@@ -947,16 +956,17 @@
         walk_on = 1;
         for (int k = 0; walk_on && k < 40; k++) begin
           // the first two are an invalidate all and a clean all
-          int action = (k < 2) ? MAINT_INV - k : $urandom_range(MAINT_CLEAN, MAINT_INV);
-          int scope = (k < 2) ? SCOPE_ALL : $urandom_range(0, 2);
-          bit [45:0] la = pool.size() > 0 ? pool[$urandom_range(pool.size() - 1)] : 0;
+          int action = (k < 2) ? MAINT_INV - k : maint_rng.range(MAINT_CLEAN, MAINT_INV);
+          int scope = (k < 2) ? SCOPE_ALL : maint_rng.range(0, 2);
+          bit [45:0] la = pool.size() > 0 ? pool[maint_rng.range(pool.size() - 1)] : 0;
           logic [31:0] st;
-          cycles($urandom_range(0, 20));
-          maint_go(action, scope, la, int'(set_of(la)), $urandom_range(NUM_WAYS - 1));
+          cycles(maint_rng.range(0, 20));
+          maint_go(action, scope, la, int'(set_of(la)), maint_rng.range(NUM_WAYS - 1));
           maint_wait($sformatf("command %0d action %0d scope %0d under traffic", k, action, scope), 0, st);
           checks++;
           if (st[MST_ERROR] || st[MST_REFUSED]) fail($sformatf("command %0d: MAINT_STATUS %08h", k, st));
           done_cmds++;
+          @(negedge clk);
           if (all_idle()) walk_on = 0;
         end
       end
@@ -1051,12 +1061,12 @@
       int wx = (w + 2) % WORDS;
       bit [31:0] om = am | wbit(wx);
       bit [2:0] op = 3'(k % 7), op2 = 3'((k + 3) % 7);
-      bit [63:0] opd = {$urandom(), $urandom()}, opd2 = {$urandom(), $urandom()};
+      bit [63:0] opd = {main_rng().next(), main_rng().next()}, opd2 = {main_rng().next(), main_rng().next()};
       bit [63:0] cmp, cmp2, want, v0, got;
-      bit [31:0] wt_val = $urandom();
+      bit [31:0] wt_val = main_rng().next();
       bit [31:0] x_want, y_want;
       int wy = (w + 5) % WORDS;
-      cmd_t line_wr = cmd_new(CMD_WRITE, la, all_words());
+      cmd_t line_wr = cmd_new(main_rng(), CMD_WRITE, la, all_words());
       bit [63:0] x_amo;
       longint unsigned r0;
       int n = 0;
@@ -1086,7 +1096,10 @@
       // the atomic on wx comes after the line write, or before it and is overwritten
       x_amo = amo_apply(op, AMO_SIZE_32, {32'd0, line_wr.data[wx]}, opd2, {32'd0, line_wr.data[wx]});
 
-      knob_fwd_delay[a] = (with_maint != 0 && k % 2) ? $urandom_range(30, 60) : $urandom_range(0, 60);
+      knob_fwd_delay[a] = (with_maint != 0 && k % 2) ? main_rng().range(30, 60) : main_rng().range(0, 60);
+      delay_b = main_rng().range(0, 30);
+      delay_c = main_rng().range(2, 20);
+      delay_d = (k % 2) ? main_rng().range(0, 8) : main_rng().range(0, 60);
       r0 = n_rvk;
       mark();
       fork
@@ -1095,15 +1108,15 @@
           if (kind == PK_AMO2) amo(b, la, wy, op2, AMO_SIZE_32, opd2, {32'd0, sh_get(la, wy)});
         end
         begin
-          while (n_rvk == r0 && n++ < 4000) @(posedge clk);
-          cycles($urandom_range(0, 30));
+          while (n_rvk == r0 && n++ < 4000) @(negedge clk);
+          cycles(delay_b);
           case (kind)
             PK_AMO, PK_AMO2: amo(c, la, w, op2, size, opd2, cmp2);
             PK_ODATA: ownd(c, la, am);
             PK_WB:    wb(a, la, om);
             PK_WTL: begin
-              cmd_q[c].push_back(line_wr);
-              cycles($urandom_range(2, 20));
+              cmd_maker::push(c, line_wr);
+              cycles(delay_c);
               amo(d, la, wx, op, AMO_SIZE_32, opd2, {32'd0, line_wr.data[wx]});
             end
             default:  cmd_maker::put_word(c, la, w, wt_val);
@@ -1113,10 +1126,10 @@
           int n2 = 0;
           if (with_maint != 0) begin
             if (k % 2) begin
-              while (n_rvk == r0 && n2++ < 4000) @(posedge clk);
-              cycles($urandom_range(0, 8));
+              while (n_rvk == r0 && n2++ < 4000) @(negedge clk);
+              cycles(delay_d);
             end else begin
-              cycles($urandom_range(0, 60));
+              cycles(delay_d);
             end
             maint_run(what, m_action, (with_maint == 3) ? SCOPE_ALL : SCOPE_ADDR, la, 0, 0, 0, 0);
           end
@@ -1214,13 +1227,16 @@
       checks++;
       if (shr != 32'h3) fail($sformatf("%s: sharers %0h before the command", what, shr));
 
+      delay_a = main_rng().range(0, 16);
+      delay_b = main_rng().range(0, 16);
+      delay_c = main_rng().range(0, 16);
       fork
         begin
-          cycles($urandom_range(0, 16));
+          cycles(delay_a);
           maint_run(what, action, SCOPE_ADDR, la, 0, 0, 0, 0);
         end
         begin
-          cycles($urandom_range(0, 16));
+          cycles(delay_b);
           if (k % 2) begin
             wr(h, la, wbit((w + 3) % WORDS));
             cmd_maker::put(h, CMD_RELEASE, 0, 0);
@@ -1229,7 +1245,7 @@
           rd(g, la, all_words());
         end
         begin
-          cycles($urandom_range(0, 16));
+          cycles(delay_c);
           if (race == 1) wr(mesi_id(1), la, wbit((w + 5) % WORDS));
           if (race == 2) rd(mesi_id(0), la, all_words());
         end
