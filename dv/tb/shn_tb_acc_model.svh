@@ -28,6 +28,7 @@ class acc_model;
     own_val.delete();
     wb_val.delete();
     wb_txn.delete();
+    wb_gone.delete();
     pend_own.delete();
     s_val.delete();
     for (int t = 0; t < 256; t++) out[t].valid = 0;
@@ -57,6 +58,7 @@ class acc_model;
   bit [31:0] own_val [longint];
   bit [31:0] wb_val  [longint];
   int        wb_txn  [longint];
+  bit        wb_gone [longint];
   int        pend_own [longint];
   bit [31:0] s_val   [longint][32];
 
@@ -163,6 +165,7 @@ class acc_model;
     keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (have == m);
     if (op != FWD_REQV) begin
       for (int w = 0; w < WORDS; w++) if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
+      for (int w = 0; w < WORDS; w++) if (have[w] && wb_txn.exists(k(la, w))) wb_gone[k(la, w)] = 1;
       bel_clr_own(CLIENT, la, have);
     end
     if (op == FWD_REQO) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
@@ -275,18 +278,26 @@ class acc_model;
           if (out[txn].wmask[w] && wb_txn.exists(k(la, w)) && wb_txn[k(la, w)] == txn) begin
             wb_val.delete(k(la, w));
             wb_txn.delete(k(la, w));
+            wb_gone.delete(k(la, w));
           end
         end
       end
       RSP_ERR: begin
         clear_pend(txn);
         if (out[txn].op == REQ_WB) begin
+          bit [31:0] kept = 0;
           for (int w = 0; w < WORDS; w++) begin
             if (out[txn].wmask[w] && wb_txn.exists(k(la, w)) && wb_txn[k(la, w)] == txn) begin
+              if (!wb_gone.exists(k(la, w))) begin
+                own_val[k(la, w)] = wb_val[k(la, w)];
+                kept[w] = 1'b1;
+              end
               wb_val.delete(k(la, w));
               wb_txn.delete(k(la, w));
+              wb_gone.delete(k(la, w));
             end
           end
+          if (kept != 0) bel_set_own(CLIENT, la, kept);
         end
       end
       default: ;

@@ -415,6 +415,8 @@ package shn_tb_pkg;
     bit [3:0]    pay_be [32];
     bit [31:0]   cap_val [32];
     bit [31:0]   cap_mask;
+    bit [31:0]   cap_pois;
+    bit [15:0]   pay_pois;
     bit [31:0]   wb_words;
     bit          wb_checked;
     bit          fill_err_ok;
@@ -451,12 +453,18 @@ package shn_tb_pkg;
     bit [31:0] mask;
     int        rk;
     bit [31:0] seen;
+    bit [15:0] pois;
     longint    t;
   } fout_t;
   fout_t fout [32][$];
 
   // per-test allowances for injected faults
   bit fill_err_line [longint];
+  bit tpar_set      [longint];
+
+  function automatic longint tpar_key(int slice, int set);
+    return (longint'(slice) << 32) | longint'(set);
+  endfunction
 
   // Granules whose value in the home array or in memory is lost, keyed by
   // line and granule. A word read from the array there must come back
@@ -470,6 +478,15 @@ package shn_tb_pkg;
 
   function automatic void gran_clear(bit [45:0] la, bit [31:0] full);
     for (int g = 0; g < 16; g++) if (full[2*g] && full[2*g+1]) pois_gran.delete(wkey(la, g));
+  endfunction
+
+  // Written data with its poison marks: a marked granule is lost, and an
+  // unmarked one written whole is good again.
+  function automatic void gran_store(bit [45:0] la, bit [31:0] words, bit [15:0] marks);
+    for (int g = 0; g < 16; g++) begin
+      if (marks[g] && (words[2*g] || words[2*g+1])) pois_gran[wkey(la, g)] = 1;
+      else if (words[2*g] && words[2*g+1]) pois_gran.delete(wkey(la, g));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -587,6 +604,31 @@ package shn_tb_pkg;
     h.row  = row;
     h.pos  = pos;
     door_hits.push_back(h);
+  endfunction
+
+  // Tag RAM doors, found by the path of their slice. A flip inverts bit 0 of
+  // the set's row, which breaks the parity of one way.
+  string slice_path [16];
+  string tag_path   [$];
+  int    tag_flip_q [int][$];
+
+  function automatic bit path_has(string path, string part);
+    for (int i = 0; i + part.len() <= path.len(); i++) if (path.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
+  function automatic int tag_register(string path);
+    int id = tag_path.size();
+    tag_path.push_back(path);
+    tag_flip_q[id] = {};
+    return id;
+  endfunction
+
+  function automatic int tag_door_of(int slice);
+    string prefix = {slice_path[slice], "."};
+    foreach (tag_path[i]) if (tag_path[i].len() > prefix.len() && tag_path[i].substr(0, prefix.len() - 1) == prefix)
+      return i;
+    return -1;
   endfunction
 
   function automatic void door_push(int id, door_cmd_t c);
@@ -798,6 +840,10 @@ package shn_tb_pkg;
       int rk = rkey(int'(f[REQ_SRC_LSB +: 5]), int'(f[REQ_TXN_LSB +: 8]));
       int older = 0;
       if (!reqs.exists(rk)) return;
+      // A set with a tag parity error refuses the request after its payload
+      // pull. The test marks the set while the request can still be queued.
+      if (reqs[rk].exp_err == ERR_NONE && tpar_set.exists(tpar_key(reqs[rk].slice, set_of(reqs[rk].laddr))))
+        reqs[rk].exp_err = ERR_TAG_PAR;
       foreach (reqs[j]) if (j != rk && reqs[j].t_acc >= 0 && reqs[j].slice == reqs[rk].slice) older++;
       // a maintenance line operation on the line counts as an older request
       // with a bound below twice that of a request
@@ -833,8 +879,8 @@ package shn_tb_pkg;
         fail($sformatf("slice %0d second commit of %s", slice, rname(rk)));
         return;
       end
-      if (reqs[rk].is_err) begin
-        fail($sformatf("slice %0d commit of %s, expected ingress error %0d", slice, rname(rk), reqs[rk].exp_err));
+      if (reqs[rk].is_err || reqs[rk].exp_err == ERR_TAG_PAR) begin
+        fail($sformatf("slice %0d commit of %s, expected error %0d", slice, rname(rk), reqs[rk].exp_err));
         return;
       end
       if (reqs[rk].op != op || reqs[rk].laddr != la || reqs[rk].wmask != wmask || reqs[rk].slice != slice)
@@ -963,7 +1009,7 @@ package shn_tb_pkg;
             end
           end
           reqs[rk].done = reqs[rk].wmask;
-          gran_clear(la, reqs[rk].wb_words);
+          gran_store(la, reqs[rk].wb_words, reqs[rk].pay_pois);
         end
         return;
       end
@@ -1085,6 +1131,7 @@ package shn_tb_pkg;
         reqs[rk].pay_val[w] = f[DAT_DATA_LSB + 32*i +: 32];
         if (wval[i]) begin
           if (!reqs[rk].wmask[w]) fail($sformatf("%s payload carries unnamed word %0d", rname(rk), w));
+          if (f[DAT_POISON_LSB + i / 2]) reqs[rk].pay_pois[w / 2] = 1'b1;
           reqs[rk].pay_mask[w] = 1'b1;
           reqs[rk].pay_be[w]   = f[DAT_BE_LSB + 4*i +: 4];
         end
@@ -1119,7 +1166,7 @@ package shn_tb_pkg;
         n_inv_s[slice]++;
         inv_lines[longint'(la)] = inv_lines.exists(longint'(la)) ? inv_lines[longint'(la)] + 1 : 1;
       end
-      o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0;
+      o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0; o.pois = 0;
       o.t = longint'(cycle);
 
       if (trk_req.exists(tk) && fexp.exists(trk_req[tk])) begin
@@ -1209,7 +1256,8 @@ package shn_tb_pkg;
     endfunction
 
     // the owner gave up or reported words; w is answered with value v when has_v
-    static function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps);
+    static function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps,
+                                               bit pz);
       bit [45:0] la = o.laddr;
       int rk = o.rk;
       // An owner keeps the word after a forwarded ReqV and can write it again
@@ -1231,6 +1279,7 @@ package shn_tb_pkg;
       if (rk >= 0 && reqs.exists(rk) && reqs[rk].laddr == la) begin
         reqs[rk].cap_val[w]  = (has_v && o.op == FWD_REQV) ? v : sh_get(la, w);
         reqs[rk].cap_mask[w] = 1'b1;
+        reqs[rk].cap_pois[w] = has_v && pz;
         reqs[rk].own_wait[w] = 1'b0;
       end
     endfunction
@@ -1259,14 +1308,14 @@ package shn_tb_pkg;
         RSP_FWDACK: begin
           if (o.op != FWD_REQO)
             fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
-          for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0);
+          for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
           if (o.rk >= 0) try_perform(o.rk);
         end
         RSP_NOTOWNER: begin
           for (int w = 0; w < int'(cfg_words); w++) begin
             if (o.mask[w] && own_get(o.laddr, w) == client)
               fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
-            if (o.mask[w]) answer_word(client, o, w, 0, 0, 0);
+            if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
           end
           if (o.rk >= 0) try_perform(o.rk);
         end
@@ -1302,18 +1351,22 @@ package shn_tb_pkg;
           if (!fout[client][i].mask[w])
             fail($sformatf("client %0d forward data carries unnamed word %0d", client, w));
           fout[client][i].seen[w] = 1'b1;
-          answer_word(client, fout[client][i], w, 1, f[DAT_DATA_LSB + 32*k +: 32], f[DAT_KEEPS_LSB]);
+          answer_word(client, fout[client][i], w, 1, f[DAT_DATA_LSB + 32*k +: 32], f[DAT_KEEPS_LSB],
+                      f[DAT_POISON_LSB + k / 2]);
+          if (f[DAT_POISON_LSB + k / 2]) fout[client][i].pois[w / 2] = 1'b1;
         end
       end
       if (f[DAT_LAST_LSB]) begin
         fout_t o = fout[client][i];
         note($sformatf("answer c%0d -> s%0d trk%0d FwdData L%0h", client, slice, trk, o.laddr));
+        // data that leaves its owner takes its poison marks to the array
+        if (o.op != FWD_REQV) gran_store(o.laddr, o.seen, o.pois);
         // named words without data count as not owned
         for (int w = 0; w < int'(cfg_words); w++) begin
           if (o.mask[w] && !o.seen[w]) begin
             if (own_get(o.laddr, w) == client)
               fail($sformatf("client %0d forward data left out word %0d it owns", client, w));
-            answer_word(client, o, w, 0, 0, 0);
+            answer_word(client, o, w, 0, 0, 0, 0);
           end
         end
         fout[client].delete(i);
@@ -1327,7 +1380,7 @@ package shn_tb_pkg;
     static function automatic void complete(int rk);
       int tk;
       checks++;
-      if (!reqs[rk].is_err && reqs[rk].exp_err != ERR_FILL) begin
+      if (!reqs[rk].is_err && reqs[rk].exp_err != ERR_FILL && reqs[rk].exp_err != ERR_TAG_PAR) begin
         if (!reqs[rk].committed) fail($sformatf("%s answered without a commit report", rname(rk)));
       end
       if (reqs[rk].committed) begin
@@ -1351,6 +1404,13 @@ package shn_tb_pkg;
           own_put(reqs[rk].laddr, w, reqs[rk].undo_own[w]);
         end
       end
+    endfunction
+
+    // A word taken from a forward answer is poisoned exactly when the answer
+    // marked it, and any other word when its granule is lost.
+    static function automatic bit pois_expected(int rk, int w);
+      if (reqs[rk].cap_mask[w]) return reqs[rk].cap_pois[w];
+      return gran_lost(reqs[rk].laddr, w);
     endfunction
 
     static function automatic void obs_home_rsp(int slice, flit_t f);
@@ -1440,9 +1500,9 @@ package shn_tb_pkg;
           else if (reqs[rk].got[w]) fail($sformatf("%s response carries word %0d twice", rname(rk), w));
           else if (!reqs[rk].done[w])
             fail($sformatf("%s response word %0d sent before it was performed", rname(rk), w));
-          else if (pz && !reqs[rk].fill_err_ok && !(gran_lost(reqs[rk].laddr, w) && !reqs[rk].cap_mask[w]))
+          else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w))
             fail($sformatf("%s response word %0d poisoned", rname(rk), w));
-          else if (!pz && gran_lost(reqs[rk].laddr, w) && !reqs[rk].cap_mask[w])
+          else if (!pz && pois_expected(rk, w))
             fail($sformatf("%s response word %0d of a lost granule returned without poison", rname(rk), w));
           else if (!pz && d != reqs[rk].exp_val[w])
             fail($sformatf("%s response word %0d = %08h, expected %08h", rname(rk), w, d, reqs[rk].exp_val[w]));
@@ -1655,8 +1715,8 @@ package shn_tb_pkg;
     return ref_model::find_fout(client, slice, trk, inv);
   endfunction
 
-  function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps);
-    ref_model::answer_word(client, o, w, has_v, v, keeps);
+  function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps, bit pz);
+    ref_model::answer_word(client, o, w, has_v, v, keeps, pz);
   endfunction
 
   function automatic void obs_cli_rsp(int client, int slice, flit_t f);
