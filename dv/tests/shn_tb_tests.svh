@@ -1605,6 +1605,7 @@
   // translation-unit and maintenance tests
 `include "shn_tb_tests_tu.svh"
 `include "shn_tb_tests_maint.svh"
+`include "shn_tb_tests_refuse.svh"
 
 `undef SHN_TB_TEST
 
