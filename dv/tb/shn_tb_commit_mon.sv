@@ -24,7 +24,7 @@ module shn_tb_commit_mon #(
   initial begin
     automatic string path = $sformatf("%m");
     @(posedge clk);
-    shn_tb_pkg::slice_path[slice_id] = path.substr(0, path.len() - 17);
+    shn_tb_pkg::slice_path[slice_id] = shn_tb_pkg::path_before(path, ".u_tb_commit_mon");
   end
 
   always @(posedge clk) begin

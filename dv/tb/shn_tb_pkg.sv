@@ -613,8 +613,15 @@ package shn_tb_pkg;
   int    tag_flip_q [int][$];
 
   function automatic bit path_has(string path, string part);
-    for (int i = 0; i + part.len() <= path.len(); i++) if (path.substr(i, i + part.len() - 1) == part) return 1;
+    for (int i = 0; i + part.len() <= path.len(); i++)
+      if (path.substr(i, i + part.len() - 1) == part) return 1;
     return 0;
+  endfunction
+
+  function automatic string path_before(string path, string part);
+    for (int i = 0; i + part.len() <= path.len(); i++)
+      if (path.substr(i, i + part.len() - 1) == part) return path.substr(0, i - 1);
+    return path;
   endfunction
 
   function automatic int tag_register(string path);
