@@ -74,10 +74,6 @@ module shn_tb_mesi #(
   logic [LINE_W-1:0]  l1_sna_data;
   logic [GRANULES-1:0] l1_sna_poison;
 
-  // the model sends no poison
-  assign l1_req_poison = '0;
-  assign l1_sna_poison = '0;
-
   shn_mesi_tu #(
       .CLIENT_ID   (CLIENT),
       .NUM_SLICES  (NUM_SLICES),
@@ -136,8 +132,9 @@ module shn_tb_mesi #(
   // L1 state
   // ---------------------------------------------------------------------------
   localparam int ST_S = 1, ST_M = 2;
-  int        st   [longint];
-  bit [31:0] data [longint][32];
+  int        st    [longint];
+  bit [31:0] data  [longint][32];
+  bit [15:0] marks [longint];
 
   typedef struct {
     bit        valid;
@@ -176,6 +173,7 @@ module shn_tb_mesi #(
   typedef struct {
     bit        had;
     bit [31:0] d [32];
+    bit [15:0] p;
     longint    t;
   } sna_t;
   sna_t sna_q [$];
@@ -193,6 +191,7 @@ module shn_tb_mesi #(
     else bel_clr_own(CLIENT, la, line_mask());
     st.delete(key);
     data.delete(key);
+    marks.delete(key);
   endfunction
 
   function automatic void do_write(cmd_t c);
@@ -209,6 +208,11 @@ module shn_tb_mesi #(
         owner_write(CLIENT, c.laddr, w, data[key][w]);
       end
     end
+
+    // a write of every byte of a granule clears its mark
+    for (int g = 0; g < GRANULES; g++)
+      if (c.kind != CMD_AMO && c.wmask[2*g] && c.wmask[2*g+1] && c.be[2*g] == 4'hF && c.be[2*g+1] == 4'hF)
+        marks[key][g] = 1'b0;
   endfunction
 
   // returns 1 when the command was consumed
@@ -298,18 +302,32 @@ module shn_tb_mesi #(
     n_out--;
     busy[CLIENT]--;
     if (!(reissue_early && r.op == OP_PUTM)) line_busy.delete(key);
+
+    // a refused PutM hands the line back, to be installed again in M when
+    // no forward took it from the writeback copy
+    if (l1_rsp_err && r.op == OP_PUTM && l1_rsp_op == RSP_PUT && l1_rsp_install) begin
+      if (st.exists(key)) fail($sformatf("MESI client %0d refused PutM of line %0h, which it holds again", CLIENT, key));
+      st[key] = ST_M;
+      for (int w = 0; w < 32; w++) data[key][w] = d[w];
+      marks[key] = 16'(l1_rsp_poison);
+      bel_set_own(CLIENT, r.laddr, line_mask());
+      for (int w = 0; w < WORDS; w++) if (!marks[key][w / 2]) local_read(CLIENT, r.laddr, w, d[w], "returned M");
+      return;
+    end
     if (l1_rsp_err) return;
     case (l1_rsp_op)
       RSP_S: begin
         if (r.op != OP_GETS) fail($sformatf("MESI client %0d S response to op %0d", CLIENT, r.op));
-        if (l1_rsp_install && !l1_rsp_poison) begin
+        if (l1_rsp_install) begin
           st[key] = ST_S;
           for (int w = 0; w < 32; w++) data[key][w] = d[w];
+          marks[key] = 16'(l1_rsp_poison);
           bel_set_s(CLIENT, r.laddr);
-          for (int w = 0; w < WORDS; w++) local_read(CLIENT, r.laddr, w, d[w], "installed S");
+          for (int w = 0; w < WORDS; w++)
+            if (!l1_rsp_poison[w / 2]) local_read(CLIENT, r.laddr, w, d[w], "installed S");
         end else begin
           for (int w = 0; w < WORDS; w++)
-            if (!l1_rsp_poison && !hist_ok(r.laddr, w, d[w], r.t))
+            if (!l1_rsp_poison[w / 2] && !hist_ok(r.laddr, w, d[w], r.t))
               fail($sformatf("MESI client %0d uninstalled S data line %0h word %0d = %08h never current", CLIENT,
                              r.laddr, w, d[w]));
         end
@@ -317,11 +335,12 @@ module shn_tb_mesi #(
       RSP_M: begin
         if (r.op != OP_GETM && r.op != OP_UPGRADE) fail($sformatf("MESI client %0d M response to op %0d", CLIENT, r.op));
         if (st.exists(key) && st[key] == ST_S) bel_clr_s(CLIENT, r.laddr);
+        marks[key] = 16'(l1_rsp_poison);
         st[key] = ST_M;
         for (int w = 0; w < 32; w++) data[key][w] = d[w];
         bel_set_own(CLIENT, r.laddr, line_mask());
         for (int w = 0; w < WORDS; w++) begin
-          if (l1_rsp_poison && gran_lost(r.laddr, w)) owner_write(CLIENT, r.laddr, w, d[w]);
+          if (marks[key][w / 2]) owner_write(CLIENT, r.laddr, w, d[w]);
           else local_read(CLIENT, r.laddr, w, d[w], "installed M");
         end
         if (r.c.kind == CMD_WRITE || r.c.kind == CMD_AMO) do_write(r.c);
@@ -352,6 +371,7 @@ module shn_tb_mesi #(
       seen_q.push_back(e);
     end
     for (int w = 0; w < 32; w++) a.d[w] = a.had ? data[key][w] : 32'd0;
+    a.p = a.had ? marks[key] : 16'd0;
     case (l1_snp_op)
       SNP_INV: begin
         if (a.had && st[key] == ST_M) fail($sformatf("MESI client %0d Inv snoop for M line %0h", CLIENT, la));
@@ -378,6 +398,7 @@ module shn_tb_mesi #(
       l1_sna_valid <= 0;
       st.delete();
       data.delete();
+      marks.delete();
       line_busy.delete();
       pend.delete();
       sna_q.delete();
@@ -445,6 +466,7 @@ module shn_tb_mesi #(
         l1_req_laddr <= LADDR_W'(pend[0].laddr);
         l1_req_id    <= 8'(id);
         l1_req_data  <= st.exists(longint'(pend[0].laddr)) ? pack(data[longint'(pend[0].laddr)]) : '0;
+        l1_req_poison <= st.exists(longint'(pend[0].laddr)) ? GRANULES'(marks[longint'(pend[0].laddr)]) : '0;
       end
 
       // snoop answers, in order
@@ -454,6 +476,7 @@ module shn_tb_mesi #(
         l1_sna_valid <= 1;
         l1_sna_had   <= a.had;
         l1_sna_data  <= pack(a.d);
+        l1_sna_poison <= GRANULES'(a.p);
       end
       l1_snp_ready <= rng.chance(snp_ready_pct);
     end
