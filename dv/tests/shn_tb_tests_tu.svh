@@ -713,8 +713,6 @@
     int m = mesi_id(0), gp = gpu_id(0), a = acc_id(0);
     bit [45:0] la;
     longint t0, t;
-    int wb_txn;
-    bit [3:0] wb_poison;
     tu_short_hangs();
     u_net.log_en[m] = 1;
     g_cli[0].g_mesi.u_l1.log_en = 1;
@@ -734,18 +732,11 @@
     wait_idle();
     expect_seen("MESI GetM of a poisoned line", mesi_seen(TU_SEEN_RSP, TU_RSP_M, la, t0), 3'b011);
 
-    // the writeback of that line; the L1 port carries no poison, so the unit
-    // alone decides the payload poison, which is reported, not checked
+    // the writeback of that line keeps the mark of its granule
     t0 = longint'(cycle);
     cmd_maker::put(m, CMD_EVICT, la, all_words());
     wait_idle();
-    wb_poison = 0;
-    foreach (u_net.log_q[m][i])
-      if (!u_net.log_q[m][i].to_client && u_net.log_q[m][i].cls == 3 && u_net.log_q[m][i].t >= t0 &&
-          u_net.log_q[m][i].f[DAT_OP_LSB +: 3] == DAT_PAYLOAD)
-        wb_poison |= u_net.log_q[m][i].f[DAT_POISON_LSB +: 4] << 0;
-    $display("  MESI writeback of a line installed poisoned: payload poison bits %h", wb_poison);
-    if (wb_poison[1]) pois_gran[wkey(la, 1)] = 1;
+    expect_dat_poison("MESI writeback of a line installed poisoned", m, 0, DAT_PAYLOAD, t0, 1);
     rd(a, la, all_words());
     wait_idle();
 
@@ -769,24 +760,16 @@
       wait_idle();
     end
 
-    // a PutM whose ReqWB is answered RspErr; the network turns the RspWB
-    // into RspErr, because no request check refuses a well-formed ReqWB
+    // A PutM whose ReqWB meets a tag parity error. No forward took the line
+    // from the writeback copy, so it comes back in M.
     la = line_at(0, 42, 1);
     wr(m, la, all_words());
     wait_idle();
     t0 = longint'(cycle);
-    u_net.park_rsp_op[m] = RSP_RSPWB;
+    tag_parity(la, 1);
     cmd_maker::put(m, CMD_EVICT, la, all_words());
-    for (int n = 0; n < 4000 && u_net.parked[m].size() == 0; n++) @(posedge clk);
-    checks++;
-    if (u_net.parked[m].size() == 0) fail("RspWB of the MESI writeback not seen");
-    else begin
-      u_net.parked[m][0][RSP_OP_LSB +: 4] = RSP_ERR;
-      u_net.parked[m][0][RSP_ERR_LSB +: 4] = ERR_TAG_PAR;
-    end
-    u_net.release_parked(m);
     wait_idle();
-    // no forward took the line from the writeback copy, so it comes back
+    tag_parity(la, 0);
     expect_seen("MESI PutM answered RspErr", mesi_seen(TU_SEEN_RSP, -1, la, t0), 3'b101);
     checks++;
     if (hit_op != TU_RSP_PUT) fail($sformatf("MESI PutM answered RspErr reached the L1 with opcode %0d", hit_op));
