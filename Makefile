@@ -71,30 +71,46 @@ UNIT_ALL   := $(notdir $(patsubst %/,%,$(UNITS)))
 UNIT_FIRST := $(filter $(UNIT_ALL),slice data miss)
 UNIT_NAMES := $(UNIT_FIRST) $(filter-out $(UNIT_FIRST),$(UNIT_ALL))
 
+# With COVER=1 every build is instrumented for coverage and made under
+# build/coverage, and every run writes its data file there for make coverage.
+# The plain builds are kept apart so that make test alone never reuses an
+# instrumented model.
+COVER      ?=
+COV_BUILD  := $(BUILD)/coverage
+COV_DATA   := $(COV_BUILD)/data
+COV_DONE   := $(COV_DATA)/tests.done
+TEST_BUILD := $(if $(COVER),$(COV_BUILD),$(BUILD))
+UNIT_COV    = $(if $(COVER),ROOT=$(CURDIR) COVERAGE=$(COV_DATA)/unit)
+TOP_COV    := $(if $(COVER),COVERAGE=$(COV_DATA)/top)
+
 test:
+	@rm -f $(COV_DONE)
+	@$(if $(COVER),rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)/unit $(COV_DATA)/top)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) test-top-lines $(addprefix test-unit-,$(UNIT_NAMES)); \
 	  status=0; \
 	  for u in $(UNIT_NAMES); do \
-	    if [ -f $(BUILD)/unit/$$u.pass ]; then echo "PASS unit $$u"; else echo "FAIL unit $$u, see $(BUILD)/unit/$$u.log"; status=1; fi; \
+	    if [ -f $(TEST_BUILD)/unit/$$u.pass ]; then echo "PASS unit $$u"; else echo "FAIL unit $$u, see $(TEST_BUILD)/unit/$$u.log"; status=1; fi; \
 	  done; \
-	  $(MAKE) --no-print-directory -C dv sum BUILD=$(BUILD)/dv || status=1; \
+	  $(MAKE) --no-print-directory -C dv sum BUILD=$(TEST_BUILD)/dv $(TOP_COV) || status=1; \
+	  $(if $(COVER),[ $$status -eq 0 ] && touch $(COV_DONE);) \
 	  exit $$status
 
 test-unit: $(addprefix test-unit-,$(UNIT_NAMES))
 
 test-unit-%:
-	@mkdir -p $(BUILD)/unit
-	@rm -f $(BUILD)/unit/$*.pass
+	@mkdir -p $(TEST_BUILD)/unit $(if $(COVER),$(COV_DATA)/unit)
+	@rm -f $(TEST_BUILD)/unit/$*.pass
 	@echo "unit $*"
-	@/usr/bin/time -o $(BUILD)/unit/$*.time -f "%e %U %S" \
-	  $(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(BUILD)/unit/$* JOBS=$(JOBS) > $(BUILD)/unit/$*.log 2>&1 \
-	  && touch $(BUILD)/unit/$*.pass || { tail -20 $(BUILD)/unit/$*.log; echo "FAIL unit $*"; exit 1; }
+	@/usr/bin/time -o $(TEST_BUILD)/unit/$*.time -f "%e %U %S" \
+	  $(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(TEST_BUILD)/unit/$* JOBS=$(JOBS) $(UNIT_COV) \
+	  > $(TEST_BUILD)/unit/$*.log 2>&1 \
+	  && touch $(TEST_BUILD)/unit/$*.pass || { tail -20 $(TEST_BUILD)/unit/$*.log; echo "FAIL unit $*"; exit 1; }
 
 test-top:
-	$(MAKE) --no-print-directory -C dv test BUILD=$(BUILD)/dv JOBS=$(JOBS)
+	$(MAKE) --no-print-directory -C dv test BUILD=$(TEST_BUILD)/dv JOBS=$(JOBS) $(TOP_COV)
 
 test-top-lines:
-	+@$(MAKE) --no-print-directory -C dv lines BUILD=$(BUILD)/dv JOBS=$(JOBS)
+	+@$(MAKE) --no-print-directory -C dv lines BUILD=$(TEST_BUILD)/dv JOBS=$(JOBS) $(TOP_COV)
 
 # ----------------------------------------------------------------------------
 # Proofs and coverage
@@ -102,8 +118,14 @@ test-top-lines:
 formal:
 	$(MAKE) --no-print-directory -C formal all BUILD=$(BUILD)/formal
 
+# Coverage is read from the data of the last passing make test COVER=1. When
+# there is none, or an RTL or testbench file is newer, the tests are run first.
 coverage:
-	$(MAKE) --no-print-directory -C dv/coverage all BUILD=$(BUILD)/coverage JOBS=$(JOBS)
+	@if [ ! -f $(COV_DONE) ] || [ -n "$$(find rtl dv -type f -newer $(COV_DONE) -print -quit)" ]; then \
+	  echo "coverage: no current data, running make test COVER=1"; \
+	  $(MAKE) --no-print-directory test COVER=1; \
+	fi
+	$(MAKE) --no-print-directory -C dv/coverage report BUILD=$(COV_BUILD)
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -8,6 +8,7 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 TEST      ?=
 SEED      ?=
+COVERAGE  ?=
 
 # ----------------------------------------------------------------------------
 # Builds, each with its file list, checkers and top-level parameters
@@ -67,6 +68,14 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
           --output-split 20000 --output-split-cfuncs 2000
 
+# COVERAGE names a folder for one data file per list line. The builds then
+# take the line and user coverage switches and the cover points.
+COV_POINTS := dv/coverage/shn_cov_points.sv
+ifneq ($(COVERAGE),)
+VFLAGS  += --coverage-line --coverage-user $(COV_POINTS)
+TB_DEPS += $(REPO)/$(COV_POINTS)
+endif
+
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
@@ -74,7 +83,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
 # the builds are made one after another, so the runs of a finished build
 # share the jobs with the compile of the next.
 LIST   := $(REPO)/dv/tests/tests.list
-RUNSH  := BUILD=$(BUILD) ONLY=$(TEST) SEED=$(SEED) bash $(REPO)/dv/tests/run.sh
+RUNSH  := BUILD=$(BUILD) ONLY=$(TEST) SEED=$(SEED) COVERAGE=$(COVERAGE) bash $(REPO)/dv/tests/run.sh
 LINES   = $(shell $(RUNSH) select $(LIST) | awk '{print "line." $$1 "." $$2}')
 SPLIT   = $(subst ., ,$*)
 

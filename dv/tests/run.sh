@@ -45,6 +45,8 @@ case "$mode" in
     n=$2
     read -r _ build test args < <(lines | awk -v n="$n" '$1 == n')
     [ -n "${SEED:-}" ] && args="$args +seed=$SEED"
+    [ -n "${COVERAGE:-}" ] && mkdir -p "$COVERAGE" &&
+      args="$args +coverage +verilator+coverage+file+$COVERAGE/$n.dat"
     log="$out/$n.$build.$test.log"
     rm -f "$out/$n.res" "$log"
     (cd "$BUILD/$build" && /usr/bin/time -o "$out/$n.time" -f "%e %U %S" \
@@ -60,14 +62,20 @@ case "$mode" in
 
   sum)
     fail=0
+    passed=0
+    failed=0
     while read -r n b t rest; do
       res=$(cat "$out/$n.res" 2>/dev/null || echo "FAIL $b $t $rest (not run)")
+      # +coverage marks an instrumented run, so a known failure can name it
+      [ -n "${COVERAGE:-}" ] && rest="$rest +coverage"
       reason=$(known_reason "$b" "$t" "$rest")
       case "$res" in
-        PASS*) echo "$res" ;;
-        *) if [ -n "$reason" ]; then echo "$res [known: $reason]"; else echo "$res"; fail=1; fi ;;
+        PASS*) echo "$res"; passed=$((passed + 1)) ;;
+        *) if [ -n "$reason" ]; then echo "$res [known: $reason]"; else echo "$res"; fail=1; fi
+           failed=$((failed + 1)) ;;
       esac
     done < <(lines)
+    echo "$passed passed, $failed failed"
     exit $fail
     ;;
 
