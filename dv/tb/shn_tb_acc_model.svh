@@ -146,6 +146,12 @@ class acc_model;
       be[w] = 4'hF;
     end
     for (int w = 0; w < WORDS; w++) begin
+      if (m[w] && own_val.exists(k(la, w)) && own_dropped.exists(wkey(la, w))) begin
+        own_val.delete(k(la, w));
+        bel_clr_own(CLIENT, la, 32'd1 << w);
+      end
+    end
+    for (int w = 0; w < WORDS; w++) begin
       if (m[w] && own_val.exists(k(la, w))) begin
         have[w] = 1;
         val[w] = own_val[k(la, w)];

@@ -348,6 +348,11 @@ package shn_tb_pkg;
   // per-test allowances for injected faults
   bit fill_err_line [longint];
 
+  // Owned words that their owner drops without a writeback, keyed by line and
+  // word. The owner answers the next revocation with NotOwner, and the home
+  // must then store the word's granule poisoned.
+  bit own_dropped [longint];
+
   // Granules whose value in the home array or in memory is lost, keyed by
   // line and granule. A word read from the array there must come back
   // poisoned, and a write of every byte of the granule in one request clears
@@ -481,6 +486,48 @@ package shn_tb_pkg;
 
   function automatic void door_push(int id, door_cmd_t c);
     door_q[id].push_back(c);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tag RAM backdoor
+  // ---------------------------------------------------------------------------
+  // Each tag RAM holds one group of ways of a slice. Its door registers under
+  // the slice and group parsed from its path and flips single bits on demand.
+  typedef struct {
+    int row;
+    int pos;
+  } tag_flip_t;
+
+  int        tag_door_id [longint];
+  int        tag_door_width [int];
+  tag_flip_t tag_door_q [int][$];
+
+  // Sets refused with ERR_TAG_PAR, keyed by slice and set
+  bit        tpar_set [longint];
+
+  function automatic int path_index(string path, string name);
+    int n = name.len();
+    for (int i = 0; i + n < path.len(); i++) begin
+      if (path.substr(i, i + n - 1) == name && path[i+n] == "[") begin
+        int v = 0;
+        for (int j = i + n + 1; j < path.len() && path[j] != "]"; j++) v = v * 10 + int'(path[j] - "0");
+        return v;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void tag_door_register(string path, int width);
+    int id = tag_door_width.size();
+    longint key = (longint'(path_index(path, "g_slice")) << 16) | longint'(path_index(path, "g_tag"));
+    tag_door_id[key] = id;
+    tag_door_width[id] = width;
+    tag_door_q[id] = {};
+    note($sformatf("tag RAM door %0d: %s, %0d bits a row", id, path, width));
+  endfunction
+
+  function automatic longint tpar_key(int slice, int set);
+    return (longint'(slice) << 32) | longint'(set);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -676,6 +723,10 @@ package shn_tb_pkg;
       r.exp_err  = ingress_err(f, slice);
       r.is_err   = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
+      if (r.exp_err == ERR_NONE && tpar_set.exists(tpar_key(slice, set_of(r.laddr)))) begin
+        r.exp_err = ERR_TAG_PAR;
+        r.is_err  = 1;
+      end
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
@@ -1154,8 +1205,14 @@ package shn_tb_pkg;
         end
         RSP_NOTOWNER: begin
           for (int w = 0; w < int'(cfg_words); w++) begin
-            if (o.mask[w] && own_get(o.laddr, w) == client)
-              fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
+            if (o.mask[w] && own_get(o.laddr, w) == client) begin
+              if (own_dropped.exists(wkey(o.laddr, w))) begin
+                own_dropped.delete(wkey(o.laddr, w));
+                pois_gran[wkey(o.laddr, w / 2)] = 1;
+              end else begin
+                fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
+              end
+            end
             if (o.mask[w]) answer_word(client, o, w, 0, 0, 0);
           end
           if (o.rk >= 0) try_perform(o.rk);

@@ -48,3 +48,41 @@ bind shn_ram_1rw shn_tb_ram_door #(
 ) u_tb_door (
     .clk (clk)
 );
+
+module shn_tb_tag_door #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32
+) (
+    input logic clk
+);
+
+  import shn_tb_pkg::*;
+
+  int id = -1;
+
+  // Only the tag RAMs of the tag pipeline take commands. The PLRU, sharer and
+  // buffer RAMs share the wrapper and keep an idle door.
+  initial begin
+    automatic string path = $sformatf("%m");
+    if (path_index(path, "g_tag") >= 0) begin
+      id = tag_door_width.size();
+      tag_door_register(path, WIDTH);
+    end
+  end
+
+  always @(posedge clk) begin
+    while (id >= 0 && tag_door_q[id].size() > 0) begin
+      automatic tag_flip_t f = tag_door_q[id].pop_front();
+      if (f.row < DEPTH && f.pos < WIDTH) shn_ram_1r1w.mem[f.row][f.pos] = ~shn_ram_1r1w.mem[f.row][f.pos];
+      else fail($sformatf("tag RAM door %0d row %0d bit %0d out of range", id, f.row, f.pos));
+    end
+  end
+
+endmodule
+
+bind shn_ram_1r1w shn_tb_tag_door #(
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH)
+) u_tb_tag_door (
+    .clk (clk)
+);

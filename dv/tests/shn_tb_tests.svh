@@ -1599,6 +1599,7 @@
   // translation-unit and maintenance tests
 `include "shn_tb_tests_tu.svh"
 `include "shn_tb_tests_maint.svh"
+`include "shn_tb_tests_cov.svh"
 
 `undef SHN_TB_TEST
 
