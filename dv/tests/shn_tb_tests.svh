@@ -1677,6 +1677,7 @@
 `include "shn_tb_tests_tu.svh"
 `include "shn_tb_tests_maint.svh"
 `include "shn_tb_tests_refuse.svh"
+`include "shn_tb_tests_cov.svh"
 
 `undef SHN_TB_TEST
 
