@@ -1,0 +1,30 @@
+# ============================================================================
+# shn_llc_trk_iss.sby : tracker issue progress proof
+# ============================================================================
+
+[tasks]
+pick
+spacing
+
+[options]
+mode prove
+pick: timeout 900
+spacing: depth 3
+spacing: timeout 900
+
+[engines]
+pick: abc pdr
+spacing: smtbmc yices
+
+[script]
+pick: read_slang -D FORMAL -I. --top shn_llc_trk_iss_prop -G CHECK=13 shn_llc_trk_age.v shn_llc_trk_iss.v shn_llc_trk_iss_prop.sv
+spacing: read_slang -D FORMAL -I. --top shn_llc_trk_iss_prop -G CHECK=2 shn_llc_trk_age.v shn_llc_trk_iss.v shn_llc_trk_iss_prop.sv
+prep -top shn_llc_trk_iss_prop
+
+[files]
+../rtl/include/shn_msg.vh
+../rtl/include/shn_cfg.vh
+../rtl/include/shn_core.vh
+../rtl/llc/shn_llc_trk_age.v
+../rtl/llc/shn_llc_trk_iss.v
+shn_llc_trk_iss_prop.sv
