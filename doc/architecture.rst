@@ -373,10 +373,15 @@ never refuses a command and returns one result per command, in command order
 per granule, within DP_LATENCY + 1 cycles when unloaded.
 
 Results are put back in command order by a result buffer of DP_ROB_DEPTH
-slots. Each bank writes its chunk results into a store of its own, one row per
-slot, so every store has one write port and 4,096 bits. The head slot takes
-each chunk from the store of the bank that held it, or straight from the bank
-when the chunk arrives in the same cycle.
+slots. Each bank writes its chunk results, 256 data bits with their poison,
+owner, match and error information, into a one-read one-write RAM of its own
+(shn_ram_1r1w), one row per slot. At 32 clients a row has 320 bits and the
+four RAMs hold 20,480 bits, so they map to macros. Each RAM reads the slot that will be head in the
+next cycle, so its data is ready when the slot becomes head, and a head that
+retires every cycle keeps one result per cycle. A chunk written in the cycle
+of that read is missed by it and is taken from a late register that holds the
+last chunk each bank wrote. A chunk that arrives while its slot is head is
+taken straight from the bank.
 
 The result leaves the data unit from its result register and reaches the
 tracker, the owner engine and the response builder in that cycle. A DK_LBUF
@@ -514,12 +519,16 @@ flops. The RAMs of one slice are listed below.
    * - Data
      - 4 x 1RW
      - NUM_SETS x NUM_WAYS x LINE_BYTES / 128 rows of 288 bits per bank
+   * - Result buffer
+     - 4 x 1R1W
+     - DP_ROB_DEPTH rows of 280 + 8 x log2(NUM_CLIENTS) bits per bank
    * - Line buffers
      - 1R1W per chunk
      - NUM_TRACKERS lines, one bank per chunk
    * - Victim buffers
-     - flops or 1R1W
-     - NUM_VBUFS lines
+     - 1R1W
+     - NUM_VBUFS rows of one line, with a word write mask (flops at 64-byte
+       lines, where the store holds 4,096 bits)
 
 11 Internal interfaces
 ======================
@@ -542,7 +551,7 @@ and to the units through the signals below.
      - Tag walk finished, lnk_rdy_o may rise
    * - np_link_up
      - out
-     - Both link-ready levels high
+     - Both link-ready levels high, as registered
    * - np_reqg_valid, np_reqg_flit, np_reqg_pop
      - out, out, in
      - General REQ buffer head, pop returns a credit
@@ -570,6 +579,11 @@ and to the units through the signals below.
 
 Output flits are registered. Ready means a credit is available and follows the
 RSP grant, so a source raises valid without waiting for ready.
+
+shn_link_credit registers lnk_rdy_i, and the link as the port sees it is up
+while lnk_rdy_o and that register are both high. Sending, credit return and
+the clearing of counters all follow this view, so lnk_rdy_i reaches no output
+through logic. np_link_up is set one cycle after this view.
 
 11.2 Ingress
 ------------
