@@ -26,3 +26,6 @@ lint_off -rule PROCASSINIT -file "*dv/tests/*"
 lint_off -rule SYNCASYNCNET -file "*dv/tb/*"
 // the monitors sample the top-level reset on the clock, which the reset synchronizer takes asynchronously
 lint_off -rule SYNCASYNCNET -file "*rtl/common/shn_rst_sync.v"
+// checkers of proved properties take a unit's whole port group and use part of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sva/*_formal_chk.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/sva/*_formal_chk.sv"

@@ -1,0 +1,135 @@
+// ============================================================================
+// shn_llc_trk_iss_chk.sv : tracker issue spacing and progress checks
+// ============================================================================
+
+module shn_llc_trk_iss_chk #(
+    parameter NUM_TRACKERS = 48,
+    parameter SET_W        = 9,
+    parameter TS_W         = 4,
+    parameter TS_NEW       = 4'd3,
+    parameter TS_PARK      = 4'd5,
+    parameter TS_COMMIT    = 4'd7,
+    parameter PASS_BOUND   = 4,
+    parameter REQ_BOUND    = 4
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         enable,
+    input wire                         rs_dat_room,
+    input wire                         tp_t1_valid,
+    input wire [            SET_W-1:0] tp_t1_set,
+    input wire [     NUM_TRACKERS-1:0] valid_vec,
+    input wire [     NUM_TRACKERS-1:0] inst_now,
+    input wire [     NUM_TRACKERS-1:0] replay_ok,
+    input wire [     NUM_TRACKERS-1:0] order_ok,
+    input wire [     NUM_TRACKERS-1:0] mnt_vec,
+    input wire [NUM_TRACKERS*TS_W-1:0] st_all,
+    input wire [     NUM_TRACKERS-1:0] older       [NUM_TRACKERS],
+    input wire [     NUM_TRACKERS-1:0] iss_sel,
+    input wire                         tk_iss_valid,
+    input wire [            SET_W-1:0] tk_iss_set
+);
+
+  localparam NT = NUM_TRACKERS;
+
+  // ---------------------------------------------------------------------------
+  // Candidate classes
+  // ---------------------------------------------------------------------------
+  // Maintenance entries are left out. A replay or new request that needs a
+  // DAT queue entry counts only while one is free, as in the issue logic.
+
+  logic [NT-1:0] is_pass;
+  logic [NT-1:0] is_replay;
+  logic [NT-1:0] is_new;
+
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      is_pass[i] = valid_vec[i] && !mnt_vec[i] &&
+                   ((st_all[i*TS_W+:TS_W] == TS_COMMIT) || inst_now[i]);
+      is_replay[i] = valid_vec[i] && !mnt_vec[i] && !is_pass[i] && rs_dat_room &&
+                     (st_all[i*TS_W+:TS_W] == TS_PARK) && replay_ok[i];
+      is_new[i] = valid_vec[i] && !mnt_vec[i] && !is_pass[i] && rs_dat_room &&
+                  (st_all[i*TS_W+:TS_W] == TS_NEW) && order_ok[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  // An entry that heads its class, with no candidate of a higher class,
+  // counts the enabled cycles in which it is not issued.
+
+  genvar e;
+  generate
+    for (e = 0; e < NT; e++) begin : g_entry
+      int wait_pass;
+      int wait_req;
+      wire head_pass = is_pass[e] && ((is_pass & older[e]) == '0);
+      wire head_req = (is_replay[e] && (is_pass == '0) && ((is_replay & older[e]) == '0)) ||
+                      (is_new[e] && (is_pass == '0) && (is_replay == '0) &&
+                       ((is_new & older[e]) == '0));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_pass <= 0;
+          wait_req  <= 0;
+        end else begin
+          if (!head_pass || iss_sel[e]) begin
+            wait_pass <= 0;
+          end else if (enable) begin
+            wait_pass <= wait_pass + 1;
+          end
+          if (!head_req || iss_sel[e]) begin
+            wait_req <= 0;
+          end else if (enable) begin
+            wait_req <= wait_req + 1;
+          end
+        end
+      end
+
+      a_pass_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) head_pass |-> wait_pass < PASS_BOUND)
+      else $error("issue: pass of tracker %0d waited %0d enabled cycles", e, wait_pass);
+
+      a_req_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) head_req |-> wait_req < REQ_BOUND)
+      else $error("issue: request of tracker %0d waited %0d enabled cycles", e, wait_req);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Set spacing
+  // ---------------------------------------------------------------------------
+
+  a_set_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tk_iss_valid && tp_t1_valid |-> tk_iss_set != tp_t1_set)
+  else $error("issue: pass to set %0d right behind a pass to the same set", tp_t1_set);
+
+endmodule
+
+bind shn_llc_trk_iss shn_llc_trk_iss_chk #(
+    .NUM_TRACKERS(NUM_TRACKERS),
+    .SET_W       (SET_W),
+    .TS_W        (TS_W),
+    .TS_NEW      (TS_NEW),
+    .TS_PARK     (TS_PARK),
+    .TS_COMMIT   (TS_COMMIT)
+) u_trk_iss_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .enable      (enable),
+    .rs_dat_room (rs_dat_room),
+    .tp_t1_valid (tp_t1_valid),
+    .tp_t1_set   (tp_t1_set),
+    .valid_vec   (valid_vec),
+    .inst_now    (inst_now),
+    .replay_ok   (replay_ok),
+    .order_ok    (order_ok),
+    .mnt_vec     (mnt_vec),
+    .st_all      (st_all),
+    .older       (u_age.older_q),
+    .iss_sel     (iss_sel),
+    .tk_iss_valid(tk_iss_valid),
+    .tk_iss_set  (tk_iss_laddr[SET_W-1:0])
+);
