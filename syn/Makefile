@@ -31,7 +31,9 @@ SYNTH_JOBS   ?= 2
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
 # its units one by one, each from config.mk and constraints.sdc.
-PNR_TOPS     ?= shn_llc_ingress shn_llc_netport shn_llc_lbuf shn_llc_shr
+PNR_TOPS     ?= shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
+                shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
+                shn_llc_maint shn_llc_regs
 PNR_TARGET   ?= finish
 
 FLIST        := rtl/shn_llc_full.f
@@ -48,8 +50,9 @@ TILERS       := $(SRC)/rtl/common/shn_ram_1rw_asap7.v $(SRC)/rtl/common/shn_ram_
 # do not reach it halfway.
 snapshot:
 	rm -rf $(SRC)
-	mkdir -p $(SRC)
+	mkdir -p $(SRC)/syn
 	cp -r $(ROOT)/rtl $(SRC)/
+	cp $(CURDIR)/config.mk $(CURDIR)/constraints.sdc $(CURDIR)/pnr_check.tcl $(SRC)/syn/
 
 # ----------------------------------------------------------------------------
 # make synth
@@ -111,7 +114,7 @@ $(BUILD)/llc/summary.txt: $(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v $(BUILD
 # ----------------------------------------------------------------------------
 # make pnr
 # ----------------------------------------------------------------------------
-FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SHN_SRC=$(SRC) \
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SRC)/syn/config.mk SHN_SRC=$(SRC) \
             PNR_TOP=$(1) WORK_HOME=$(BUILD)/$(1) NUM_CORES=$(NUM_CORES)
 
 pnr: snapshot
@@ -119,7 +122,7 @@ pnr: snapshot
 	  echo "layout of $$top"; \
 	  $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
 	    || tail -20 $(BUILD)/$$top.log; \
-	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(CURDIR)/pnr_check.tcl \
+	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(SRC)/syn/pnr_check.tcl \
 	    RUN_LOG_NAME_STEM=signoff > /dev/null 2>&1 || true; \
 	done
 	set -o pipefail; python3 $(CURDIR)/report.py --pnr $(BUILD) $(PNR_TOPS) | tee $(BUILD)/report.txt

@@ -24,9 +24,13 @@ export VERILOG_INCLUDE_DIRS = $(SHN_SRC)/rtl/include
 export VERILOG_DEFINES      = -D SHN_ASAP7
 export SDC_FILE             = $(SHN_SYN)/constraints.sdc
 
-# One slice of 64 KiB. The other values are those of the full build.
-PNR_PARAMS                 ?= NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
+# One slice of 64 KiB. The other values are those of the full build. A
+# unit too large to route in one run has its own reduced set below, and the
+# parameters a unit does not have are ignored.
+SLICE_PNR_PARAMS            = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
                               NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
+
+PNR_PARAMS                 ?= $(or $(PNR_PARAMS_$(PNR_TOP)),$(SLICE_PNR_PARAMS))
 export VERILOG_TOP_PARAMS   = $(PNR_PARAMS)
 
 # ----------------------------------------------------------------------------
