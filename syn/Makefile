@@ -21,7 +21,7 @@ FULL_PARAMS  := NUM_SETS 512 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
 SLICE_PARAMS := NUM_SLICES 8 $(FULL_PARAMS)
 REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
-                NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1
+                NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1 LINE_OWNERS 1
 
 # Slice units, largest first so that two jobs finish close together
 SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
@@ -131,8 +131,9 @@ pnr: snapshot
 # make gls
 # ----------------------------------------------------------------------------
 # The macro tilers are first checked against a flop reference in every
-# shape the slice uses, then the reduced top-level netlist is simulated from
-# unknown state.
+# shape the slice uses. The bench is then run on the RTL, and the reduced
+# top-level netlist is simulated with it from unknown state: a reset check
+# followed by an exchange between an accelerator, a MESI L1 and a GPU L1.
 TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1
 
 tilers: snapshot
@@ -147,7 +148,15 @@ tilers: snapshot
 	  grep '^PASS' $(BUILD)/tilers/$$depth.$$width.log; \
 	done
 
+GLS_RTL      = $(addprefix $(SRC)/,$(shell sed -n 's/^\(rtl\/\(common\|llc\)\/.*\.v\|rtl\/shn_llc\.v\)$$/\1/p' \
+                 $(ROOT)/$(FLIST)))
+
 gls: tilers
+	mkdir -p $(BUILD)/gls
+	iverilog -g2005 -DSHN_GLS_RTL -o $(BUILD)/gls/rtl.vvp -I $(SRC)/rtl/include \
+	  -P shn_llc_gls_tb.NUM_SETS=64 $(CURDIR)/tb/shn_llc_gls_tb.v $(GLS_RTL) 2> $(BUILD)/gls/iverilog_rtl.log
+	vvp -n $(BUILD)/gls/rtl.vvp | tee $(BUILD)/gls/rtl.log | grep -v '^warning'
+	grep -q '^PASS' $(BUILD)/gls/rtl.log
 	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
 	iverilog -g2005 -o $(BUILD)/gls/gls.vvp -I $(SRC)/rtl/include -P shn_llc_gls_tb.NUM_SETS=64 \
 	  $(CURDIR)/tb/shn_llc_gls_tb.v $(BUILD)/gls/netlist.v $(MACRO_MODELS) $(CELL_MODELS) \
