@@ -30,6 +30,15 @@ export SDC_FILE             = $(SHN_SYN)/constraints.sdc
 SLICE_PNR_PARAMS            = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
                               NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
 
+PNR_PARAMS_shn_llc_trk      = NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 8 \
+                              NUM_TRACKERS 8 PADDR_WIDTH 48 NUM_VBUFS 2
+PNR_PARAMS_shn_llc_tp       = NUM_SETS 64 NUM_WAYS 8 LINE_BYTES 64 NUM_CLIENTS 8 \
+                              NUM_TRACKERS 16 PADDR_WIDTH 48 NUM_VBUFS 2 SHARERS_EN 1
+PNR_PARAMS_shn_llc_miss     = NUM_SETS 64 LINE_BYTES 64 NUM_TRACKERS 16 PADDR_WIDTH 48 \
+                              NUM_VBUFS 2
+PNR_PARAMS_shn_llc_resp     = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
+                              NUM_TRACKERS 16 PADDR_WIDTH 48
+
 PNR_PARAMS                 ?= $(or $(PNR_PARAMS_$(PNR_TOP)),$(SLICE_PNR_PARAMS))
 export VERILOG_TOP_PARAMS   = $(PNR_PARAMS)
 
