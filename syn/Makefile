@@ -30,8 +30,10 @@ SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
 SYNTH_JOBS   ?= 2
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
-# its units one by one, each from config.mk and constraints.sdc.
-PNR_TOPS     ?= shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
+# its units one by one, each from config.mk and constraints.sdc. The data
+# unit's size does not follow the slice parameters, so its bank and merge
+# sub-units are laid out in its place.
+PNR_TOPS     ?= shn_llc_trk shn_llc_data_bank shn_llc_merge shn_llc_miss shn_llc_tp shn_llc_resp \
                 shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
                 shn_llc_maint shn_llc_regs
 PNR_TARGET   ?= finish

@@ -17,7 +17,7 @@ export DESIGN_NAME          = $(PNR_TOP)
 export DESIGN_NICKNAME      = $(PNR_NICKNAME)
 
 export VERILOG_FILES        = $(addprefix $(SHN_SRC)/, \
-                                $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SHN_SRC)/rtl/shn_llc_full.f)) \
+                               $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SHN_SRC)/rtl/shn_llc_full.f)) \
                               $(SHN_SRC)/rtl/common/shn_ram_1rw_asap7.v \
                               $(SHN_SRC)/rtl/common/shn_ram_1r1w_asap7.v
 export VERILOG_INCLUDE_DIRS = $(SHN_SRC)/rtl/include
@@ -27,17 +27,19 @@ export SDC_FILE             = $(SHN_SYN)/constraints.sdc
 # One slice of 64 KiB. The other values are those of the full build. A
 # unit too large to route in one run has its own reduced set below, and the
 # parameters a unit does not have are ignored.
-SLICE_PNR_PARAMS            = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
-                              NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
+SLICE_PNR_PARAMS             = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
+                               NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
 
-PNR_PARAMS_shn_llc_trk      = NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 8 \
-                              NUM_TRACKERS 8 PADDR_WIDTH 48 NUM_VBUFS 2
-PNR_PARAMS_shn_llc_tp       = NUM_SETS 64 NUM_WAYS 8 LINE_BYTES 64 NUM_CLIENTS 8 \
-                              NUM_TRACKERS 16 PADDR_WIDTH 48 NUM_VBUFS 2 SHARERS_EN 1
-PNR_PARAMS_shn_llc_miss     = NUM_SETS 64 LINE_BYTES 64 NUM_TRACKERS 16 PADDR_WIDTH 48 \
-                              NUM_VBUFS 2
-PNR_PARAMS_shn_llc_resp     = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
-                              NUM_TRACKERS 16 PADDR_WIDTH 48
+PNR_PARAMS_shn_llc_trk       = NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 8 \
+                               NUM_TRACKERS 8 PADDR_WIDTH 48 NUM_VBUFS 2
+PNR_PARAMS_shn_llc_tp        = NUM_SETS 64 NUM_WAYS 8 LINE_BYTES 64 NUM_CLIENTS 8 \
+                               NUM_TRACKERS 16 PADDR_WIDTH 48 NUM_VBUFS 2 SHARERS_EN 1
+PNR_PARAMS_shn_llc_miss      = NUM_SETS 64 LINE_BYTES 64 NUM_TRACKERS 16 PADDR_WIDTH 48 \
+                               NUM_VBUFS 2
+PNR_PARAMS_shn_llc_data_bank = ROWS 512 CLIENT_W 5 SLOT_W 4 QUEUE_DEPTH 8
+PNR_PARAMS_shn_llc_merge     = CLIENT_W 5
+PNR_PARAMS_shn_llc_resp      = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
+                               NUM_TRACKERS 16 PADDR_WIDTH 48
 
 PNR_PARAMS                 ?= $(or $(PNR_PARAMS_$(PNR_TOP)),$(SLICE_PNR_PARAMS))
 export VERILOG_TOP_PARAMS   = $(PNR_PARAMS)
