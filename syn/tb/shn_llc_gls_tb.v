@@ -108,23 +108,22 @@ module shn_llc_gls_tb;
   // Design under test
   // ---------------------------------------------------------------------------
   // SHN_GLS_RTL builds the same bench around the RTL, which checks the bench
-  // itself in a few seconds before the netlist run.
+  // itself in a few seconds before the netlist run. The netlist has no
+  // parameters, so the RTL is set with defparam.
 
 `ifdef SHN_GLS_RTL
-  shn_llc #(
-      .NUM_SLICES  (1),
-      .NUM_SETS    (NUM_SETS),
-      .NUM_WAYS    (4),
-      .LINE_BYTES  (64),
-      .NUM_CLIENTS (4),
-      .NUM_TRACKERS(8),
-      .PADDR_WIDTH (PADDR_WIDTH),
-      .SHARERS_EN  (1),
-      .LINE_OWNERS (32'h1)
-  ) u_dut (
-`else
-  shn_llc u_dut (
+  defparam u_dut.NUM_SLICES = 1;
+  defparam u_dut.NUM_SETS = NUM_SETS;
+  defparam u_dut.NUM_WAYS = 4;
+  defparam u_dut.LINE_BYTES = 64;
+  defparam u_dut.NUM_CLIENTS = 4;
+  defparam u_dut.NUM_TRACKERS = 8;
+  defparam u_dut.PADDR_WIDTH = PADDR_WIDTH;
+  defparam u_dut.SHARERS_EN = 1;
+  defparam u_dut.LINE_OWNERS = 32'h1;
 `endif
+
+  shn_llc u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .lnk_rdy_o      (lnk_rdy_o),
@@ -221,7 +220,7 @@ module shn_llc_gls_tb;
   integer        owner      [0:NUM_LINES*WORDS-1];
   reg     [31:0] memory     [0:NUM_LINES*WORDS-1];
 
-  integer        fwd_count  [0:7];
+  integer        fwd_count  [                0:7];
   integer        axi_reads;
   integer        axi_writes;
 
@@ -321,9 +320,9 @@ module shn_llc_gls_tb;
   // The request queue is filled by the test sequence and the RSP and DAT
   // queues by the client agent. Each side moves only its own pointer.
 
-  reg     [REQ_W-1:0] req_queue     [0:QUEUE_DEPTH-1];
-  reg     [RSP_W-1:0] rsp_queue     [0:QUEUE_DEPTH-1];
-  reg     [DAT_W-1:0] dat_queue     [0:QUEUE_DEPTH-1];
+  reg     [REQ_W-1:0] req_queue[0:QUEUE_DEPTH-1];
+  reg     [RSP_W-1:0] rsp_queue[0:QUEUE_DEPTH-1];
+  reg     [DAT_W-1:0] dat_queue[0:QUEUE_DEPTH-1];
   integer             req_head;
   integer             req_tail;
   integer             rsp_head;
@@ -350,17 +349,17 @@ module shn_llc_gls_tb;
   // ---------------------------------------------------------------------------
   // Per-client request state
   // ---------------------------------------------------------------------------
-  reg     [      7:0] client_txn     [0:NUM_CLIENTS-1];
-  reg                 client_busy    [0:NUM_CLIENTS-1];
-  reg                 client_done    [0:NUM_CLIENTS-1];
-  reg     [      3:0] client_rsp_op  [0:NUM_CLIENTS-1];
-  reg     [      2:0] client_dat_op  [0:NUM_CLIENTS-1];
-  reg     [      3:0] client_err     [0:NUM_CLIENTS-1];
-  reg     [     31:0] client_wval    [0:NUM_CLIENTS-1];
-  reg     [LINE_W-1:0] client_data   [0:NUM_CLIENTS-1];
-  reg     [LINE_W-1:0] payload_data  [0:NUM_CLIENTS-1];
-  reg     [     63:0] payload_be     [0:NUM_CLIENTS-1];
-  integer             client_pulls   [0:NUM_CLIENTS-1];
+  reg     [            7:0] client_txn      [0:NUM_CLIENTS-1];
+  reg                       client_busy     [0:NUM_CLIENTS-1];
+  reg                       client_done     [0:NUM_CLIENTS-1];
+  reg     [            3:0] client_rsp_op   [0:NUM_CLIENTS-1];
+  reg     [            2:0] client_dat_op   [0:NUM_CLIENTS-1];
+  reg     [            3:0] client_err      [0:NUM_CLIENTS-1];
+  reg     [           31:0] client_wval     [0:NUM_CLIENTS-1];
+  reg     [     LINE_W-1:0] client_data     [0:NUM_CLIENTS-1];
+  reg     [     LINE_W-1:0] payload_data    [0:NUM_CLIENTS-1];
+  reg     [           63:0] payload_be      [0:NUM_CLIENTS-1];
+  integer                   client_pulls    [0:NUM_CLIENTS-1];
 
   // ---------------------------------------------------------------------------
   // Link, client agent and memory
@@ -370,38 +369,38 @@ module shn_llc_gls_tb;
   // handshake seen at a falling edge therefore completes at the next rising
   // edge.
 
-  integer req_credits_gen;
-  integer req_credits_wb;
-  integer rspi_credits;
-  integer dati_credits;
-  integer fwd_owed;
-  integer rspo_owed;
-  integer dato_owed;
-  integer link_cycles;
+  integer                   req_credits_gen;
+  integer                   req_credits_wb;
+  integer                   rspi_credits;
+  integer                   dati_credits;
+  integer                   fwd_owed;
+  integer                   rspo_owed;
+  integer                   dato_owed;
+  integer                   link_cycles;
 
-  reg     [PADDR_WIDTH-1:0] ar_addr   [0:QUEUE_DEPTH-1];
-  reg     [   AXI_ID_W-1:0] ar_id     [0:QUEUE_DEPTH-1];
+  reg     [PADDR_WIDTH-1:0] ar_addr         [0:QUEUE_DEPTH-1];
+  reg     [   AXI_ID_W-1:0] ar_id           [0:QUEUE_DEPTH-1];
   integer                   ar_head;
   integer                   ar_tail;
   integer                   r_beat;
-  reg     [PADDR_WIDTH-1:0] aw_addr   [0:QUEUE_DEPTH-1];
-  reg     [   AXI_ID_W-1:0] aw_id     [0:QUEUE_DEPTH-1];
+  reg     [PADDR_WIDTH-1:0] aw_addr         [0:QUEUE_DEPTH-1];
+  reg     [   AXI_ID_W-1:0] aw_id           [0:QUEUE_DEPTH-1];
   integer                   aw_head;
   integer                   aw_tail;
   integer                   w_beat;
-  reg     [   AXI_ID_W-1:0] b_pending [0:QUEUE_DEPTH-1];
+  reg     [   AXI_ID_W-1:0] b_pending       [0:QUEUE_DEPTH-1];
   integer                   b_head;
   integer                   b_tail;
 
-  reg     [ REQ_W-1:0] next_req;
-  integer              index;
-  integer              word;
-  integer              client;
-  integer              chunk;
-  reg     [ 7:0]       wval;
-  reg     [255:0]      chunk_data;
-  reg     [ 2:0]       op;
-  reg     [31:0]       mask;
+  reg     [      REQ_W-1:0] next_req;
+  integer                   index;
+  integer                   word;
+  integer                   client;
+  integer                   chunk;
+  reg     [            7:0] wval;
+  reg     [          255:0] chunk_data;
+  reg     [            2:0] op;
+  reg     [           31:0] mask;
 
   task fail;
     input [8*96-1:0] message;
@@ -458,8 +457,18 @@ module shn_llc_gls_tb;
               for (w = 0; w < 8; w = w + 1) begin
                 chunk_data[w*32+:32] = current[line*WORDS+c*8+w];
               end
-              dat_push(dat_build(DAT_FWDDATA, dst, slice, 8'd0, trk, c[1:0], fwd_mask[c*8+:8],
-                                 32'd0, c == last_chunk, chunk_data));
+              dat_push(dat_build(
+                       DAT_FWDDATA,
+                       dst,
+                       slice,
+                       8'd0,
+                       trk,
+                       c[1:0],
+                       fwd_mask[c*8+:8],
+                       32'd0,
+                       c == last_chunk,
+                       chunk_data
+                       ));
             end
           end
         end
@@ -494,10 +503,18 @@ module shn_llc_gls_tb;
       end
       for (c = 0; c < CHUNKS; c = c + 1) begin
         if (pull_mask[c*8+:8] != 8'd0) begin
-          dat_push(dat_build(DAT_PAYLOAD, dst, flit[RSP_SLICE_LSB+:4], flit[RSP_TXN_LSB+:8],
-                             flit[RSP_TRK_LSB+:6], c[1:0], pull_mask[c*8+:8],
-                             payload_be[dst][c*32+:32], c == last_chunk,
-                             payload_data[dst][c*256+:256]));
+          dat_push(dat_build(
+                   DAT_PAYLOAD,
+                   dst,
+                   flit[RSP_SLICE_LSB+:4],
+                   flit[RSP_TXN_LSB+:8],
+                   flit[RSP_TRK_LSB+:6],
+                   c[1:0],
+                   pull_mask[c*8+:8],
+                   payload_be[dst][c*32+:32],
+                   c == last_chunk,
+                   payload_data[dst][c*256+:256]
+                   ));
         end
       end
     end
@@ -510,7 +527,7 @@ module shn_llc_gls_tb;
     integer c;
     begin
       dst = flit[DAT_CLIENT_LSB+:5];
-      c = flit[DAT_CHUNK_LSB+:2];
+      c   = flit[DAT_CHUNK_LSB+:2];
       if (dst >= NUM_CLIENTS || !client_busy[dst]) begin
         fail("data response for a client with no request");
       end else begin
@@ -594,7 +611,7 @@ module shn_llc_gls_tb;
         dati_credits = 0;
       end
       if (link_cycles == 2) begin
-        fwd_owed = fwd_owed + 8;
+        fwd_owed  = fwd_owed + 8;
         rspo_owed = rspo_owed + 8;
         dato_owed = dato_owed + 8;
       end
@@ -618,7 +635,7 @@ module shn_llc_gls_tb;
         take_data(lnk_dato_flit);
         dato_owed = dato_owed + 1;
       end
-      fwd_crd <= #1.5 (fwd_owed > 0 && link_cycles >= 2);
+      fwd_crd  <= #1.5 (fwd_owed > 0 && link_cycles >= 2);
       rspo_crd <= #1.5 (rspo_owed > 0 && link_cycles >= 2);
       dato_crd <= #1.5 (dato_owed > 0 && link_cycles >= 2);
       if (fwd_owed > 0 && link_cycles >= 2) fwd_owed = fwd_owed - 1;
@@ -710,9 +727,9 @@ module shn_llc_gls_tb;
         end
         if (w_beat == CHUNKS - 1) begin
           b_pending[b_tail%QUEUE_DEPTH] = aw_id[aw_head%QUEUE_DEPTH];
-          b_tail  = b_tail + 1;
+          b_tail = b_tail + 1;
           aw_head = aw_head + 1;
-          w_beat  = 0;
+          w_beat = 0;
         end else begin
           w_beat = w_beat + 1;
         end
@@ -784,7 +801,8 @@ module shn_llc_gls_tb;
     integer w;
     begin
       if (client_dat_op[src] != dat_op) begin
-        $display("ERROR: client %0d response %0d, expected DAT %0d", src, client_dat_op[src], dat_op);
+        $display("ERROR: client %0d response %0d, expected DAT %0d", src, client_dat_op[src],
+                 dat_op);
         errors = errors + 1;
       end
       if (client_wval[src] != wmask) begin
