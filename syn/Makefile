@@ -21,7 +21,7 @@ FULL_PARAMS  := NUM_SETS 512 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
 SLICE_PARAMS := NUM_SLICES 8 $(FULL_PARAMS)
 REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
-                NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1
+                NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1 LINE_OWNERS 1
 
 # Slice units, largest first so that two jobs finish close together
 SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
@@ -30,8 +30,12 @@ SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
 SYNTH_JOBS   ?= 2
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
-# its units one by one, each from config.mk and constraints.sdc.
-PNR_TOPS     ?= shn_llc_ingress shn_llc_netport shn_llc_lbuf shn_llc_shr
+# its units one by one, each from config.mk and constraints.sdc. The data
+# unit's size does not follow the slice parameters, so its bank and merge
+# sub-units are laid out in its place.
+PNR_TOPS     ?= shn_llc_trk shn_llc_data_bank shn_llc_merge shn_llc_miss shn_llc_tp shn_llc_resp \
+                shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
+                shn_llc_maint shn_llc_regs
 PNR_TARGET   ?= finish
 
 FLIST        := rtl/shn_llc_full.f
@@ -48,8 +52,9 @@ TILERS       := $(SRC)/rtl/common/shn_ram_1rw_asap7.v $(SRC)/rtl/common/shn_ram_
 # do not reach it halfway.
 snapshot:
 	rm -rf $(SRC)
-	mkdir -p $(SRC)
+	mkdir -p $(SRC)/syn
 	cp -r $(ROOT)/rtl $(SRC)/
+	cp $(CURDIR)/config.mk $(CURDIR)/constraints.sdc $(CURDIR)/pnr_check.tcl $(SRC)/syn/
 
 # ----------------------------------------------------------------------------
 # make synth
@@ -111,7 +116,7 @@ $(BUILD)/llc/summary.txt: $(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v $(BUILD
 # ----------------------------------------------------------------------------
 # make pnr
 # ----------------------------------------------------------------------------
-FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk SHN_SRC=$(SRC) \
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SRC)/syn/config.mk SHN_SRC=$(SRC) \
             PNR_TOP=$(1) WORK_HOME=$(BUILD)/$(1) NUM_CORES=$(NUM_CORES)
 
 pnr: snapshot
@@ -119,7 +124,7 @@ pnr: snapshot
 	  echo "layout of $$top"; \
 	  $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
 	    || tail -20 $(BUILD)/$$top.log; \
-	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(CURDIR)/pnr_check.tcl \
+	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(SRC)/syn/pnr_check.tcl \
 	    RUN_LOG_NAME_STEM=signoff > /dev/null 2>&1 || true; \
 	done
 	set -o pipefail; python3 $(CURDIR)/report.py --pnr $(BUILD) $(PNR_TOPS) | tee $(BUILD)/report.txt
@@ -128,8 +133,9 @@ pnr: snapshot
 # make gls
 # ----------------------------------------------------------------------------
 # The macro tilers are first checked against a flop reference in every
-# shape the slice uses, then the reduced top-level netlist is simulated from
-# unknown state.
+# shape the slice uses. The bench is then run on the RTL, and the reduced
+# top-level netlist is simulated with it from unknown state: a reset check
+# followed by an exchange between an accelerator, a MESI L1 and a GPU L1.
 TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1 16:320:1:1
 
 tilers: snapshot
@@ -144,7 +150,15 @@ tilers: snapshot
 	  grep '^PASS' $(BUILD)/tilers/$$depth.$$width.log; \
 	done
 
+GLS_RTL      = $(addprefix $(SRC)/,$(shell sed -n 's/^\(rtl\/\(common\|llc\)\/.*\.v\|rtl\/shn_llc\.v\)$$/\1/p' \
+                 $(ROOT)/$(FLIST)))
+
 gls: tilers
+	mkdir -p $(BUILD)/gls
+	iverilog -g2005 -DSHN_GLS_RTL -o $(BUILD)/gls/rtl.vvp -I $(SRC)/rtl/include \
+	  -P shn_llc_gls_tb.NUM_SETS=64 $(CURDIR)/tb/shn_llc_gls_tb.v $(GLS_RTL) 2> $(BUILD)/gls/iverilog_rtl.log
+	vvp -n $(BUILD)/gls/rtl.vvp | tee $(BUILD)/gls/rtl.log | grep -v '^warning'
+	grep -q '^PASS' $(BUILD)/gls/rtl.log
 	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
 	iverilog -g2005 -o $(BUILD)/gls/gls.vvp -I $(SRC)/rtl/include -P shn_llc_gls_tb.NUM_SETS=64 \
 	  $(CURDIR)/tb/shn_llc_gls_tb.v $(BUILD)/gls/netlist.v $(MACRO_MODELS) $(CELL_MODELS) \
