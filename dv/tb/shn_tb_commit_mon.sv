@@ -20,13 +20,6 @@ module shn_tb_commit_mon #(
     input logic [WORDS-1:0]    cm_wmask_t3
 );
 
-  // the path that the tag RAM doors of this slice start with
-  initial begin
-    automatic string path = $sformatf("%m");
-    @(posedge clk);
-    shn_tb_pkg::slice_path[slice_id] = shn_tb_pkg::path_before(path, ".u_tb_commit_mon");
-  end
-
   always @(posedge clk) begin
     if (rst_n && cm_valid_t3) begin
       shn_tb_pkg::commit(int'(slice_id), int'(cm_trk_t3), int'(cm_src_t3), int'(cm_txn_t3), cm_op_t3,

@@ -460,11 +460,6 @@ package shn_tb_pkg;
 
   // per-test allowances for injected faults
   bit fill_err_line [longint];
-  bit tpar_set      [longint];
-
-  function automatic longint tpar_key(int slice, int set);
-    return (longint'(slice) << 32) | longint'(set);
-  endfunction
 
   // Owned words that their owner drops without a writeback, keyed by line and
   // word. The owner answers the next revocation with NotOwner, and the home
@@ -609,38 +604,6 @@ package shn_tb_pkg;
     h.row  = row;
     h.pos  = pos;
     door_hits.push_back(h);
-  endfunction
-
-  // Tag RAM doors, found by the path of their slice. A flip inverts bit 0 of
-  // the set's row, which breaks the parity of one way.
-  string slice_path [16];
-  string tag_path   [$];
-  int    tag_flip_q [int][$];
-
-  function automatic bit path_has(string path, string part);
-    for (int i = 0; i + part.len() <= path.len(); i++)
-      if (path.substr(i, i + part.len() - 1) == part) return 1;
-    return 0;
-  endfunction
-
-  function automatic string path_before(string path, string part);
-    for (int i = 0; i + part.len() <= path.len(); i++)
-      if (path.substr(i, i + part.len() - 1) == part) return path.substr(0, i - 1);
-    return path;
-  endfunction
-
-  function automatic int tag_register(string path);
-    int id = tag_path.size();
-    tag_path.push_back(path);
-    tag_flip_q[id] = {};
-    return id;
-  endfunction
-
-  function automatic int tag_door_of(int slice);
-    string prefix = {slice_path[slice], "."};
-    foreach (tag_path[i]) if (tag_path[i].len() > prefix.len() && tag_path[i].substr(0, prefix.len() - 1) == prefix)
-      return i;
-    return -1;
   endfunction
 
   function automatic void door_push(int id, door_cmd_t c);

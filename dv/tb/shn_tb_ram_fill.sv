@@ -1,5 +1,5 @@
 // ============================================================================
-// shn_tb_ram_fill.sv : initial rows and tag flips of two-port RAMs
+// shn_tb_ram_fill.sv : initial rows of two-port RAMs
 // ============================================================================
 
 module shn_tb_ram_fill #(
@@ -29,21 +29,6 @@ module shn_tb_ram_fill #(
         automatic logic [WIDTH+31:0] row = {32'd0, shn_ram_1r1w.mem[r]};
         for (int b = 0; b < WIDTH; b += 32) rng.digest = mix64(rng.digest ^ 64'(row[b +: 32]));
       end
-    end
-  end
-
-  // Tag rows
-  int id = -1;
-
-  initial begin : find
-    automatic string path = $sformatf("%m");
-    if (path_has(path, "u_tag_ram")) id = tag_register(path);
-  end
-
-  always @(posedge clk) begin
-    while (id >= 0 && tag_flip_q[id].size() > 0) begin
-      automatic int row = tag_flip_q[id].pop_front();
-      shn_ram_1r1w.mem[row][0] = ~shn_ram_1r1w.mem[row][0];
     end
   end
 

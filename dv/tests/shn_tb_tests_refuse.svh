@@ -5,22 +5,15 @@
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // Bit 0 of the set's tag row is inverted to break the parity of one way, and
+  // Bit 0 of way 0's tag entry is inverted to break the parity of the set, and
   // inverted again to repair it. The model refuses every request that reaches
   // the set in between.
   task automatic tag_parity(bit [45:0] la, bit on);
     int s = home_of(la);
-    int id = tag_door_of(s);
-    checks++;
-    if (id < 0) begin
-      fail($sformatf("no tag RAM door found under slice %0d", s));
-      return;
-    end
-    note($sformatf("tag parity %0d at %s row %0d", on, tag_path[id], set_of(la)));
-    tag_flip_q[id].push_back(set_of(la));
+    note($sformatf("tag parity %0d at slice %0d set %0d", on, s, set_of(la)));
     if (on) tpar_set[tpar_key(s, set_of(la))] = 1;
     else tpar_set.delete(tpar_key(s, set_of(la)));
-    cycles(2);
+    tag_flip(s, set_of(la), 0, 0);
   endtask
 
   // every word of mask is owned by client c at the home and in the client's
