@@ -10,22 +10,25 @@ class acc_model;
   int          CHUNKS;
   int unsigned keep_s_pct = 50;
   int unsigned fwd_delay  = 0;
+  rand_stream  rng;
 
   function new(int client, int line_bytes);
     CLIENT = client;
+    rng = new($sformatf("acc%0d", client));
     WORDS = line_bytes / 4;
     CHUNKS = line_bytes / 32;
     for (int t = 0; t < 256; t++) out[t].valid = 0;
   endfunction
 
   function automatic bit stall();
-    return ($urandom_range(99) < knob_stall[CLIENT]);
+    return rng.chance(knob_stall[CLIENT]);
   endfunction
 
   function automatic void reset();
     own_val.delete();
     wb_val.delete();
     wb_txn.delete();
+    wb_gone.delete();
     pend_own.delete();
     s_val.delete();
     for (int t = 0; t < 256; t++) out[t].valid = 0;
@@ -39,7 +42,7 @@ class acc_model;
   endfunction
 
   function automatic void step_cmd();
-    if (cmd_q[CLIENT].size() > 0) begin
+    if (cmd_ready(CLIENT)) begin
       if (cmd_q[CLIENT][0].kind == CMD_FLUSH) begin
         void'(cmd_q[CLIENT].pop_front());
         flush_all();
@@ -55,6 +58,7 @@ class acc_model;
   bit [31:0] own_val [longint];
   bit [31:0] wb_val  [longint];
   int        wb_txn  [longint];
+  bit        wb_gone [longint];
   int        pend_own [longint];
   bit [31:0] s_val   [longint][32];
 
@@ -146,6 +150,12 @@ class acc_model;
       be[w] = 4'hF;
     end
     for (int w = 0; w < WORDS; w++) begin
+      if (m[w] && own_val.exists(k(la, w)) && own_dropped.exists(wkey(la, w))) begin
+        own_val.delete(k(la, w));
+        bel_clr_own(CLIENT, la, 32'd1 << w);
+      end
+    end
+    for (int w = 0; w < WORDS; w++) begin
       if (m[w] && own_val.exists(k(la, w))) begin
         have[w] = 1;
         val[w] = own_val[k(la, w)];
@@ -158,9 +168,10 @@ class acc_model;
       rsp_q.push_back(make_rsp(RSP_NOTOWNER, CLIENT, slice, 0, trk, m, 0));
       return;
     end
-    keeps = (op == FWD_REQS) && ($urandom_range(99) < keep_s_pct) && (have == m);
+    keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (have == m);
     if (op != FWD_REQV) begin
       for (int w = 0; w < WORDS; w++) if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
+      for (int w = 0; w < WORDS; w++) if (have[w] && wb_txn.exists(k(la, w))) wb_gone[k(la, w)] = 1;
       bel_clr_own(CLIENT, la, have);
     end
     if (op == FWD_REQO) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
@@ -273,18 +284,26 @@ class acc_model;
           if (out[txn].wmask[w] && wb_txn.exists(k(la, w)) && wb_txn[k(la, w)] == txn) begin
             wb_val.delete(k(la, w));
             wb_txn.delete(k(la, w));
+            wb_gone.delete(k(la, w));
           end
         end
       end
       RSP_ERR: begin
         clear_pend(txn);
         if (out[txn].op == REQ_WB) begin
+          bit [31:0] kept = 0;
           for (int w = 0; w < WORDS; w++) begin
             if (out[txn].wmask[w] && wb_txn.exists(k(la, w)) && wb_txn[k(la, w)] == txn) begin
+              if (!wb_gone.exists(k(la, w))) begin
+                own_val[k(la, w)] = wb_val[k(la, w)];
+                kept[w] = 1'b1;
+              end
               wb_val.delete(k(la, w));
               wb_txn.delete(k(la, w));
+              wb_gone.delete(k(la, w));
             end
           end
+          if (kept != 0) bel_set_own(CLIENT, la, kept);
         end
       end
       default: ;
@@ -532,7 +551,7 @@ class acc_model;
       lines[la] = (lines.exists(la) ? lines[la] : 0) | (32'd1 << (key & 31));
     end
     foreach (lines[la]) begin
-      cmd_t c = cmd_new(CMD_WB, 46'(la), lines[la]);
+      cmd_t c = cmd_new(rng, CMD_WB, 46'(la), lines[la]);
       cmd_q[CLIENT].push_front(c);
     end
   endfunction

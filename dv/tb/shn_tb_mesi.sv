@@ -36,10 +36,13 @@ module shn_tb_mesi #(
 
   import shn_tb_pkg::*;
 
+  rand_stream rng = new($sformatf("mesi%0d", CLIENT));
+
   localparam int WORDS      = LINE_BYTES / 4;
   localparam int LINE_W     = LINE_BYTES * 8;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
   localparam int LADDR_W    = PADDR_WIDTH - LINE_SHIFT;
+  localparam int GRANULES   = LINE_BYTES / 8;
 
   localparam [1:0] OP_GETS = 2'd0, OP_GETM = 2'd1, OP_UPGRADE = 2'd2, OP_PUTM = 2'd3;
   localparam [1:0] RSP_S = 2'd0, RSP_M = 2'd1, RSP_PUT = 2'd2;
@@ -54,13 +57,14 @@ module shn_tb_mesi #(
   logic [LADDR_W-1:0] l1_req_laddr;
   logic [7:0]         l1_req_id;
   logic [LINE_W-1:0]  l1_req_data;
+  logic [GRANULES-1:0] l1_req_poison;
   logic               l1_rsp_valid;
   logic [7:0]         l1_rsp_id;
   logic [1:0]         l1_rsp_op;
   logic [LINE_W-1:0]  l1_rsp_data;
   logic               l1_rsp_install;
   logic               l1_rsp_err;
-  logic               l1_rsp_poison;
+  logic [GRANULES-1:0] l1_rsp_poison;
   logic               l1_snp_valid;
   logic               l1_snp_ready;
   logic [1:0]         l1_snp_op;
@@ -68,6 +72,7 @@ module shn_tb_mesi #(
   logic               l1_sna_valid;
   logic               l1_sna_had;
   logic [LINE_W-1:0]  l1_sna_data;
+  logic [GRANULES-1:0] l1_sna_poison;
 
   shn_mesi_tu #(
       .CLIENT_ID   (CLIENT),
@@ -83,6 +88,7 @@ module shn_tb_mesi #(
       .l1_req_laddr    (l1_req_laddr),
       .l1_req_id       (l1_req_id),
       .l1_req_data     (l1_req_data),
+      .l1_req_poison   (l1_req_poison),
       .l1_rsp_valid    (l1_rsp_valid),
       .l1_rsp_id       (l1_rsp_id),
       .l1_rsp_op       (l1_rsp_op),
@@ -97,6 +103,7 @@ module shn_tb_mesi #(
       .l1_sna_valid    (l1_sna_valid),
       .l1_sna_had      (l1_sna_had),
       .l1_sna_data     (l1_sna_data),
+      .l1_sna_poison   (l1_sna_poison),
       .mtu_proto_err   (proto_err),
       .lnk_rdy_o       (lnk_rdy_o),
       .lnk_rdy_i       (lnk_rdy_i),
@@ -125,8 +132,9 @@ module shn_tb_mesi #(
   // L1 state
   // ---------------------------------------------------------------------------
   localparam int ST_S = 1, ST_M = 2;
-  int        st   [longint];
-  bit [31:0] data [longint][32];
+  int        st    [longint];
+  bit [31:0] data  [longint][32];
+  bit [15:0] marks [longint];
 
   typedef struct {
     bit        valid;
@@ -165,6 +173,7 @@ module shn_tb_mesi #(
   typedef struct {
     bit        had;
     bit [31:0] d [32];
+    bit [15:0] p;
     longint    t;
   } sna_t;
   sna_t sna_q [$];
@@ -182,6 +191,7 @@ module shn_tb_mesi #(
     else bel_clr_own(CLIENT, la, line_mask());
     st.delete(key);
     data.delete(key);
+    marks.delete(key);
   endfunction
 
   function automatic void do_write(cmd_t c);
@@ -198,6 +208,11 @@ module shn_tb_mesi #(
         owner_write(CLIENT, c.laddr, w, data[key][w]);
       end
     end
+
+    // a write of every byte of a granule clears its mark
+    for (int g = 0; g < GRANULES; g++)
+      if (c.kind != CMD_AMO && c.wmask[2*g] && c.wmask[2*g+1] && c.be[2*g] == 4'hF && c.be[2*g+1] == 4'hF)
+        marks[key][g] = 1'b0;
   endfunction
 
   // returns 1 when the command was consumed
@@ -251,7 +266,7 @@ module shn_tb_mesi #(
 
   function automatic void flush_all();
     foreach (st[key]) begin
-      cmd_t c = cmd_new(CMD_EVICT, 46'(key), line_mask());
+      cmd_t c = cmd_new(rng, CMD_EVICT, 46'(key), line_mask());
       cmd_q[CLIENT].push_front(c);
     end
   endfunction
@@ -278,7 +293,7 @@ module shn_tb_mesi #(
       e.id = l1_rsp_id;
       e.laddr = r.laddr;
       e.err = l1_rsp_err;
-      e.poison = l1_rsp_poison;
+      e.poison = |l1_rsp_poison;
       e.install = l1_rsp_install;
       e.data = l1_rsp_data;
       seen_q.push_back(e);
@@ -287,18 +302,32 @@ module shn_tb_mesi #(
     n_out--;
     busy[CLIENT]--;
     if (!(reissue_early && r.op == OP_PUTM)) line_busy.delete(key);
+
+    // a refused PutM hands the line back, to be installed again in M when
+    // no forward took it from the writeback copy
+    if (l1_rsp_err && r.op == OP_PUTM && l1_rsp_op == RSP_PUT && l1_rsp_install) begin
+      if (st.exists(key)) fail($sformatf("MESI client %0d refused PutM of line %0h, which it holds again", CLIENT, key));
+      st[key] = ST_M;
+      for (int w = 0; w < 32; w++) data[key][w] = d[w];
+      marks[key] = 16'(l1_rsp_poison);
+      bel_set_own(CLIENT, r.laddr, line_mask());
+      for (int w = 0; w < WORDS; w++) if (!marks[key][w / 2]) local_read(CLIENT, r.laddr, w, d[w], "returned M");
+      return;
+    end
     if (l1_rsp_err) return;
     case (l1_rsp_op)
       RSP_S: begin
         if (r.op != OP_GETS) fail($sformatf("MESI client %0d S response to op %0d", CLIENT, r.op));
-        if (l1_rsp_install && !l1_rsp_poison) begin
+        if (l1_rsp_install) begin
           st[key] = ST_S;
           for (int w = 0; w < 32; w++) data[key][w] = d[w];
+          marks[key] = 16'(l1_rsp_poison);
           bel_set_s(CLIENT, r.laddr);
-          for (int w = 0; w < WORDS; w++) local_read(CLIENT, r.laddr, w, d[w], "installed S");
+          for (int w = 0; w < WORDS; w++)
+            if (!l1_rsp_poison[w / 2]) local_read(CLIENT, r.laddr, w, d[w], "installed S");
         end else begin
           for (int w = 0; w < WORDS; w++)
-            if (!l1_rsp_poison && !hist_ok(r.laddr, w, d[w], r.t))
+            if (!l1_rsp_poison[w / 2] && !hist_ok(r.laddr, w, d[w], r.t))
               fail($sformatf("MESI client %0d uninstalled S data line %0h word %0d = %08h never current", CLIENT,
                              r.laddr, w, d[w]));
         end
@@ -306,11 +335,12 @@ module shn_tb_mesi #(
       RSP_M: begin
         if (r.op != OP_GETM && r.op != OP_UPGRADE) fail($sformatf("MESI client %0d M response to op %0d", CLIENT, r.op));
         if (st.exists(key) && st[key] == ST_S) bel_clr_s(CLIENT, r.laddr);
+        marks[key] = 16'(l1_rsp_poison);
         st[key] = ST_M;
         for (int w = 0; w < 32; w++) data[key][w] = d[w];
         bel_set_own(CLIENT, r.laddr, line_mask());
         for (int w = 0; w < WORDS; w++) begin
-          if (l1_rsp_poison && gran_lost(r.laddr, w)) owner_write(CLIENT, r.laddr, w, d[w]);
+          if (marks[key][w / 2]) owner_write(CLIENT, r.laddr, w, d[w]);
           else local_read(CLIENT, r.laddr, w, d[w], "installed M");
         end
         if (r.c.kind == CMD_WRITE || r.c.kind == CMD_AMO) do_write(r.c);
@@ -325,7 +355,7 @@ module shn_tb_mesi #(
     bit [45:0] la = 46'(l1_snp_laddr);
     sna_t a;
     a.had = st.exists(key);
-    a.t = longint'(cycle) + longint'($urandom_range(3)) + longint'(sna_extra);
+    a.t = longint'(cycle) + longint'(rng.range(3)) + longint'(sna_extra);
     note($sformatf("MESI client %0d snoop op%0d line %0h, held %0d", CLIENT, l1_snp_op, la, a.had));
     if (log_en) begin
       seen_t e;
@@ -341,6 +371,7 @@ module shn_tb_mesi #(
       seen_q.push_back(e);
     end
     for (int w = 0; w < 32; w++) a.d[w] = a.had ? data[key][w] : 32'd0;
+    a.p = a.had ? marks[key] : 16'd0;
     case (l1_snp_op)
       SNP_INV: begin
         if (a.had && st[key] == ST_M) fail($sformatf("MESI client %0d Inv snoop for M line %0h", CLIENT, la));
@@ -367,6 +398,7 @@ module shn_tb_mesi #(
       l1_sna_valid <= 0;
       st.delete();
       data.delete();
+      marks.delete();
       line_busy.delete();
       pend.delete();
       sna_q.delete();
@@ -403,7 +435,7 @@ module shn_tb_mesi #(
         l1_req_valid <= 0;
       end
 
-      if (cmd_q[CLIENT].size() > 0) begin
+      if (cmd_ready(CLIENT)) begin
         if (cmd_q[CLIENT][0].kind == CMD_FLUSH) begin
           void'(cmd_q[CLIENT].pop_front());
           flush_all();
@@ -434,6 +466,7 @@ module shn_tb_mesi #(
         l1_req_laddr <= LADDR_W'(pend[0].laddr);
         l1_req_id    <= 8'(id);
         l1_req_data  <= st.exists(longint'(pend[0].laddr)) ? pack(data[longint'(pend[0].laddr)]) : '0;
+        l1_req_poison <= st.exists(longint'(pend[0].laddr)) ? GRANULES'(marks[longint'(pend[0].laddr)]) : '0;
       end
 
       // snoop answers, in order
@@ -443,8 +476,9 @@ module shn_tb_mesi #(
         l1_sna_valid <= 1;
         l1_sna_had   <= a.had;
         l1_sna_data  <= pack(a.d);
+        l1_sna_poison <= GRANULES'(a.p);
       end
-      l1_snp_ready <= ($urandom_range(99) < snp_ready_pct);
+      l1_snp_ready <= rng.chance(snp_ready_pct);
     end
   end
 

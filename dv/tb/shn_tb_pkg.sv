@@ -140,6 +140,99 @@ package shn_tb_pkg;
 
 
   // ---------------------------------------------------------------------------
+  // Random streams
+  // ---------------------------------------------------------------------------
+  // Every model, client and test process draws from a stream of its own,
+  // seeded from the test seed and the stream's name. Verilator may run the
+  // processes of one time step in any order, and a shared generator would
+  // hand out its values in that order.
+  function automatic int test_seed();
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    return seed;
+  endfunction
+
+  function automatic bit [63:0] mix64(bit [63:0] x);
+    x = x ^ (x >> 30);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 27);
+    x = x * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  typedef class rand_stream;
+  rand_stream streams [$];
+
+  class rand_stream;
+    string           name;
+    bit [63:0]       state;
+    bit [63:0]       name_hash;
+    bit [63:0]       digest;
+    longint unsigned draws;
+
+    function new(string stream_name);
+      bit [63:0] h = 64'hCBF2_9CE4_8422_2325;
+      name = stream_name;
+      for (int i = 0; i < name.len(); i++) h = (h ^ 64'(name[i])) * 64'h0000_0100_0000_01B3;
+      name_hash = h;
+      state = mix64(h ^ mix64(64'(test_seed())));
+      digest = 0;
+      draws = 0;
+      streams.push_back(this);
+    endfunction
+
+    function bit [31:0] next();
+      bit [63:0] x;
+      state = state + 64'h9E37_79B9_7F4A_7C15;
+      x = mix64(state);
+      digest = mix64(digest ^ x);
+      draws++;
+      return x[63:32];
+    endfunction
+
+    // the same bounds as $urandom_range, either order
+    function int unsigned range(int unsigned bound_a, int unsigned bound_b = 0);
+      int unsigned low = (bound_a < bound_b) ? bound_a : bound_b;
+      int unsigned span = (bound_a < bound_b) ? bound_b - bound_a : bound_a - bound_b;
+      bit [31:0] x = next();
+      if (span == 32'hFFFF_FFFF) return x;
+      return low + int'(64'(x) % (64'(span) + 64'd1));
+    endfunction
+
+    function bit chance(int unsigned pct);
+      return range(99) < pct;
+    endfunction
+  endclass
+
+  rand_stream cmd_rng [32];
+  rand_stream test_rng;
+
+  // command data and random choices for one client
+  function automatic rand_stream client_rng(int client);
+    if (cmd_rng[client] == null) cmd_rng[client] = new($sformatf("client%0d", client));
+    return cmd_rng[client];
+  endfunction
+
+  // the test's own choices, outside any one client
+  function automatic rand_stream main_rng();
+    if (test_rng == null) test_rng = new("test");
+    return test_rng;
+  endfunction
+
+  // The streams are created in process order, so the total is summed in an
+  // order-free way.
+  function automatic void report_streams(bit each);
+    bit [63:0] total = 0;
+    longint unsigned draws = 0;
+    foreach (streams[i]) begin
+      total = total + mix64(streams[i].name_hash ^ streams[i].digest);
+      draws += streams[i].draws;
+      if (each) $display("  stream %-10s %0d draws, digest %016h", streams[i].name, streams[i].draws, streams[i].digest);
+    end
+    $display("  stimulus %0d streams, %0d draws, digest %016h", streams.size(), draws, total);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Client commands
   // ---------------------------------------------------------------------------
   localparam int CMD_READ      = 0;
@@ -169,6 +262,7 @@ package shn_tb_pkg;
     bit [2:0]  raw_op;
     bit        raw_gran;
     int        raw_src;
+    longint    t_put;
   } cmd_t;
 
   cmd_t cmd_q [32][$];
@@ -202,7 +296,18 @@ package shn_tb_pkg;
 
   // class methods are not inlined, which keeps the test code small
   class cmd_maker;
-    static function cmd_t make(int kind, bit [45:0] la, bit [31:0] wmask);
+    // A client takes a command in a later time step than the one that queued
+    // it, so a test and the client models may run in either order.
+    static function void push(int client, cmd_t c);
+      c.t_put = $time;
+      cmd_q[client].push_back(c);
+    endfunction
+
+    static function cmd_t make(int client, int kind, bit [45:0] la, bit [31:0] wmask);
+      return build(client_rng(client), kind, la, wmask);
+    endfunction
+
+    static function cmd_t build(rand_stream rng, int kind, bit [45:0] la, bit [31:0] wmask);
       cmd_t c;
       c.kind = kind;
       c.laddr = la;
@@ -213,32 +318,33 @@ package shn_tb_pkg;
       c.raw_gran = 0;
       c.raw_src = -1;
       for (int w = 0; w < 32; w++) begin
-        c.data[w] = $urandom();
+        c.data[w] = rng.next();
         c.be[w] = 4'hF;
       end
+      c.t_put = 0;
       return c;
     endfunction
 
     static function void put(int client, int kind, bit [45:0] la, bit [31:0] wmask);
-      cmd_q[client].push_back(make(kind, la, wmask));
+      push(client, make(client, kind, la, wmask));
     endfunction
 
     static function void put_be(int client, int kind, bit [45:0] la, bit [31:0] wmask, bit [3:0] be);
-      cmd_t c = make(kind, la, wmask);
+      cmd_t c = make(client, kind, la, wmask);
       for (int w = 0; w < 32; w++) c.be[w] = be;
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
 
     static function void put_word(int client, bit [45:0] la, int w, bit [31:0] value);
-      cmd_t c = make(CMD_WRITE, la, 32'd1 << w);
+      cmd_t c = make(client, CMD_WRITE, la, 32'd1 << w);
       c.data[w] = value;
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
 
     // CAS compares against the lanes at word index XOR 4
     static function void put_amo(int client, bit [45:0] la, int w, bit [2:0] op, bit size, bit [63:0] opd,
                                  bit [63:0] cmpv);
-      cmd_t c = make(CMD_AMO, la, size ? (32'd3 << w) : (32'd1 << w));
+      cmd_t c = make(client, CMD_AMO, la, size ? (32'd3 << w) : (32'd1 << w));
       c.amo_op = op;
       c.amo_size = size;
       c.data[w] = opd[31:0];
@@ -247,23 +353,27 @@ package shn_tb_pkg;
         c.data[w + 1] = opd[63:32];
         c.data[(w + 1) ^ 4] = cmpv[63:32];
       end
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
 
     static function void put_raw(int client, bit [2:0] op, bit gran, bit [45:0] la, bit [31:0] wmask, int src,
                                  bit [2:0] amo_op, bit amo_size);
-      cmd_t c = make(CMD_RAW, la, wmask);
+      cmd_t c = make(client, CMD_RAW, la, wmask);
       c.raw_op = op;
       c.raw_gran = gran;
       c.raw_src = src;
       c.amo_op = amo_op;
       c.amo_size = amo_size;
-      cmd_q[client].push_back(c);
+      push(client, c);
     endfunction
   endclass
 
-  function automatic cmd_t cmd_new(int kind, bit [45:0] la, bit [31:0] wmask);
-    return cmd_maker::make(kind, la, wmask);
+  function automatic cmd_t cmd_new(rand_stream rng, int kind, bit [45:0] la, bit [31:0] wmask);
+    return cmd_maker::build(rng, kind, la, wmask);
+  endfunction
+
+  function automatic bit cmd_ready(int client);
+    return cmd_q[client].size() > 0 && cmd_q[client][0].t_put < $time;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -305,6 +415,8 @@ package shn_tb_pkg;
     bit [3:0]    pay_be [32];
     bit [31:0]   cap_val [32];
     bit [31:0]   cap_mask;
+    bit [31:0]   cap_pois;
+    bit [15:0]   pay_pois;
     bit [31:0]   wb_words;
     bit          wb_checked;
     bit          fill_err_ok;
@@ -341,12 +453,18 @@ package shn_tb_pkg;
     bit [31:0] mask;
     int        rk;
     bit [31:0] seen;
+    bit [15:0] pois;
     longint    t;
   } fout_t;
   fout_t fout [32][$];
 
   // per-test allowances for injected faults
   bit fill_err_line [longint];
+
+  // Owned words that their owner drops without a writeback, keyed by line and
+  // word. The owner answers the next revocation with NotOwner, and the home
+  // must then store the word's granule poisoned.
+  bit own_dropped [longint];
 
   // Granules whose value in the home array or in memory is lost, keyed by
   // line and granule. A word read from the array there must come back
@@ -360,6 +478,15 @@ package shn_tb_pkg;
 
   function automatic void gran_clear(bit [45:0] la, bit [31:0] full);
     for (int g = 0; g < 16; g++) if (full[2*g] && full[2*g+1]) pois_gran.delete(wkey(la, g));
+  endfunction
+
+  // Written data with its poison marks: a marked granule is lost, and an
+  // unmarked one written whole is good again.
+  function automatic void gran_store(bit [45:0] la, bit [31:0] words, bit [15:0] marks);
+    for (int g = 0; g < 16; g++) begin
+      if (marks[g] && (words[2*g] || words[2*g+1])) pois_gran[wkey(la, g)] = 1;
+      else if (words[2*g] && words[2*g+1]) pois_gran.delete(wkey(la, g));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -484,6 +611,48 @@ package shn_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Tag RAM backdoor
+  // ---------------------------------------------------------------------------
+  // Each tag RAM holds one group of ways of a slice. Its door registers under
+  // the slice and group parsed from its path and flips single bits on demand.
+  typedef struct {
+    int row;
+    int pos;
+  } tag_flip_t;
+
+  int        tag_door_id [longint];
+  int        tag_door_width [int];
+  tag_flip_t tag_door_q [int][$];
+
+  // Sets refused with ERR_TAG_PAR, keyed by slice and set
+  bit        tpar_set [longint];
+
+  function automatic int path_index(string path, string name);
+    int n = name.len();
+    for (int i = 0; i + n < path.len(); i++) begin
+      if (path.substr(i, i + n - 1) == name && path[i+n] == "[") begin
+        int v = 0;
+        for (int j = i + n + 1; j < path.len() && path[j] != "]"; j++) v = v * 10 + int'(path[j] - "0");
+        return v;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void tag_door_register(string path, int width);
+    int id = tag_door_width.size();
+    longint key = (longint'(path_index(path, "g_slice")) << 16) | longint'(path_index(path, "g_tag"));
+    tag_door_id[key] = id;
+    tag_door_width[id] = width;
+    tag_door_q[id] = {};
+    note($sformatf("tag RAM door %0d: %s, %0d bits a row", id, path, width));
+  endfunction
+
+  function automatic longint tpar_key(int slice, int set);
+    return (longint'(slice) << 32) | longint'(set);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Reference model methods
   // ---------------------------------------------------------------------------
   // Static class methods are compiled once, where package functions would be
@@ -589,7 +758,7 @@ package shn_tb_pkg;
     endfunction
 
     static function automatic void push_cmd(int client, cmd_t c);
-      cmd_q[client].push_back(c);
+      cmd_maker::push(client, c);
     endfunction
 
     static function automatic bit client_idle(int client);
@@ -676,6 +845,10 @@ package shn_tb_pkg;
       r.exp_err  = ingress_err(f, slice);
       r.is_err   = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
+      if (r.exp_err == ERR_NONE && tpar_set.exists(tpar_key(slice, set_of(r.laddr)))) begin
+        r.exp_err = ERR_TAG_PAR;
+        r.is_err  = 1;
+      end
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
@@ -688,6 +861,10 @@ package shn_tb_pkg;
       int rk = rkey(int'(f[REQ_SRC_LSB +: 5]), int'(f[REQ_TXN_LSB +: 8]));
       int older = 0;
       if (!reqs.exists(rk)) return;
+      // A set with a tag parity error refuses the request after its payload
+      // pull. The test marks the set while the request can still be queued.
+      if (reqs[rk].exp_err == ERR_NONE && tpar_set.exists(tpar_key(reqs[rk].slice, set_of(reqs[rk].laddr))))
+        reqs[rk].exp_err = ERR_TAG_PAR;
       foreach (reqs[j]) if (j != rk && reqs[j].t_acc >= 0 && reqs[j].slice == reqs[rk].slice) older++;
       // a maintenance line operation on the line counts as an older request
       // with a bound below twice that of a request
@@ -723,8 +900,8 @@ package shn_tb_pkg;
         fail($sformatf("slice %0d second commit of %s", slice, rname(rk)));
         return;
       end
-      if (reqs[rk].is_err) begin
-        fail($sformatf("slice %0d commit of %s, expected ingress error %0d", slice, rname(rk), reqs[rk].exp_err));
+      if (reqs[rk].is_err || reqs[rk].exp_err == ERR_TAG_PAR) begin
+        fail($sformatf("slice %0d commit of %s, expected error %0d", slice, rname(rk), reqs[rk].exp_err));
         return;
       end
       if (reqs[rk].op != op || reqs[rk].laddr != la || reqs[rk].wmask != wmask || reqs[rk].slice != slice)
@@ -853,7 +1030,7 @@ package shn_tb_pkg;
             end
           end
           reqs[rk].done = reqs[rk].wmask;
-          gran_clear(la, reqs[rk].wb_words);
+          gran_store(la, reqs[rk].wb_words, reqs[rk].pay_pois);
         end
         return;
       end
@@ -975,6 +1152,7 @@ package shn_tb_pkg;
         reqs[rk].pay_val[w] = f[DAT_DATA_LSB + 32*i +: 32];
         if (wval[i]) begin
           if (!reqs[rk].wmask[w]) fail($sformatf("%s payload carries unnamed word %0d", rname(rk), w));
+          if (f[DAT_POISON_LSB + i / 2]) reqs[rk].pay_pois[w / 2] = 1'b1;
           reqs[rk].pay_mask[w] = 1'b1;
           reqs[rk].pay_be[w]   = f[DAT_BE_LSB + 4*i +: 4];
         end
@@ -1009,7 +1187,7 @@ package shn_tb_pkg;
         n_inv_s[slice]++;
         inv_lines[longint'(la)] = inv_lines.exists(longint'(la)) ? inv_lines[longint'(la)] + 1 : 1;
       end
-      o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0;
+      o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0; o.pois = 0;
       o.t = longint'(cycle);
 
       if (trk_req.exists(tk) && fexp.exists(trk_req[tk])) begin
@@ -1099,7 +1277,8 @@ package shn_tb_pkg;
     endfunction
 
     // the owner gave up or reported words; w is answered with value v when has_v
-    static function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps);
+    static function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps,
+                                               bit pz);
       bit [45:0] la = o.laddr;
       int rk = o.rk;
       // An owner keeps the word after a forwarded ReqV and can write it again
@@ -1121,6 +1300,7 @@ package shn_tb_pkg;
       if (rk >= 0 && reqs.exists(rk) && reqs[rk].laddr == la) begin
         reqs[rk].cap_val[w]  = (has_v && o.op == FWD_REQV) ? v : sh_get(la, w);
         reqs[rk].cap_mask[w] = 1'b1;
+        reqs[rk].cap_pois[w] = has_v && pz;
         reqs[rk].own_wait[w] = 1'b0;
       end
     endfunction
@@ -1149,14 +1329,20 @@ package shn_tb_pkg;
         RSP_FWDACK: begin
           if (o.op != FWD_REQO)
             fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
-          for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0);
+          for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
           if (o.rk >= 0) try_perform(o.rk);
         end
         RSP_NOTOWNER: begin
           for (int w = 0; w < int'(cfg_words); w++) begin
-            if (o.mask[w] && own_get(o.laddr, w) == client)
-              fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
-            if (o.mask[w]) answer_word(client, o, w, 0, 0, 0);
+            if (o.mask[w] && own_get(o.laddr, w) == client) begin
+              if (own_dropped.exists(wkey(o.laddr, w))) begin
+                own_dropped.delete(wkey(o.laddr, w));
+                pois_gran[wkey(o.laddr, w / 2)] = 1;
+              end else begin
+                fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
+              end
+            end
+            if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
           end
           if (o.rk >= 0) try_perform(o.rk);
         end
@@ -1192,18 +1378,22 @@ package shn_tb_pkg;
           if (!fout[client][i].mask[w])
             fail($sformatf("client %0d forward data carries unnamed word %0d", client, w));
           fout[client][i].seen[w] = 1'b1;
-          answer_word(client, fout[client][i], w, 1, f[DAT_DATA_LSB + 32*k +: 32], f[DAT_KEEPS_LSB]);
+          answer_word(client, fout[client][i], w, 1, f[DAT_DATA_LSB + 32*k +: 32], f[DAT_KEEPS_LSB],
+                      f[DAT_POISON_LSB + k / 2]);
+          if (f[DAT_POISON_LSB + k / 2]) fout[client][i].pois[w / 2] = 1'b1;
         end
       end
       if (f[DAT_LAST_LSB]) begin
         fout_t o = fout[client][i];
         note($sformatf("answer c%0d -> s%0d trk%0d FwdData L%0h", client, slice, trk, o.laddr));
+        // data that leaves its owner takes its poison marks to the array
+        if (o.op != FWD_REQV) gran_store(o.laddr, o.seen, o.pois);
         // named words without data count as not owned
         for (int w = 0; w < int'(cfg_words); w++) begin
           if (o.mask[w] && !o.seen[w]) begin
             if (own_get(o.laddr, w) == client)
               fail($sformatf("client %0d forward data left out word %0d it owns", client, w));
-            answer_word(client, o, w, 0, 0, 0);
+            answer_word(client, o, w, 0, 0, 0, 0);
           end
         end
         fout[client].delete(i);
@@ -1217,7 +1407,7 @@ package shn_tb_pkg;
     static function automatic void complete(int rk);
       int tk;
       checks++;
-      if (!reqs[rk].is_err && reqs[rk].exp_err != ERR_FILL) begin
+      if (!reqs[rk].is_err && reqs[rk].exp_err != ERR_FILL && reqs[rk].exp_err != ERR_TAG_PAR) begin
         if (!reqs[rk].committed) fail($sformatf("%s answered without a commit report", rname(rk)));
       end
       if (reqs[rk].committed) begin
@@ -1241,6 +1431,13 @@ package shn_tb_pkg;
           own_put(reqs[rk].laddr, w, reqs[rk].undo_own[w]);
         end
       end
+    endfunction
+
+    // A word taken from a forward answer is poisoned exactly when the answer
+    // marked it, and any other word when its granule is lost.
+    static function automatic bit pois_expected(int rk, int w);
+      if (reqs[rk].cap_mask[w]) return reqs[rk].cap_pois[w];
+      return gran_lost(reqs[rk].laddr, w);
     endfunction
 
     static function automatic void obs_home_rsp(int slice, flit_t f);
@@ -1330,9 +1527,9 @@ package shn_tb_pkg;
           else if (reqs[rk].got[w]) fail($sformatf("%s response carries word %0d twice", rname(rk), w));
           else if (!reqs[rk].done[w])
             fail($sformatf("%s response word %0d sent before it was performed", rname(rk), w));
-          else if (pz && !reqs[rk].fill_err_ok && !(gran_lost(reqs[rk].laddr, w) && !reqs[rk].cap_mask[w]))
+          else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w))
             fail($sformatf("%s response word %0d poisoned", rname(rk), w));
-          else if (!pz && gran_lost(reqs[rk].laddr, w) && !reqs[rk].cap_mask[w])
+          else if (!pz && pois_expected(rk, w))
             fail($sformatf("%s response word %0d of a lost granule returned without poison", rname(rk), w));
           else if (!pz && d != reqs[rk].exp_val[w])
             fail($sformatf("%s response word %0d = %08h, expected %08h", rname(rk), w, d, reqs[rk].exp_val[w]));
@@ -1545,8 +1742,8 @@ package shn_tb_pkg;
     return ref_model::find_fout(client, slice, trk, inv);
   endfunction
 
-  function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps);
-    ref_model::answer_word(client, o, w, has_v, v, keeps);
+  function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps, bit pz);
+    ref_model::answer_word(client, o, w, has_v, v, keeps, pz);
   endfunction
 
   function automatic void obs_cli_rsp(int client, int slice, flit_t f);
