@@ -194,8 +194,8 @@
   endtask
 
   // FWD credits to slice 0 are paced, so Inv fan-out and revocation jobs queue
-  // up. Bursts of writes to shared lines and of writes to owned words then
-  // find the job queues full and park. Misses with shared victims are left
+  // up. Bursts of writes and ReqO+data to shared lines and of writes to owned
+  // words then find the job queues full and park. Misses with shared victims are left
   // out, because a ReqV miss completes before its victim's Inv can leave on
   // the paced link, and the model then cannot tell whose Inv it is.
   task automatic test_forward_room();
@@ -223,6 +223,19 @@
     wait_idle();
     paced_fwd(1);
     for (int k = 0; k < lines; k++) wr(b, line_at(0, k, 3), wbit(5));
+    wait_idle();
+    paced_fwd(0);
+
+    // ownership of words of lines with two sharers
+    for (int k = 0; k < lines; k++) begin
+      rd(mesi_id(0), line_at(0, k, 4), wbit(1));
+      rd(mesi_id(1), line_at(0, k, 4), wbit(2));
+    end
+    wait_idle();
+    paced_fwd(1);
+    for (int k = 0; k < lines; k++) ownd((k % 2) ? a : b, line_at(0, k, 4), wbit(6));
+    fence(a);
+    fence(b);
     wait_idle();
     paced_fwd(0);
   endtask
