@@ -81,3 +81,8 @@ export CORE_ASPECT_RATIO    = 1
 export PLACE_DENSITY        ?= 0.60
 export MACRO_PLACE_HALO     = 2 2
 export TNS_END_PERCENT      = 100
+
+# Hold is repaired before detailed routing to a 20 ps margin, because the
+# line buffer lost 3 ps of hold slack at the fast corner between global
+# routing and the extracted parasitics of the routed design.
+export HOLD_SLACK_MARGIN    = 20
