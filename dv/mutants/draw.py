@@ -109,16 +109,18 @@ def main():
     control = [k for k, r in keyed.items() if r[4] == "control"]
     data = [k for k, r in keyed.items() if r[4] == "data"]
     picked = shuf(control, count // 2, seed) + shuf(data, count - count // 2, seed + "-data")
-    existing = 0
+    # New ids follow the highest one, because rows whose lines are gone leave gaps.
+    last = 0
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = sum(1 for line in handle if line[:1].isdigit())
+            ids = [int(line.split("\t")[0]) for line in handle if line[:1].isdigit()]
+            last = max(ids, default=0)
     with open(TABLE, "a") as handle:
-        if existing == 0:
+        if last == 0:
             handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of\n"
                          "# the RTL, never in the product, to show that its test catches it.\n"
                          "# id\tunit\tfile\tline\toperator\tkind\ttest\told\tnew\n")
-        for index, key in enumerate(picked, existing + 1):
+        for index, key in enumerate(picked, last + 1):
             unit, path, number, name, kind, old, new = keyed[key]
             handle.write("%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\n" % (
                 index, unit, path, number, name, kind, tests[unit], old, new))

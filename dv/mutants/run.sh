@@ -5,11 +5,13 @@
 # A row counts only when its unit is marked for CI in units.tsv. A fault is
 # killed when its test fails by a check, an assertion or the cycle watchdog. A
 # build error or a wall-clock time-out is reported and is never a kill.
+# MUTANT_IDS, a list of ids separated by spaces, runs those rows alone.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 out=${1:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
+pick=" ${MUTANT_IDS:-} "
 mkdir -p "$out"
 
 # Unchanged model files of every copy come from one compiler cache.
@@ -77,6 +79,9 @@ fi
 : > "$out/rows"
 while IFS=$'\t' read -r id unit file line op kind test old new; do
   case "$id" in \#*|"") continue ;; esac
+  if [ "$pick" != "  " ] && [[ "$pick" != *" $id "* ]]; then
+    continue
+  fi
   if [ "${in_ci[$unit]:-no}" = yes ]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$test" "$old" "$new" >> "$out/rows"
   else
