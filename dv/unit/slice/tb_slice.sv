@@ -860,6 +860,13 @@ module tb_slice;
     wait (init_done);
     repeat (10) @(posedge clk);
 
+    // A free tracker entry is not visible at the ports, so its reset word
+    // mask is read through the hierarchy.
+    for (int e = 0; e < NUM_TRACKERS; e++) begin
+      if (dut.u_trk.u_ent.wmask_q[e] != '0)
+        fail($sformatf("tracker %0d left reset with mask %h", e, dut.u_trk.u_ent.wmask_q[e]));
+    end
+
     // 1: ReqV miss, then hit
     reads0 = axi_reads;
     expect_word(0, LA, 3, mem_line(LA) [3*32+:32], "ReqV miss");
