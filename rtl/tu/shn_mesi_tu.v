@@ -92,10 +92,10 @@ module shn_mesi_tu #(
   output reg [TU_GRANULES-1:0] l1_rsp_poison;
 
   // L1 snoops and their answers
-  output reg l1_snp_valid;
+  output wire l1_snp_valid;
   input wire l1_snp_ready;
-  output reg [1:0] l1_snp_op;
-  output reg [TU_LADDR_W-1:0] l1_snp_laddr;
+  output wire [1:0] l1_snp_op;
+  output wire [TU_LADDR_W-1:0] l1_snp_laddr;
   input wire l1_sna_valid;
   input wire l1_sna_had;
   input wire [TU_LINE_W-1:0] l1_sna_data;
