@@ -531,8 +531,8 @@ module shn_llc_owner #(
   assign an_dat_trk   = di_trk;
   assign an_dat_keeps = di_keeps;
 
-  // protocol log: NotOwner, mapped answers and dropped flits
-  wire ri_odd = np_rspi_pop && (!ri_take || (ri_kind != ri_op));
+  // protocol log: NotOwner to a forward or RvkO, and dropped flits
+  wire ri_odd = np_rspi_pop && (!ri_take || (ri_fmode && (ri_op == RSP_NOTOWNER)));
   wire di_odd = np_dati_pop && !di_ok;
   assign log_proto_valid  = ri_odd || di_odd;
   assign log_proto_client = ri_odd ? ri_client : di_client;
