@@ -845,10 +845,6 @@ package shn_tb_pkg;
       r.exp_err  = ingress_err(f, slice);
       r.is_err   = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
-      if (r.exp_err == ERR_NONE && tpar_set.exists(tpar_key(slice, set_of(r.laddr)))) begin
-        r.exp_err = ERR_TAG_PAR;
-        r.is_err  = 1;
-      end
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
