@@ -418,3 +418,23 @@ in which they were fixed.
      - The core checker in every top-level test, with test_random seeds 21
        to 24, pass
 
+   * - C12
+     - The same port inputs give other outputs when the simulator evaluates
+       processes in another order (acc build against acc_alt, first at
+       cycle 131 of test_random seed 4). Replay readiness read the hold of
+       every tracker inside the loop that computes those holds, so it saw
+       entries not yet updated in that evaluation. Synthesis gives the
+       intended logic, so simulation and the netlist could differ.
+     - major
+     - Replay readiness has its own combinational block after the holds.
+     - acc and acc_alt give identical port traces and commit order for
+       test_random seeds 2 to 5 and test_maint_walk_random seed 20; the
+       acc_alt lines of make test pass
+   * - C13
+     - A NotOwner answer to a forward or RvkO is not logged in PROTO_INFO and
+       leaves IRQ_PROTO_ERR clear, while an answer of the wrong kind, which
+       section 8.3 of the specification says is not logged, is logged.
+     - minor
+     - The owner engine logs NotOwner to a forward or RvkO and dropped
+       flits only.
+     - test_notowner_log (main and acc), passes
