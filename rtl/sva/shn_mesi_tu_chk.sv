@@ -46,10 +46,10 @@ module shn_mesi_tu_chk #(
     input wire pullq_empty
 );
 
-  localparam [2:0] FWD_INV = 3'd5;
+  `include "shn_msg.vh"
+
   localparam [2:0] FE_SNOOP = 3'd2;
   localparam [2:0] FE_ANSWER = 3'd4;
-  localparam [3:0] RSP_NOTOWNER = 4'd10;
 
   default clocking cb @(posedge clk);
   endclocking
