@@ -204,6 +204,23 @@ package shn_tb_pkg;
     endfunction
   endclass
 
+  // Rows of the RAM backdoors, drawn and folded into the digest 32 bits at a
+  // time
+  class ram_rows #(
+      int WIDTH = 32
+  );
+    static function logic [WIDTH-1:0] random_row(rand_stream rng);
+      logic [WIDTH+31:0] row = '0;
+      for (int b = 0; b < WIDTH; b += 32) row[b +: 32] = rng.next();
+      return row[WIDTH-1:0];
+    endfunction
+
+    static function void digest_row(rand_stream rng, logic [WIDTH-1:0] value);
+      logic [WIDTH+31:0] row = {32'd0, value};
+      for (int b = 0; b < WIDTH; b += 32) rng.digest = mix64(rng.digest ^ 64'(row[b +: 32]));
+    endfunction
+  endclass
+
   rand_stream cmd_rng [32];
   rand_stream test_rng;
 
