@@ -100,9 +100,11 @@ and connects the others.
      - RSP and DAT response arbitration, victim buffer release
    * - shn_llc_tp
      - Tag walk after reset, issue to T1, stage registers, one set-index
-       register per RAM group, tag and PLRU RAMs
+       register per RAM group, tag and PLRU RAMs with their registered
+       writes, line buffer read request
    * - shn_llc_tp_t2
-     - B1 bypass, way compare, parity, victim choice, T2 to T3 registers
+     - B1 and B2 bypasses, way compare, parity, victim choice, T2 to T3
+       registers
    * - shn_llc_tp_t3
      - Footprint and dependencies, tag row update, B1 register, reports
    * - shn_llc_tp_dec
@@ -225,13 +227,20 @@ are per line. These are the only stalls and bypasses of the slice.
      - The registered T3 write of tag, state, sharer vector or PLRU bits is
        forwarded into T2 of a pass to the same set whose RAM read fell in the
        cycle of that write.
+   * - B2
+     - The same write, one cycle older, is forwarded into T2 of a pass to the
+       same set whose tag and PLRU read fell in the cycle the write reached
+       the RAMs (section 10.1).
    * - B3
      - The data unit forwards the newest value of a granule to a younger
        operation on that granule that has read the array but not yet merged.
 
 S3 removes any combinational path from T3 into T2, so the T3 decision and its
 RAM writes start from registers. This is what lets the hold lookup, the
-decision and the writes each fit one 2.5 ns cycle.
+decision and the writes each fit one 2.5 ns cycle. B1 takes priority over B2,
+and S3 keeps them from naming the same set in one cycle. The sharer directory
+and the line buffers have late-write bypasses of their own (section 10.1),
+which are not seen at their ports.
 
 4.3 Decision at T3
 ------------------
@@ -537,6 +546,57 @@ flops. The RAMs of one slice are listed below.
      - 1R1W
      - NUM_VBUFS rows of one line, with a word write mask (flops at 64-byte
        lines, where the store holds 4,096 bits)
+
+10.1 Registered RAM inputs
+--------------------------
+
+Every macro input pin is driven from a flop of the unit that holds the RAM,
+so the units can be laid out one by one without a path from a unit input to
+a macro pin. A write is registered in that unit and reaches the RAM one
+cycle after it is presented. A read that falls in that cycle misses it and
+gets the written value through a bypass of the same unit. Seen from its
+ports, each unit therefore behaves as if the write had landed at once. The
+registers and bypasses are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - RAM
+     - Registered inputs
+     - Bypass
+   * - Tag, PLRU
+     - The B1 registers drive the write data, and enable and set are
+       registered per RAM. The read set is registered at issue, as before.
+     - B2 in T2 for a pass that read the set in the cycle of the write
+   * - Sharer
+     - Read presented by the tag pipeline in the issue cycle (sd_rd_en,
+       sd_rd_set) and registered in shn_llc_shr. Write presented in T3
+       (sd_wr_en, sd_wr_set, sd_wr_row) and registered there.
+     - In shn_llc_shr. The row of a write that lands in the cycle of a read
+       of its set replaces the RAM row in the next cycle. B1 still covers a
+       read in the cycle the write is presented.
+   * - Line buffers, atomic operand bank
+     - Port A (tag pipeline) presented in T1 for a read in T2. Port B
+       (response builder) is read ahead from the tracker it presents, and
+       granted only when that tracker was read in the cycle before, so its
+       data still follows the grant by one cycle. Writes registered with their
+       byte enables after the bank arbitration.
+     - In shn_llc_lbuf, byte by byte, for a read in the cycle a write of the
+       same tracker lands
+
+Port B is read ahead while it presents a request and in the cycle after a
+grant, when the next request may already be waiting. A request that first
+appears while port B is idle is therefore granted one cycle later than
+before, and back-to-back line buffer responses keep their rate of one every
+two cycles. The hit path of section 3 does not use the line buffer, and its
+length is unchanged.
+
+Bound checkers compare every read with a shadow array that takes each write
+in the cycle it is presented: shn_llc_tp_ram_chk checks the tag, PLRU and
+sharer rows that reach T2, shn_llc_shr_chk the sharer rows at the directory
+ports and shn_llc_lbuf_chk the line buffer and atomic operand reads at the
+line buffer ports.
 
 11 Internal interfaces
 ======================

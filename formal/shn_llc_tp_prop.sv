@@ -237,14 +237,30 @@ module shn_llc_tp_prop #(
     assume (tk_iss_pass != PASS_COMMIT || tk_iss_op != REQ_WB);
   end
 
+  // The sharer read is presented in the issue cycle and made in the next,
+  // as in the sharer directory. Its write lands at once here, which is what
+  // the directory's bypass shows at its ports.
+  reg             shr_re_q;
+  reg [SET_W-1:0] shr_rset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shr_re_q   <= 1'b0;
+      shr_rset_q <= {SET_W{1'b0}};
+    end else begin
+      shr_re_q   <= sd_rd_en;
+      shr_rset_q <= sd_rd_set;
+    end
+  end
+
   shn_ram_1r1w #(
       .DEPTH  (NUM_SETS),
       .WIDTH  (SHR_ROW_W),
       .WMASK_W(1)
   ) u_shr_ram (
       .clk  (clk),
-      .re   (sd_rd_en),
-      .raddr(sd_rd_set),
+      .re   (shr_re_q),
+      .raddr(shr_rset_q),
       .rdata(sd_rd_row),
       .we   (sd_wr_en),
       .waddr(sd_wr_set),
@@ -392,7 +408,7 @@ module shn_llc_tp_prop #(
   // ---------------------------------------------------------------------------
   // Checked on every tag and sharer row that T3 writes after the walk.
 
-  wire    [NUM_WAYS*TE_W-1:0] tag_wrow = u_dut.tag_wrow;
+  wire    [NUM_WAYS*TE_W-1:0] tag_wrow = u_dut.u_t3.n_tag_row;
   reg                         own_shr_bad;
   reg                         s_shr_bad;
   integer                     w;

@@ -245,6 +245,10 @@ module shn_tb_net #(
       c_fwd_valid  <= '0;
       c_rspi_valid <= '0;
       c_dati_valid <= '0;
+      // flits in flight go with the credits, or a client could answer a
+      // forward from before the reset
+      for (int s = 0; s < NUM_SLICES; s++) for (int k = 0; k < 4; k++) sq[s][k].delete();
+      for (int c = 0; c < NUM_CLIENTS; c++) for (int k = 0; k < 3; k++) cq[c][k].delete();
       for (int s = 0; s < NUM_SLICES; s++) begin
         s_up_q[s] = 0;
         s_up_qq[s] = 0;

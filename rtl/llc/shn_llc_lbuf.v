@@ -7,6 +7,7 @@ module shn_llc_lbuf #(
     parameter LINE_BYTES   = 64
 ) (
     clk,
+    rst_n,
     lb_dpw_valid,
     lb_dpw_trk,
     lb_dpw_be,
@@ -47,6 +48,7 @@ module shn_llc_lbuf #(
   // Ports
   // ---------------------------------------------------------------------------
   input wire clk;
+  input wire rst_n;
 
   input wire lb_dpw_valid;
   input wire [TRK_W-1:0] lb_dpw_trk;
@@ -86,6 +88,7 @@ module shn_llc_lbuf #(
 
   wire [CHUNKS-1:0] dpw_bank;
   genvar c;
+  genvar b;
   generate
     for (c = 0; c < CHUNKS; c = c + 1) begin : g_dpw_bank
       assign dpw_bank[c] = lb_dpw_valid && (lb_dpw_be[c*CHUNK_B+:CHUNK_B] != {CHUNK_B{1'b0}});
@@ -100,16 +103,45 @@ module shn_llc_lbuf #(
   assign lb_nw_gnt = nw_take;
 
   // ---------------------------------------------------------------------------
-  // Read port sharing
+  // Read registers
   // ---------------------------------------------------------------------------
-  wire read_en = lb_ra_valid || lb_rb_valid;
-  wire [TRK_W-1:0] read_trk = lb_ra_valid ? lb_ra_trk : lb_rb_trk;
+  // Port A is presented one cycle ahead of its read. Port B keeps its timing
+  // (data the cycle after the grant), so the tracker it presents is read
+  // ahead whenever port A leaves the next cycle free, and a grant is given
+  // only when the request is still the one that was read. The read ahead is
+  // limited to a presented request and the cycle after a grant, when the next
+  // one may already wait.
+  reg              read_en_q;
+  reg              read_b_q;
+  reg  [TRK_W-1:0] read_trk_q;
+  reg              rb_gnt_q;
 
-  assign lb_rb_gnt = lb_rb_valid && !lb_ra_valid;
+  wire             rb_ahead = lb_rb_valid || rb_gnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_en_q  <= 1'b0;
+      read_b_q   <= 1'b0;
+      read_trk_q <= {TRK_W{1'b0}};
+      rb_gnt_q   <= 1'b0;
+    end else begin
+      read_en_q <= lb_ra_valid || rb_ahead;
+      read_b_q  <= !lb_ra_valid && rb_ahead;
+      rb_gnt_q  <= lb_rb_gnt;
+      if (lb_ra_valid || rb_ahead) begin
+        read_trk_q <= lb_ra_valid ? lb_ra_trk : lb_rb_trk;
+      end
+    end
+  end
+
+  assign lb_rb_gnt = lb_rb_valid && read_b_q && (lb_rb_trk == read_trk_q);
 
   // ---------------------------------------------------------------------------
   // Chunk banks
   // ---------------------------------------------------------------------------
+  // Each write is registered and lands one cycle after its grant. A read in
+  // that cycle misses it, so the written bytes are kept and merged into the
+  // read data in the next cycle.
   generate
     for (c = 0; c < CHUNKS; c = c + 1) begin : g_bank
       reg               bank_we;
@@ -138,20 +170,65 @@ module shn_llc_lbuf #(
         end
       end
 
+      // write register
+      reg               we_q;
+      reg [CHUNK_B-1:0] be_q;
+      reg [CHUNK_W-1:0] wdata_q;
+      reg [  TRK_W-1:0] waddr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          we_q    <= 1'b0;
+          be_q    <= {CHUNK_B{1'b0}};
+          wdata_q <= {CHUNK_W{1'b0}};
+          waddr_q <= {TRK_W{1'b0}};
+        end else begin
+          we_q <= bank_we;
+          if (bank_we) begin
+            be_q    <= bank_be;
+            wdata_q <= bank_wdata;
+            waddr_q <= bank_waddr;
+          end
+        end
+      end
+
+      wire [CHUNK_W-1:0] ram_rdata;
+
       shn_ram_1r1w #(
           .DEPTH  (NUM_TRACKERS),
           .WIDTH  (CHUNK_W),
           .WMASK_W(CHUNK_B)
       ) u_bank (
           .clk  (clk),
-          .re   (read_en),
-          .raddr(read_trk),
-          .rdata(lb_rdata[c*CHUNK_W+:CHUNK_W]),
-          .we   (bank_we),
-          .waddr(bank_waddr),
-          .wdata(bank_wdata),
-          .wmask(bank_be)
+          .re   (read_en_q),
+          .raddr(read_trk_q),
+          .rdata(ram_rdata),
+          .we   (we_q),
+          .waddr(waddr_q),
+          .wdata(wdata_q),
+          .wmask(be_q)
       );
+
+      // late-write bypass
+      wire               byp_hit = we_q && (waddr_q == read_trk_q);
+      reg  [CHUNK_B-1:0] byp_be_q;
+      reg  [CHUNK_W-1:0] byp_data_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          byp_be_q   <= {CHUNK_B{1'b0}};
+          byp_data_q <= {CHUNK_W{1'b0}};
+        end else if (read_en_q) begin
+          byp_be_q <= byp_hit ? be_q : {CHUNK_B{1'b0}};
+          if (byp_hit) begin
+            byp_data_q <= wdata_q;
+          end
+        end
+      end
+
+      for (b = 0; b < CHUNK_B; b = b + 1) begin : g_byte
+        assign lb_rdata[c*CHUNK_W+b*8+:8] = byp_be_q[b] ? byp_data_q[b*8+:8] : ram_rdata[b*8+:8];
+      end
     end
   endgenerate
 
@@ -161,6 +238,25 @@ module shn_llc_lbuf #(
   // Atomic payloads are kept apart from the line so that a fill never has to
   // merge around the operand and compare words. The operand's poison is kept
   // with it, so it poisons only the atomic's own write.
+  reg               amo_we_q;
+  reg [CHUNK_W+3:0] amo_wdata_q;
+  reg [  TRK_W-1:0] amo_waddr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_we_q    <= 1'b0;
+      amo_wdata_q <= {(CHUNK_W + 4) {1'b0}};
+      amo_waddr_q <= {TRK_W{1'b0}};
+    end else begin
+      amo_we_q <= nw_take && lb_nw_amo;
+      if (nw_take && lb_nw_amo) begin
+        amo_wdata_q <= {lb_nw_poison, lb_nw_data};
+        amo_waddr_q <= lb_nw_trk;
+      end
+    end
+  end
+
+  wire [CHUNK_W+3:0] amo_ram_rdata;
 
   shn_ram_1r1w #(
       .DEPTH  (NUM_TRACKERS),
@@ -168,13 +264,31 @@ module shn_llc_lbuf #(
       .WMASK_W(1)
   ) u_amo_bank (
       .clk  (clk),
-      .re   (read_en),
-      .raddr(read_trk),
-      .rdata({lb_amo_rpois, lb_amo_rdata}),
-      .we   (nw_take && lb_nw_amo),
-      .waddr(lb_nw_trk),
-      .wdata({lb_nw_poison, lb_nw_data}),
+      .re   (read_en_q),
+      .raddr(read_trk_q),
+      .rdata(amo_ram_rdata),
+      .we   (amo_we_q),
+      .waddr(amo_waddr_q),
+      .wdata(amo_wdata_q),
       .wmask(1'b1)
   );
+
+  wire               amo_byp_hit = amo_we_q && (amo_waddr_q == read_trk_q);
+  reg                amo_byp_hit_q;
+  reg  [CHUNK_W+3:0] amo_byp_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_byp_hit_q  <= 1'b0;
+      amo_byp_data_q <= {(CHUNK_W + 4) {1'b0}};
+    end else if (read_en_q) begin
+      amo_byp_hit_q <= amo_byp_hit;
+      if (amo_byp_hit) begin
+        amo_byp_data_q <= amo_wdata_q;
+      end
+    end
+  end
+
+  assign {lb_amo_rpois, lb_amo_rdata} = amo_byp_hit_q ? amo_byp_data_q : amo_ram_rdata;
 
 endmodule

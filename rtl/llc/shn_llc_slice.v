@@ -1179,6 +1179,7 @@ module shn_llc_slice #(
       .LINE_BYTES  (LINE_BYTES)
   ) u_lbuf (
       .clk         (clk),
+      .rst_n       (rst_n),
       .lb_dpw_valid(lb_dpw_valid),
       .lb_dpw_trk  (lb_dpw_trk),
       .lb_dpw_be   (lb_dpw_be),

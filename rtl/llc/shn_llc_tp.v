@@ -422,16 +422,16 @@ module shn_llc_tp #(
   assign tp_t1_valid = t1_valid_q;
   assign tp_t1_set   = t1_set;
 
-  // The set index is registered once more for each group of eight tag ways,
-  // for the PLRU RAM and for the sharer RAM. One flop for all of them would
-  // drive the read address pins of every tag, PLRU and sharer macro. The
-  // copies are kept apart in synthesis, which would otherwise merge them.
+  // The set index is registered once more for each group of eight tag ways
+  // and for the PLRU RAM. One flop for all of them would drive the read
+  // address pins of every tag and PLRU macro. The copies are kept apart in
+  // synthesis, which would otherwise merge them. The sharer directory
+  // registers its own read, so it is given the set in the issue cycle.
   localparam TAG_GROUPS = (NUM_WAYS > 8) ? NUM_WAYS / 8 : 1;
   localparam GROUP_W = TAG_ROW_W / TAG_GROUPS;
   wire [SET_W-1:0] iss_set = tk_iss_laddr[SET_W-1:0];
 
   reg  [SET_W-1:0] plru_rset_q;
-  reg  [SET_W-1:0] shr_rset_q;
 
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
@@ -442,54 +442,45 @@ module shn_llc_tp #(
     end
   end
 
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shr_rset_q <= {SET_W{1'b0}};
-    end else if (tk_iss_valid) begin
-      shr_rset_q <= iss_set;
-    end
-  end
+  assign sd_rd_en  = tk_iss_valid;
+  assign sd_rd_set = iss_set;
 
-  // The write set is registered per group as well, one cycle ahead: the walk
-  // set until the walk ends, then the set that enters T3. A mux on init_done
-  // in front of the write address pins drives every macro from one gate.
+  // The T3 write is registered and reaches the tag and PLRU RAMs one cycle
+  // later, so no input of the unit reaches a write pin. The B1 registers hold
+  // the written rows, which are zero through the walk because no pass writes
+  // before it ends. Enable and set are registered per RAM group.
   wire [SET_W-1:0] t3_set = t3_rb_q[RB_LADDR+:SET_W];
-  wire walk_ends = init_done_q || (init_set_q == LAST_SET);
-  wire [SET_W-1:0] t3_set_next = t2_valid_q ? t2_rb_q[RB_LADDR+:SET_W] : t3_set;
-  wire [SET_W-1:0] wset_next = walk_ends ? t3_set_next : init_set_q + 1'b1;
-
-  reg [SET_W-1:0] plru_wset_q;
-  reg [SET_W-1:0] shr_wset_q;
-
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plru_wset_q <= {SET_W{1'b0}};
-    end else begin
-      plru_wset_q <= wset_next;
-    end
-  end
-
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shr_wset_q <= {SET_W{1'b0}};
-    end else begin
-      shr_wset_q <= wset_next;
-    end
-  end
+  wire [SET_W-1:0] wset_t3 = init_done_q ? t3_set : init_set_q;
 
   wire tag_we;
-  wire [TAG_ROW_W-1:0] tag_wrow;
-  wire [PLRU_W-1:0] plru_wrow;
   wire [TAG_ROW_W-1:0] tag_rrow;
   wire [PLRU_W-1:0] plru_rrow;
+
+  wire b1_valid;
+  wire [SET_W-1:0] b1_set;
+  wire [TAG_ROW_W-1:0] b1_tag;
+  wire [PLRU_W-1:0] b1_plru;
+  wire [SHR_ROW_W-1:0] b1_shr;
+
+  reg plru_we_q;
+  reg [SET_W-1:0] plru_wset_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_we_q   <= 1'b0;
+      plru_wset_q <= {SET_W{1'b0}};
+    end else begin
+      plru_we_q   <= tag_we;
+      plru_wset_q <= wset_t3;
+    end
+  end
 
   genvar group;
   generate
     for (group = 0; group < TAG_GROUPS; group = group + 1) begin : g_tag
       reg [SET_W-1:0] rset_q;
+      reg             we_q;
       reg [SET_W-1:0] wset_q;
 
       (* keep *)
@@ -504,9 +495,11 @@ module shn_llc_tp #(
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          we_q   <= 1'b0;
           wset_q <= {SET_W{1'b0}};
         end else begin
-          wset_q <= wset_next;
+          we_q   <= tag_we;
+          wset_q <= wset_t3;
         end
       end
 
@@ -519,9 +512,9 @@ module shn_llc_tp #(
           .re   (t1_valid_q),
           .raddr(rset_q),
           .rdata(tag_rrow[group*GROUP_W+:GROUP_W]),
-          .we   (tag_we),
+          .we   (we_q),
           .waddr(wset_q),
-          .wdata(tag_wrow[group*GROUP_W+:GROUP_W]),
+          .wdata(b1_tag[group*GROUP_W+:GROUP_W]),
           .wmask(1'b1)
       );
     end
@@ -536,24 +529,24 @@ module shn_llc_tp #(
       .re   (t1_valid_q),
       .raddr(plru_rset_q),
       .rdata(plru_rrow),
-      .we   (tag_we),
+      .we   (plru_we_q),
       .waddr(plru_wset_q),
-      .wdata(plru_wrow),
+      .wdata(b1_plru),
       .wmask(1'b1)
   );
 
-  assign sd_rd_en  = t1_valid_q;
-  assign sd_rd_set = shr_rset_q;
+  // ---------------------------------------------------------------------------
+  // Line buffer read
+  // ---------------------------------------------------------------------------
+  // Payload and commit data are read in T2 and used in T3. The line buffer
+  // registers the read, so it is presented in T1.
+  wire t1_payload = (t1_op == REQ_WT) || (t1_op == REQ_WTDATA) || (t1_op == REQ_WB);
+  assign lb_ra_valid = t1_valid_q && ((t1_pass != PASS_REQ) || t1_payload);
+  assign lb_ra_trk   = t1_trk;
 
   // ---------------------------------------------------------------------------
   // T2
   // ---------------------------------------------------------------------------
-  wire b1_valid;
-  wire [SET_W-1:0] b1_set;
-  wire [TAG_ROW_W-1:0] b1_tag;
-  wire [PLRU_W-1:0] b1_plru;
-  wire [SHR_ROW_W-1:0] b1_shr;
-
   wire t3_hit;
   wire [WAY_W-1:0] t3_match_way;
   wire t3_perr;
@@ -602,8 +595,6 @@ module shn_llc_tp #(
       .tk_t2_held_ways(tk_t2_held_ways),
       .ms_wpt_laddr   (ms_wpt_laddr),
       .ms_wpt_hit     (ms_wpt_hit),
-      .lb_ra_valid    (lb_ra_valid),
-      .lb_ra_trk      (lb_ra_trk),
       .t3_hit_q       (t3_hit),
       .t3_match_way_q (t3_match_way),
       .t3_perr_q      (t3_perr),
@@ -623,8 +614,6 @@ module shn_llc_tp #(
   // T3
   // ---------------------------------------------------------------------------
   wire t3_write;
-  wire [TAG_ROW_W-1:0] n_tag_row;
-  wire [PLRU_W-1:0] n_plru_row;
   wire [SHR_ROW_W-1:0] n_shr_row;
 
   shn_llc_tp_t3 #(
@@ -686,8 +675,6 @@ module shn_llc_tp #(
       .lb_amo_rpois     (lb_amo_rpois),
       .tk_txn_all       (tk_txn_all),
       .t3_write         (t3_write),
-      .n_tag_row        (n_tag_row),
-      .n_plru_row       (n_plru_row),
       .n_shr_row        (n_shr_row),
       .b1_valid_q       (b1_valid),
       .b1_set_q         (b1_set),
@@ -767,10 +754,8 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // The walk after reset clears every set before the first request issues.
   assign tag_we    = !init_done_q || t3_write;
-  assign tag_wrow  = init_done_q ? n_tag_row : {TAG_ROW_W{1'b0}};
-  assign plru_wrow = init_done_q ? n_plru_row : {PLRU_W{1'b0}};
   assign sd_wr_en  = tag_we;
-  assign sd_wr_set = shr_wset_q;
+  assign sd_wr_set = wset_t3;
   assign sd_wr_row = init_done_q ? n_shr_row : {SHR_ROW_W{1'b0}};
 
 endmodule

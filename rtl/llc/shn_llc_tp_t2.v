@@ -36,8 +36,6 @@ module shn_llc_tp_t2 #(
     tk_t2_held_ways,
     ms_wpt_laddr,
     ms_wpt_hit,
-    lb_ra_valid,
-    lb_ra_trk,
     t3_hit_q,
     t3_match_way_q,
     t3_perr_q,
@@ -96,8 +94,6 @@ module shn_llc_tp_t2 #(
   input wire [NUM_WAYS-1:0] tk_t2_held_ways;
   output wire [LADDR_W-1:0] ms_wpt_laddr;
   input wire ms_wpt_hit;
-  output wire lb_ra_valid;
-  output wire [TRK_W-1:0] lb_ra_trk;
 
   output reg t3_hit_q;
   output reg [WAY_W-1:0] t3_match_way_q;
@@ -177,14 +173,39 @@ module shn_llc_tp_t2 #(
   // Bypass
   // ---------------------------------------------------------------------------
   // B1: a request whose read fell in the cycle of a T3 write of its set takes
-  // the registered write instead of the stale RAM row.
+  // the registered write instead of the stale RAM row. The write reaches the
+  // tag and PLRU RAMs from that register one cycle later, so B2 keeps it one
+  // more cycle for a request whose read fell in the cycle the write landed.
+  // The sharer directory covers its own late write.
 
   wire [SET_W-1:0] t2_set = t2_laddr[SET_W-1:0];
   wire [TAG_W-1:0] t2_tag = t2_laddr[LADDR_W-1:SET_W];
 
+  reg b2_valid_q;
+  reg [SET_W-1:0] b2_set_q;
+  reg [TAG_ROW_W-1:0] b2_tag_q;
+  reg [PLRU_W-1:0] b2_plru_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b2_valid_q <= 1'b0;
+      b2_set_q   <= {SET_W{1'b0}};
+      b2_tag_q   <= {TAG_ROW_W{1'b0}};
+      b2_plru_q  <= {PLRU_W{1'b0}};
+    end else begin
+      b2_valid_q <= b1_valid;
+      if (b1_valid) begin
+        b2_set_q  <= b1_set;
+        b2_tag_q  <= b1_tag;
+        b2_plru_q <= b1_plru;
+      end
+    end
+  end
+
   wire b1_hit = b1_valid && (b1_set == t2_set);
-  wire [TAG_ROW_W-1:0] t2_tag_row = b1_hit ? b1_tag : tag_rrow;
-  wire [PLRU_W-1:0] t2_plru_row = b1_hit ? b1_plru : plru_rrow;
+  wire b2_hit = b2_valid_q && (b2_set_q == t2_set);
+  wire [TAG_ROW_W-1:0] t2_tag_row = b1_hit ? b1_tag : (b2_hit ? b2_tag_q : tag_rrow);
+  wire [PLRU_W-1:0] t2_plru_row = b1_hit ? b1_plru : (b2_hit ? b2_plru_q : plru_rrow);
   wire [SHR_ROW_W-1:0] t2_shr_row = b1_hit ? b1_shr : shr_rrow;
 
   // ---------------------------------------------------------------------------
@@ -230,7 +251,7 @@ module shn_llc_tp_t2 #(
   end
 
   // ---------------------------------------------------------------------------
-  // Hold lookup and line buffer read
+  // Hold lookup
   // ---------------------------------------------------------------------------
   wire t2_req = t2_valid && (t2_pass == PASS_REQ);
   assign tp_t2_valid  = t2_req;
@@ -238,11 +259,6 @@ module shn_llc_tp_t2 #(
   assign tp_t2_laddr  = t2_laddr;
   assign tp_t2_wmask  = (t2_op == REQ_S) ? {WORDS{1'b1}} : t2_wmask;
   assign ms_wpt_laddr = t2_laddr;
-
-  // payload and commit data arrive from the line buffer in T3
-  wire t2_payload = (t2_op == REQ_WT) || (t2_op == REQ_WTDATA) || (t2_op == REQ_WB);
-  assign lb_ra_valid = t2_valid && ((t2_pass != PASS_REQ) || t2_payload);
-  assign lb_ra_trk   = t2_trk;
 
   // ---------------------------------------------------------------------------
   // T2 to T3 registers

@@ -61,8 +61,6 @@ module shn_llc_tp_t3 #(
     lb_amo_rpois,
     tk_txn_all,
     t3_write,
-    n_tag_row,
-    n_plru_row,
     n_shr_row,
     b1_valid_q,
     b1_set_q,
@@ -205,8 +203,6 @@ module shn_llc_tp_t3 #(
   input wire [NT*8-1:0] tk_txn_all;
 
   output wire t3_write;
-  output reg [TAG_ROW_W-1:0] n_tag_row;
-  output reg [PLRU_W-1:0] n_plru_row;
   output reg [SHR_ROW_W-1:0] n_shr_row;
   output reg b1_valid_q;
   output reg [SET_W-1:0] b1_set_q;
@@ -453,6 +449,9 @@ module shn_llc_tp_t3 #(
   // ---------------------------------------------------------------------------
   // T3: outputs
   // ---------------------------------------------------------------------------
+  reg [TAG_ROW_W-1:0] n_tag_row;
+  reg [PLRU_W-1:0] n_plru_row;
+
   always @(*) begin
     n_tag_row  = t3_tag_row;
     n_shr_row  = t3_shr_row;

@@ -52,7 +52,7 @@ bind shn_llc_slice shn_llc_core_chk #(
     .lb_nw_trk    (lb_nw_trk),
     .init_done    (init_done),
     .tag_we       (u_tp.tag_we),
-    .tag_wrow     (u_tp.tag_wrow),
+    .tag_wrow     (u_tp.u_t3.n_tag_row),
     .shr_wrow     (sd_wr_row),
     .tk_iss_valid (tk_iss_valid),
     .dp_room      (dp_room),

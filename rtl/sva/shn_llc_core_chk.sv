@@ -301,9 +301,23 @@ NUM_SETS
   assign lb_other_write_q = (lb_bw_gnt_q && (lb_bw_trk_q == lb_dpw_trk)) ||
                             (lb_nw_gnt_q && (lb_nw_trk_q == lb_dpw_trk));
 
+  // Port A is presented one cycle ahead of its read.
+  logic lb_ra_valid_q;
+  logic [$clog2(NUM_TRACKERS)-1:0] lb_ra_trk_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_ra_valid_q <= 1'b0;
+    end else begin
+      lb_ra_valid_q <= lb_ra_valid;
+    end
+  end
+  always_ff @(posedge clk) begin
+    lb_ra_trk_q <= lb_ra_trk;
+  end
+
   a_dpw_no_read :
   assert property (lb_dpw_valid |->
-                   !(lb_ra_valid && (lb_ra_trk == lb_dpw_trk)) &&
+                   !(lb_ra_valid_q && (lb_ra_trk_q == lb_dpw_trk)) &&
                    !(lb_rb_gnt && (lb_rb_trk == lb_dpw_trk)))
   else $error("line buffer read of tracker %0d meets its data-result write", lb_dpw_trk);
 
