@@ -1693,6 +1693,10 @@ names words that other clients now own. It takes a commit pass, which sets the
 owned bits of those words again. If it wrote no word, a clean line is left
 dirty, which costs at most one memory write that was not needed.
 
+A ReqWB that writes nothing can name words that were dropped with a way that
+failed tag parity. It is answered as above and may also be logged
+(section 8.7).
+
 A requester that is a sharer and sends ReqO or ReqO+data for the whole line
 (a MESI upgrade) becomes owner of every word, and the line leaves S. Section 7
 states what a sharer must do before it sends any other write.
@@ -2162,7 +2166,8 @@ invalid (section 10.5.2). Only
 request passes check parity. Commit and install passes of trackers already in
 flight in the set ignore it and rewrite their own way with good parity. Each
 refused request is counted in TPAR_CNT, captured in TPAR_INFO (the lowest
-erroring way) if that is empty, and sets IRQ_TAG_PAR.
+erroring way) if that is empty, and sets IRQ_TAG_PAR. Owned words and dirty
+data dropped by the rewrite are logged as in section 8.7.
 
 8.3 Unexpected client answers
 -----------------------------
@@ -2181,8 +2186,8 @@ handled as listed below. The flit is always consumed and its credit returned.
      - The words of its wmask are taken as given up with no data. They become
        unowned (or owned by the requester of a ReqO or ReqO+data) and their
        data is poisoned. The request completes, with poison in any data it
-       returns. Logged in PROTO_INFO (client and tracker) if that is empty,
-       and sets IRQ_PROTO_ERR.
+       returns. Logged in PROTO_INFO (client and tracker, lost writeback
+       clear) if that is empty, and sets IRQ_PROTO_ERR.
    * - RSP or DAT whose trk names a tracker that waits for no answer or
        payload
      - Dropped, logged as above
@@ -2292,6 +2297,94 @@ it does not count as giving them up. While a set has a tag parity error,
 every ReqWB to it is refused again and the client keeps ownership. The set
 stays in error until maintenance rewrites the erroring way (section 10.5.2).
 
+8.7 Lost ownership
+------------------
+
+A way that fails tag parity can hold owned words and dirty data. The
+invalidate that rewrites it (section 10.5.2) cannot revoke or write back its
+line, because the line address is not known, so those words and that data
+are dropped. The home logs what it dropped, so that software can tell the
+former owners.
+
+A drop is logged when an invalidate by set and way, or of all, rewrites a
+named way that fails parity and the entry as read has a non-zero owned mask
+or its dirty bit set. The pass that rewrites the way then also reads every
+word of the way from the data array. The read is ordered before every later
+write of the way, so it returns what the way held. The owner ID of each word
+of the owned mask is taken by the majority vote of section 8.4. The read is
+counted and captured for ECC as in section 8.4, and its captured line address
+holds the set in its set-index bits and zero in every tag bit. The drop is
+logged as listed below, before MAINT_STATUS done is set for the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Effect
+   * - LOST_CNT
+     - Counts the drop
+   * - LOST_INFO, LOST_WORDS, LOST_OWNERS
+     - Capture the drop if LOST_INFO is empty (section 10.2)
+   * - IRQ_STATUS
+     - IRQ_OWN_LOST set
+
+The captured fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - LOST_INFO set and way
+     - The set and way that were rewritten
+   * - LOST_INFO dirty
+     - The dirty bit of the entry as read
+   * - LOST_WORDS
+     - The owned mask of the entry as read, bit w for word w
+   * - LOST_OWNERS
+     - Bit c set when the owner ID of at least one word of LOST_WORDS is c.
+       An ID of NUM_CLIENTS or more sets no bit.
+
+The entry fails parity, so some field of it reads wrong. A flipped owned bit
+adds a word to LOST_WORDS or leaves one out. The data of an added word is
+read as an owner ID, and LOST_OWNERS can then name a client that owned no
+word of the line. A flipped dirty bit misreports dirty. A flipped tag or
+state bit does not change the log.
+
+The home sends no forward, RvkO or Inv for dropped words, so no forward
+answer can follow from a drop. An answer to a FWD that a tracker sent before
+the drop is taken by that tracker (section 6.4) or handled as in section 8.3.
+A former owner can still send a ReqWB for the words. It is handled as in
+section 6.2 by what it finds. While the words are unowned, it finds its line
+I or its named words unowned, so it is answered RspWB, nothing is written and
+its payload is dropped.
+
+Such a ReqWB is logged as a writeback of lost words when all of the following
+hold.
+
+* Its reporting pass (section 12) completes it with nothing written, which
+  is the case when the pass finds its line I or finds none of its named
+  words owned.
+* In the cycle of its commit report, LOST_INFO of its slice has valid set,
+  laddr[SET_W-1:0] equals the LOST_INFO set, bit src of LOST_OWNERS is set,
+  and wmask AND LOST_WORDS is non-zero.
+
+A writeback of lost words is captured in PROTO_INFO if that is empty, with
+its src in client, its tracker in tracker and lost writeback set, and it sets
+IRQ_PROTO_ERR. Its RspWB and its commit report are those of any ReqWB that
+writes nothing. A ReqWB that finds any named word owned, by itself or by
+another client, is not logged, and neither is a ReqWB refused with
+ERR_TAG_PAR.
+
+A ReqWB that writes nothing is also the normal outcome of a ReqWB that
+crossed the RvkO of an eviction (section 6.5), and it is not logged unless it
+matches the log as above. Because the address of a dropped line is lost, the
+match uses only the slice, set, client and words, so while LOST_INFO is
+valid a normal race of a named client on those words of any line of that set
+is logged as well.
+
 9 AXI4 master
 =============
 
@@ -2362,7 +2455,7 @@ The global registers are listed below.
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Register map version
    * - 0x008
      - CFG0
@@ -2576,7 +2669,25 @@ are not in the map.
    * - 0x54
      - PROTO_INFO
      - RW
-     - [31] valid, [13:8] tracker, [4:0] client
+     - [31] valid, [16] lost writeback, [13:8] tracker, [4:0] client
+   * - 0x58
+     - LOST_INFO
+     - RW
+     - [31] valid, [30] dirty, [19:16] way, [15:0] set (section 8.7)
+   * - 0x5C
+     - LOST_WORDS
+     - RO
+     - Owned mask of the dropped way as read. Bits at and above WORDS read
+       zero.
+   * - 0x60
+     - LOST_OWNERS
+     - RO
+     - Clients named by the owner IDs of LOST_WORDS. Bits at and above
+       NUM_CLIENTS read zero.
+   * - 0x64
+     - LOST_CNT
+     - RC
+     - Ways dropped with owned words or dirty data
 
 Counters (RC) are 32 bits, reset to zero, stop at 0xFFFF_FFFF and are cleared
 by any write. An event in the cycle of the clearing write is counted, so the
@@ -2584,8 +2695,9 @@ counter then reads 1. CNT_HIT plus CNT_MISS equals the number of commit
 reports of the slice. A capture register set holds the first event after its
 INFO register was last written. Any write to the INFO register clears valid and
 arms the capture again, and an event in the cycle of that write is captured.
-The other fields of an INFO register and its ADDR registers are meaningful
-only while valid is set. The ADDR registers are read-only.
+The other fields of an INFO register and its companion registers (ADDR,
+LOST_WORDS and LOST_OWNERS) are meaningful only while valid is set. The
+companion registers are read-only.
 
 10.3 Software header
 --------------------
@@ -2630,6 +2742,30 @@ IRQ_ENABLE is set.
      - IRQ_MAINT_DONE
      - A maintenance command finished, with or without error (10.5). A
        refused go write does not set it.
+   * - 7
+     - IRQ_OWN_LOST
+     - A way that failed tag parity was dropped with owned words or dirty
+       data (section 8.7)
+
+System software is expected to handle IRQ_OWN_LOST as follows.
+
+1. Write one to IRQ_OWN_LOST to clear it.
+2. For each slice whose LOST_INFO has valid set, read LOST_INFO, LOST_WORDS,
+   LOST_OWNERS and LOST_CNT, and write LOST_CNT to clear it.
+3. Tell the driver of each client named in LOST_OWNERS that, in every line
+   whose home is that slice and whose set is the LOST_INFO set, the words of
+   LOST_WORDS that the client owns are no longer owned at the home. Their
+   data must be treated as lost, and a later ReqWB of them is dropped. The
+   driver should have the client discard those words or stop using them.
+4. If dirty is set, treat the unowned words of the lines of that slice and
+   set as possibly stale in memory, because written data that no client held
+   may have been dropped.
+5. Write LOST_INFO to arm the capture again.
+
+A LOST_CNT above 1 in step 2 means that drops after the captured one were
+not captured, and their sets and owners are not known. A writeback of lost
+words (section 8.7) sets IRQ_PROTO_ERR, and PROTO_INFO then names the client
+whose ReqWB was dropped.
 
 10.5 Maintenance
 ----------------
@@ -2751,8 +2887,10 @@ action and scope fields and starts nothing.
 A line operation that finds a tag parity error in its set leaves the set as it
 is, with one exception. An invalidate by set and way, or of all, whose named
 way itself fails parity rewrites that way invalid with good parity and drops
-what it held, so software can clear a set that refuses every request. A clean
-never rewrites such a way. Each parity error found is logged as in section 8.2.
+what it held, so software can clear a set that refuses every request. Owned
+words and dirty data that it drops are read and logged as in section 8.7, and
+the line operation completes only after that read has returned. A clean never
+rewrites such a way. Each parity error found is logged as in section 8.2.
 
 Busy reads 1 from the APB transfer after the accepted go write. IRQ_MAINT_DONE
 is set in the cycle done is set, whether error is set or not.

@@ -25,7 +25,7 @@
 #define SHN_LLC_MAINT_STATUS        0x050u
 
 #define SHN_LLC_ID_VALUE            0x53484E4Cu
-#define SHN_LLC_VERSION_VALUE       0x00010000u
+#define SHN_LLC_VERSION_VALUE       0x00010001u
 
 /* reset values of the read-write registers */
 #define SHN_LLC_IRQ_STATUS_RESET    0x00000000u
@@ -63,6 +63,10 @@
 #define SHN_LLC_AXI_ERR_ADDR_HI     0x4Cu
 #define SHN_LLC_AXI_ERR_INFO        0x50u
 #define SHN_LLC_PROTO_INFO          0x54u
+#define SHN_LLC_LOST_INFO           0x58u
+#define SHN_LLC_LOST_WORDS          0x5Cu
+#define SHN_LLC_LOST_OWNERS         0x60u
+#define SHN_LLC_LOST_CNT            0x64u
 
 #define SHN_LLC_CNT_MAX             0xFFFFFFFFu
 
@@ -118,6 +122,13 @@
 #define SHN_LLC_PROTO_INFO_CLIENT_MASK   0x0000001Fu
 #define SHN_LLC_PROTO_INFO_TRK_SHIFT     8u
 #define SHN_LLC_PROTO_INFO_TRK_MASK      0x00003F00u
+#define SHN_LLC_PROTO_INFO_LOST_WB       0x00010000u
+
+#define SHN_LLC_LOST_INFO_SET_SHIFT      0u
+#define SHN_LLC_LOST_INFO_SET_MASK       0x0000FFFFu
+#define SHN_LLC_LOST_INFO_WAY_SHIFT      16u
+#define SHN_LLC_LOST_INFO_WAY_MASK       0x000F0000u
+#define SHN_LLC_LOST_INFO_DIRTY          0x40000000u
 
 /* ----------------------------------------------------------------------------
  * Interrupt status and enable bits
@@ -130,7 +141,8 @@
 #define SHN_LLC_IRQ_AXI_WR_ERR           (1u << 4)
 #define SHN_LLC_IRQ_PROTO_ERR            (1u << 5)
 #define SHN_LLC_IRQ_MAINT_DONE           (1u << 6)
-#define SHN_LLC_IRQ_ALL                  0x0000007Fu
+#define SHN_LLC_IRQ_OWN_LOST             (1u << 7)
+#define SHN_LLC_IRQ_ALL                  0x000000FFu
 
 /* ----------------------------------------------------------------------------
  * Maintenance
