@@ -609,6 +609,7 @@ module shn_llc_tp_dec #(
           end
         end else if (t3_op == REQ_WB) begin
           tp_up_rsp_op = RSP_RSPWB;
+          ev_miss      = 1'b1;
         end else if (t3_wpt) begin
           do_park(1'b1, 1'b0, 1'b0);
         end else if (!t3_vic_found) begin
