@@ -204,6 +204,21 @@ module shn_llc #(
   wire [NS-1:0] log_proto_valid;
   wire [NS*CLIENT_W-1:0] log_proto_client;
   wire [NS*TRK_W-1:0] log_proto_trk;
+  wire [NS-1:0] log_lost_valid;
+  wire [NS*SET_W-1:0] log_lost_set;
+  wire [NS*WAY_W-1:0] log_lost_way;
+  wire [NS-1:0] log_lost_dirty;
+  wire [NS*WORDS-1:0] log_lost_words;
+  wire [NS*NUM_CLIENTS-1:0] log_lost_owners;
+  wire [NS-1:0] log_wbl_valid;
+  wire [NS*CLIENT_W-1:0] log_wbl_client;
+  wire [NS*TRK_W-1:0] log_wbl_trk;
+
+  // lost-line log back to each slice for the writeback match
+  wire [NS-1:0] rg_lost_valid;
+  wire [NS*SET_W-1:0] rg_lost_set;
+  wire [NS*WORDS-1:0] rg_lost_words;
+  wire [NS*NUM_CLIENTS-1:0] rg_lost_owners;
 
   // maintenance command fan-out and per-slice completion
   wire [NS-1:0] mt_start;
@@ -317,6 +332,19 @@ module shn_llc #(
           .log_proto_valid (log_proto_valid[s]),
           .log_proto_client(log_proto_client[s*CLIENT_W+:CLIENT_W]),
           .log_proto_trk   (log_proto_trk[s*TRK_W+:TRK_W]),
+          .log_lost_valid  (log_lost_valid[s]),
+          .log_lost_set    (log_lost_set[s*SET_W+:SET_W]),
+          .log_lost_way    (log_lost_way[s*WAY_W+:WAY_W]),
+          .log_lost_dirty  (log_lost_dirty[s]),
+          .log_lost_words  (log_lost_words[s*WORDS+:WORDS]),
+          .log_lost_owners (log_lost_owners[s*NUM_CLIENTS+:NUM_CLIENTS]),
+          .log_wbl_valid   (log_wbl_valid[s]),
+          .log_wbl_client  (log_wbl_client[s*CLIENT_W+:CLIENT_W]),
+          .log_wbl_trk     (log_wbl_trk[s*TRK_W+:TRK_W]),
+          .rg_lost_valid   (rg_lost_valid[s]),
+          .rg_lost_set     (rg_lost_set[s*SET_W+:SET_W]),
+          .rg_lost_words   (rg_lost_words[s*WORDS+:WORDS]),
+          .rg_lost_owners  (rg_lost_owners[s*NUM_CLIENTS+:NUM_CLIENTS]),
           .mt_start        (mt_start[s]),
           .mt_action       (mt_action),
           .mt_scope        (mt_scope),
@@ -380,6 +408,19 @@ module shn_llc #(
       .log_proto_valid (log_proto_valid),
       .log_proto_client(log_proto_client),
       .log_proto_trk   (log_proto_trk),
+      .log_lost_valid  (log_lost_valid),
+      .log_lost_set    (log_lost_set),
+      .log_lost_way    (log_lost_way),
+      .log_lost_dirty  (log_lost_dirty),
+      .log_lost_words  (log_lost_words),
+      .log_lost_owners (log_lost_owners),
+      .log_wbl_valid   (log_wbl_valid),
+      .log_wbl_client  (log_wbl_client),
+      .log_wbl_trk     (log_wbl_trk),
+      .rg_lost_valid   (rg_lost_valid),
+      .rg_lost_set     (rg_lost_set),
+      .rg_lost_words   (rg_lost_words),
+      .rg_lost_owners  (rg_lost_owners),
       .mt_start        (mt_start),
       .mt_action       (mt_action),
       .mt_scope        (mt_scope),

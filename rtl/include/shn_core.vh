@@ -58,6 +58,7 @@ localparam [2:0] DK_LBUF = 3'd2;  // unforwarded words to the line buffer
 localparam [2:0] DK_OWN  = 3'd3;  // owner IDs only
 localparam [2:0] DK_VIC  = 3'd4;  // victim line to its victim buffer
 localparam [2:0] DK_WB   = 3'd5;  // writeback owner match
+localparam [2:0] DK_LOST = 3'd6;  // owner IDs of a dropped way, to the log
 
 // ---------------------------------------------------------------------------
 // Queue sizes

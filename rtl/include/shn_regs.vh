@@ -28,7 +28,7 @@ localparam [11:0] REG_MAINT_SETWAY = 12'h04C;
 localparam [11:0] REG_MAINT_STATUS = 12'h050;
 
 localparam [31:0] REG_ID_VALUE      = 32'h5348_4E4C;
-localparam [31:0] REG_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] REG_VERSION_VALUE = 32'h0001_0001;
 
 // ---------------------------------------------------------------------------
 // Per-slice registers, at REG_SLICE_BASE + slice * REG_SLICE_STRIDE
@@ -56,6 +56,10 @@ localparam [6:0] SREG_AXI_ERR_ADDR_LO = 7'h48;
 localparam [6:0] SREG_AXI_ERR_ADDR_HI = 7'h4C;
 localparam [6:0] SREG_AXI_ERR_INFO = 7'h50;
 localparam [6:0] SREG_PROTO_INFO   = 7'h54;
+localparam [6:0] SREG_LOST_INFO    = 7'h58;
+localparam [6:0] SREG_LOST_WORDS   = 7'h5C;
+localparam [6:0] SREG_LOST_OWNERS  = 7'h60;
+localparam [6:0] SREG_LOST_CNT     = 7'h64;
 
 // ---------------------------------------------------------------------------
 // Interrupt status bits
@@ -67,7 +71,8 @@ localparam IRQ_AXI_RD_ERR = 3;
 localparam IRQ_AXI_WR_ERR = 4;
 localparam IRQ_PROTO_ERR  = 5;
 localparam IRQ_MAINT_DONE = 6;
-localparam IRQ_W          = 7;
+localparam IRQ_OWN_LOST   = 7;
+localparam IRQ_W          = 8;
 
 // ---------------------------------------------------------------------------
 // Maintenance command fields

@@ -50,6 +50,19 @@ module shn_llc_regs #(
     log_proto_valid,
     log_proto_client,
     log_proto_trk,
+    log_lost_valid,
+    log_lost_set,
+    log_lost_way,
+    log_lost_dirty,
+    log_lost_words,
+    log_lost_owners,
+    log_wbl_valid,
+    log_wbl_client,
+    log_wbl_trk,
+    rg_lost_valid,
+    rg_lost_set,
+    rg_lost_words,
+    rg_lost_owners,
     mt_start,
     mt_action,
     mt_scope,
@@ -115,6 +128,20 @@ module shn_llc_regs #(
   input wire [NUM_SLICES-1:0] log_proto_valid;
   input wire [NUM_SLICES*CLIENT_W-1:0] log_proto_client;
   input wire [NUM_SLICES*TRK_W-1:0] log_proto_trk;
+  input wire [NUM_SLICES-1:0] log_lost_valid;
+  input wire [NUM_SLICES*SET_W-1:0] log_lost_set;
+  input wire [NUM_SLICES*WAY_W-1:0] log_lost_way;
+  input wire [NUM_SLICES-1:0] log_lost_dirty;
+  input wire [NUM_SLICES*WORDS-1:0] log_lost_words;
+  input wire [NUM_SLICES*NUM_CLIENTS-1:0] log_lost_owners;
+  input wire [NUM_SLICES-1:0] log_wbl_valid;
+  input wire [NUM_SLICES*CLIENT_W-1:0] log_wbl_client;
+  input wire [NUM_SLICES*TRK_W-1:0] log_wbl_trk;
+
+  output wire [NUM_SLICES-1:0] rg_lost_valid;
+  output wire [NUM_SLICES*SET_W-1:0] rg_lost_set;
+  output wire [NUM_SLICES*WORDS-1:0] rg_lost_words;
+  output wire [NUM_SLICES*NUM_CLIENTS-1:0] rg_lost_owners;
 
   output reg [NUM_SLICES-1:0] mt_start;
   output wire [1:0] mt_action;
@@ -138,6 +165,10 @@ module shn_llc_regs #(
   localparam AXI_RESP_LSB = 1;
   localparam PROTO_CLIENT_LSB = 0;
   localparam PROTO_TRK_LSB = 8;
+  localparam PROTO_LOST_WB_BIT = 16;
+  localparam LOST_SET_LSB = 0;
+  localparam LOST_WAY_LSB = 16;
+  localparam LOST_DIRTY_BIT = 30;
 
   localparam MAINT_CMD_W = 4;
   localparam MAINT_GO_BIT = 31;
@@ -175,7 +206,7 @@ module shn_llc_regs #(
   localparam [NUM_CLIENTS-1:0] S_CAPABLE_INIT = S_CAPABLE_FULL[NUM_CLIENTS-1:0];
 
   // per-slice counters, in register order
-  localparam NUM_CNT = 9;
+  localparam NUM_CNT = 10;
   localparam CNT_HIT = 0;
   localparam CNT_MISS = 1;
   localparam CNT_RVK = 2;
@@ -185,7 +216,9 @@ module shn_llc_regs #(
   localparam CNT_CE = 6;
   localparam CNT_UE = 7;
   localparam CNT_TPAR = 8;
+  localparam CNT_LOST = 9;
   localparam [NUM_CNT*7-1:0] CNT_OFFSETS = {
+    SREG_LOST_CNT,
     SREG_TPAR_CNT,
     SREG_ECC_UE_CNT,
     SREG_ECC_CE_CNT,
@@ -351,8 +384,9 @@ module shn_llc_regs #(
   assign irq_event[IRQ_TAG_PAR]    = |log_tpar_valid;
   assign irq_event[IRQ_AXI_RD_ERR] = |(log_axi_valid & ~log_axi_write);
   assign irq_event[IRQ_AXI_WR_ERR] = |(log_axi_valid & log_axi_write);
-  assign irq_event[IRQ_PROTO_ERR]  = |log_proto_valid;
+  assign irq_event[IRQ_PROTO_ERR]  = |(log_proto_valid | log_wbl_valid);
   assign irq_event[IRQ_MAINT_DONE] = maint_finish;
+  assign irq_event[IRQ_OWN_LOST]   = |log_lost_valid;
 
   wire [IRQ_W-1:0] irq_clear = (wr_global && (reg_addr == REG_IRQ_STATUS)) ?
       (apb_pwdata[IRQ_W-1:0] & irq_bits) : {IRQ_W{1'b0}};
@@ -427,6 +461,7 @@ module shn_llc_regs #(
       assign cnt_event[CNT_CE]   = log_ce_valid[s];
       assign cnt_event[CNT_UE]   = log_ue_valid[s];
       assign cnt_event[CNT_TPAR] = log_tpar_valid[s];
+      assign cnt_event[CNT_LOST] = log_lost_valid[s];
 
       // counter read select, OR of the one addressed
       wire [(NUM_CNT+1)*32-1:0] cnt_select;
@@ -455,18 +490,22 @@ module shn_llc_regs #(
       wire rearm_tpar = wr_this && (slice_offset == SREG_TPAR_INFO);
       wire rearm_axi = wr_this && (slice_offset == SREG_AXI_ERR_INFO);
       wire rearm_proto = wr_this && (slice_offset == SREG_PROTO_INFO);
+      wire rearm_lost = wr_this && (slice_offset == SREG_LOST_INFO);
 
       reg  ce_valid_q;
       reg  ue_valid_q;
       reg  tpar_valid_q;
       reg  axi_valid_q;
       reg  proto_valid_q;
+      reg  lost_valid_q;
 
       wire take_ce = log_ce_valid[s] && (!ce_valid_q || rearm_ce);
       wire take_ue = log_ue_valid[s] && (!ue_valid_q || rearm_ue);
       wire take_tpar = log_tpar_valid[s] && (!tpar_valid_q || rearm_tpar);
       wire take_axi = log_axi_valid[s] && (!axi_valid_q || rearm_axi);
-      wire take_proto = log_proto_valid[s] && (!proto_valid_q || rearm_proto);
+      wire proto_event = log_proto_valid[s] || log_wbl_valid[s];
+      wire take_proto = proto_event && (!proto_valid_q || rearm_proto);
+      wire take_lost = log_lost_valid[s] && (!lost_valid_q || rearm_lost);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -475,12 +514,14 @@ module shn_llc_regs #(
           tpar_valid_q  <= 1'b0;
           axi_valid_q   <= 1'b0;
           proto_valid_q <= 1'b0;
+          lost_valid_q  <= 1'b0;
         end else begin
           ce_valid_q    <= take_ce || (ce_valid_q && !rearm_ce);
           ue_valid_q    <= take_ue || (ue_valid_q && !rearm_ue);
           tpar_valid_q  <= take_tpar || (tpar_valid_q && !rearm_tpar);
           axi_valid_q   <= take_axi || (axi_valid_q && !rearm_axi);
           proto_valid_q <= take_proto || (proto_valid_q && !rearm_proto);
+          lost_valid_q  <= take_lost || (lost_valid_q && !rearm_lost);
         end
       end
 
@@ -497,6 +538,12 @@ module shn_llc_regs #(
       reg [RESP_W-1:0] axi_resp_q;
       reg [CLIENT_W-1:0] proto_client_q;
       reg [TRK_W-1:0] proto_trk_q;
+      reg proto_wb_q;
+      reg [SET_W-1:0] lost_set_q;
+      reg [WAY_W-1:0] lost_way_q;
+      reg lost_dirty_q;
+      reg [WORDS-1:0] lost_words_q;
+      reg [NUM_CLIENTS-1:0] lost_owners_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -513,6 +560,12 @@ module shn_llc_regs #(
           axi_resp_q     <= {RESP_W{1'b0}};
           proto_client_q <= {CLIENT_W{1'b0}};
           proto_trk_q    <= {TRK_W{1'b0}};
+          proto_wb_q     <= 1'b0;
+          lost_set_q     <= {SET_W{1'b0}};
+          lost_way_q     <= {WAY_W{1'b0}};
+          lost_dirty_q   <= 1'b0;
+          lost_words_q   <= {WORDS{1'b0}};
+          lost_owners_q  <= {NUM_CLIENTS{1'b0}};
         end else begin
           if (take_ce) begin
             ce_laddr_q    <= log_ecc_laddr[s*LADDR_W+:LADDR_W];
@@ -533,9 +586,22 @@ module shn_llc_regs #(
             axi_write_q <= log_axi_write[s];
             axi_resp_q  <= log_axi_resp[s*RESP_W+:RESP_W];
           end
-          if (take_proto) begin
+          // an unexpected answer wins over a writeback of lost words
+          if (take_proto && log_proto_valid[s]) begin
             proto_client_q <= log_proto_client[s*CLIENT_W+:CLIENT_W];
             proto_trk_q    <= log_proto_trk[s*TRK_W+:TRK_W];
+            proto_wb_q     <= 1'b0;
+          end else if (take_proto) begin
+            proto_client_q <= log_wbl_client[s*CLIENT_W+:CLIENT_W];
+            proto_trk_q    <= log_wbl_trk[s*TRK_W+:TRK_W];
+            proto_wb_q     <= 1'b1;
+          end
+          if (take_lost) begin
+            lost_set_q    <= log_lost_set[s*SET_W+:SET_W];
+            lost_way_q    <= log_lost_way[s*WAY_W+:WAY_W];
+            lost_dirty_q  <= log_lost_dirty[s];
+            lost_words_q  <= log_lost_words[s*WORDS+:WORDS];
+            lost_owners_q <= log_lost_owners[s*NUM_CLIENTS+:NUM_CLIENTS];
           end
         end
       end
@@ -580,12 +646,26 @@ module shn_llc_regs #(
             rdata[INFO_VALID_BIT] = proto_valid_q;
             rdata[PROTO_CLIENT_LSB+:CLIENT_W] = proto_client_q;
             rdata[PROTO_TRK_LSB+:TRK_W] = proto_trk_q;
+            rdata[PROTO_LOST_WB_BIT] = proto_wb_q;
           end
+          SREG_LOST_INFO: begin
+            rdata[INFO_VALID_BIT] = lost_valid_q;
+            rdata[LOST_DIRTY_BIT] = lost_dirty_q;
+            rdata[LOST_SET_LSB+:SET_W] = lost_set_q;
+            rdata[LOST_WAY_LSB+:WAY_W] = lost_way_q;
+          end
+          SREG_LOST_WORDS: rdata[WORDS-1:0] = lost_words_q;
+          SREG_LOST_OWNERS: rdata[NUM_CLIENTS-1:0] = lost_owners_q;
           default: ;
         endcase
       end
 
       assign slice_rdata[s*32+:32] = rdata;
+
+      assign rg_lost_valid[s] = lost_valid_q;
+      assign rg_lost_set[s*SET_W+:SET_W] = lost_set_q;
+      assign rg_lost_words[s*WORDS+:WORDS] = lost_words_q;
+      assign rg_lost_owners[s*NUM_CLIENTS+:NUM_CLIENTS] = lost_owners_q;
     end
   endgenerate
 
@@ -613,7 +693,8 @@ module shn_llc_regs #(
         SREG_ECC_CE_ADDR_LO, SREG_ECC_CE_ADDR_HI, SREG_ECC_CE_INFO,
         SREG_ECC_UE_ADDR_LO, SREG_ECC_UE_ADDR_HI, SREG_ECC_UE_INFO,
         SREG_TPAR_INFO, SREG_AXI_ERR_ADDR_LO, SREG_AXI_ERR_ADDR_HI,
-        SREG_AXI_ERR_INFO, SREG_PROTO_INFO:
+        SREG_AXI_ERR_INFO, SREG_PROTO_INFO, SREG_LOST_INFO, SREG_LOST_WORDS,
+        SREG_LOST_OWNERS:
         rd_mapped = 1'b1;
         default: ;
       endcase

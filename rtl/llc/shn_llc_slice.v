@@ -96,6 +96,19 @@ module shn_llc_slice #(
     log_proto_valid,
     log_proto_client,
     log_proto_trk,
+    log_lost_valid,
+    log_lost_set,
+    log_lost_way,
+    log_lost_dirty,
+    log_lost_words,
+    log_lost_owners,
+    log_wbl_valid,
+    log_wbl_client,
+    log_wbl_trk,
+    rg_lost_valid,
+    rg_lost_set,
+    rg_lost_words,
+    rg_lost_owners,
     mt_start,
     mt_action,
     mt_scope,
@@ -202,6 +215,19 @@ module shn_llc_slice #(
   output wire log_proto_valid;
   output wire [CLIENT_W-1:0] log_proto_client;
   output wire [TRK_W-1:0] log_proto_trk;
+  output wire log_lost_valid;
+  output wire [SET_W-1:0] log_lost_set;
+  output wire [WAY_W-1:0] log_lost_way;
+  output wire log_lost_dirty;
+  output wire [WORDS-1:0] log_lost_words;
+  output wire [NUM_CLIENTS-1:0] log_lost_owners;
+  output wire log_wbl_valid;
+  output wire [CLIENT_W-1:0] log_wbl_client;
+  output wire [TRK_W-1:0] log_wbl_trk;
+  input wire rg_lost_valid;
+  input wire [SET_W-1:0] rg_lost_set;
+  input wire [WORDS-1:0] rg_lost_words;
+  input wire [NUM_CLIENTS-1:0] rg_lost_owners;
 
   input wire mt_start;
   input wire [1:0] mt_action;
@@ -331,8 +357,8 @@ module shn_llc_slice #(
   wire tp_resv_drop;
   wire rs_dat_room;
 
-  // The commit report has no load inside the slice. Testbench monitors and
-  // bound checkers read it through hierarchy.
+  // Inside the slice only the lost-writeback match loads the commit report.
+  // Testbench monitors and bound checkers read it through hierarchy.
   /* verilator lint_off UNUSEDSIGNAL */
   wire cm_valid_t3;
   wire [TRK_W-1:0] cm_trk_t3;
@@ -555,6 +581,9 @@ module shn_llc_slice #(
   wire tk_iss_mnt;
   wire tk_iss_minv;
   wire tk_iss_msw;
+  wire tp_lost_valid;
+  wire [WORDS-1:0] tp_lost_owned;
+  wire tp_lost_dirty;
 
   // ---------------------------------------------------------------------------
   // Network port
@@ -667,6 +696,8 @@ module shn_llc_slice #(
       .NUM_SETS      (NUM_SETS),
       .NUM_WAYS      (NUM_WAYS),
       .LINE_BYTES    (LINE_BYTES),
+      .NUM_CLIENTS   (NUM_CLIENTS),
+      .NUM_TRACKERS  (NUM_TRACKERS),
       .PADDR_WIDTH   (PADDR_WIDTH),
       .MAINT_INFLIGHT(MAINT_INFLIGHT)
   ) u_maint (
@@ -687,7 +718,35 @@ module shn_llc_slice #(
       .mn_req_laddr     (mn_req_laddr),
       .mn_req_way       (mn_req_way),
       .tk_mnt_done_valid(tk_mnt_done_valid),
-      .tk_mnt_done_err  (tk_mnt_done_err)
+      .tk_mnt_done_err  (tk_mnt_done_err),
+      .tp_lost_valid    (tp_lost_valid),
+      .tp_lost_set      (dp_cmd_set),
+      .tp_lost_way      (dp_cmd_way),
+      .tp_lost_owned    (tp_lost_owned),
+      .tp_lost_dirty    (tp_lost_dirty),
+      .dp_res_valid     (dp_res_valid),
+      .dp_res_kind      (dp_res_kind),
+      .dp_res_owner     (dp_res_owner),
+      .cm_valid_t3      (cm_valid_t3),
+      .cm_trk_t3        (cm_trk_t3),
+      .cm_src_t3        (cm_src_t3),
+      .cm_op_t3         (cm_op_t3),
+      .cm_set_t3        (cm_laddr_t3[SET_W-1:0]),
+      .cm_wmask_t3      (cm_wmask_t3),
+      .tp_up_next       (tp_up_next),
+      .rg_lost_valid    (rg_lost_valid),
+      .rg_lost_set      (rg_lost_set),
+      .rg_lost_words    (rg_lost_words),
+      .rg_lost_owners   (rg_lost_owners),
+      .log_lost_valid   (log_lost_valid),
+      .log_lost_set     (log_lost_set),
+      .log_lost_way     (log_lost_way),
+      .log_lost_dirty   (log_lost_dirty),
+      .log_lost_words   (log_lost_words),
+      .log_lost_owners  (log_lost_owners),
+      .log_wbl_valid    (log_wbl_valid),
+      .log_wbl_client   (log_wbl_client),
+      .log_wbl_trk      (log_wbl_trk)
   );
 
   // ---------------------------------------------------------------------------
@@ -1030,7 +1089,10 @@ module shn_llc_slice #(
       .ev_miss          (ev_miss),
       .log_tpar_valid   (log_tpar_valid),
       .log_tpar_set     (log_tpar_set),
-      .log_tpar_way     (log_tpar_way)
+      .log_tpar_way     (log_tpar_way),
+      .log_lost_valid   (tp_lost_valid),
+      .log_lost_owned   (tp_lost_owned),
+      .log_lost_dirty   (tp_lost_dirty)
   );
 
   // ---------------------------------------------------------------------------

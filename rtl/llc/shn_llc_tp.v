@@ -134,7 +134,10 @@ module shn_llc_tp #(
     ev_miss,
     log_tpar_valid,
     log_tpar_set,
-    log_tpar_way
+    log_tpar_way,
+    log_lost_valid,
+    log_lost_owned,
+    log_lost_dirty
 );
 
   `include "shn_msg.vh"
@@ -317,6 +320,9 @@ module shn_llc_tp #(
   output wire log_tpar_valid;
   output wire [SET_W-1:0] log_tpar_set;
   output wire [WAY_W-1:0] log_tpar_way;
+  output wire log_lost_valid;
+  output wire [WORDS-1:0] log_lost_owned;
+  output wire log_lost_dirty;
 
   // ---------------------------------------------------------------------------
   // Tag walk after reset
@@ -759,7 +765,10 @@ module shn_llc_tp #(
       .ev_miss          (ev_miss),
       .log_tpar_valid   (log_tpar_valid),
       .log_tpar_set     (log_tpar_set),
-      .log_tpar_way     (log_tpar_way)
+      .log_tpar_way     (log_tpar_way),
+      .log_lost_valid   (log_lost_valid),
+      .log_lost_owned   (log_lost_owned),
+      .log_lost_dirty   (log_lost_dirty)
   );
 
   // ---------------------------------------------------------------------------

@@ -378,6 +378,15 @@ module shn_llc_tp_dec #(
             wr_en  = 1'b1;
             wr_ent = {TE_W{1'b0}};
             wr_shr = {NUM_CLIENTS{1'b0}};
+            // The dropped words and dirty data cannot be revoked without the
+            // address, so read the owner IDs for the log and wait for them.
+            if (mnt_need_read) begin
+              dp_cmd_valid = 1'b1;
+              dp_cmd_wmask = {WORDS{1'b1}};
+              dk           = DK_LOST;
+              tp_up_next   = NX_WAIT;
+              tp_up_w_dp   = 1'b1;
+            end
           end
         end else if (hit_state != LS_I) begin
           tp_up_resolve = 1'b1;

@@ -134,7 +134,10 @@ module shn_llc_tp_t3 #(
     ev_miss,
     log_tpar_valid,
     log_tpar_set,
-    log_tpar_way
+    log_tpar_way,
+    log_lost_valid,
+    log_lost_owned,
+    log_lost_dirty
 );
 
   `include "shn_msg.vh"
@@ -149,6 +152,7 @@ module shn_llc_tp_t3 #(
   localparam PLRU_W = NUM_WAYS - 1;
   localparam SHR_ROW_W = NUM_WAYS * NUM_CLIENTS;
   localparam TE_OWN_LSB = TAG_W;
+  localparam TE_DIRTY = TAG_W + WORDS + LS_W;
   localparam TE_W = TAG_W + WORDS + LS_W + 2;
   localparam TAG_ROW_W = NUM_WAYS * TE_W;
 
@@ -279,6 +283,9 @@ module shn_llc_tp_t3 #(
   output wire log_tpar_valid;
   output wire [SET_W-1:0] log_tpar_set;
   output wire [WAY_W-1:0] log_tpar_way;
+  output wire log_lost_valid;
+  output wire [WORDS-1:0] log_lost_owned;
+  output wire log_lost_dirty;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -543,5 +550,13 @@ module shn_llc_tp_t3 #(
   assign log_tpar_valid = t3_valid && (t3_pass == PASS_REQ) && t3_perr;
   assign log_tpar_set   = t3_set;
   assign log_tpar_way   = t3_perr_way;
+
+  // ---------------------------------------------------------------------------
+  // Dropped way log
+  // ---------------------------------------------------------------------------
+  // set and way travel on the data command of the same pass
+  assign log_lost_valid = dp_cmd_valid && (dk == DK_LOST);
+  assign log_lost_owned = hit_owned;
+  assign log_lost_dirty = hit_ent[TE_DIRTY];
 
 endmodule

@@ -580,7 +580,7 @@ module shn_llc_trk_ent #(
               w_dp_q[i]  <= 1'b0;
               dpois_q[i] <= dpois_q[i] | (dp_res_poison & word_gran(wmask_q[i] & ~fwd_q[i]));
             end
-            DK_OWN:  w_dp_q[i] <= 1'b0;
+            DK_OWN, DK_LOST: w_dp_q[i] <= 1'b0;
             DK_WB: begin
               // only a stale ReqWB needs the commit pass
               w_dp_q[i]   <= 1'b0;
@@ -589,7 +589,7 @@ module shn_llc_trk_ent #(
                 after_q[i] <= AF_COMMIT;
               end
             end
-            DK_VIC:  w_vdp_q[i] <= 1'b0;
+            DK_VIC: w_vdp_q[i] <= 1'b0;
             DK_RESP: st_q[i] <= TS_FREE;
             default: ;
           endcase

@@ -119,6 +119,7 @@ bind shn_llc_ingress shn_llc_ingress_chk #(
 bind shn_llc_regs shn_llc_regs_chk #(
     .NUM_SLICES(NUM_SLICES),
     .IRQ_BITS  (IRQ_W),
+    .DONE_BIT  (IRQ_MAINT_DONE),
     .ADDR_W    (REG_ADDR_W)
 ) u_regs_chk (
     .clk         (clk),

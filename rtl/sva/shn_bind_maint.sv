@@ -21,5 +21,8 @@ bind shn_llc_maint shn_llc_maint_chk #(
     .mn_req_way       (mn_req_way),
     .tk_mnt_done_valid(tk_mnt_done_valid),
     .busy_q           (busy_q),
-    .flight_q         (flight_q)
+    .flight_q         (flight_q),
+    .lost_count       (lost_count_unused),
+    .lost_rd_valid_q  (lost_rd_valid_q),
+    .log_lost_valid   (log_lost_valid)
 );

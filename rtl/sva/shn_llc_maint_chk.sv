@@ -21,7 +21,10 @@ module shn_llc_maint_chk #(
     input wire [   WAY_W-1:0] mn_req_way,
     input wire                tk_mnt_done_valid,
     input wire                busy_q,
-    input wire [FLIGHT_W-1:0] flight_q
+    input wire [FLIGHT_W-1:0] flight_q,
+    input wire [FLIGHT_W-1:0] lost_count,
+    input wire                lost_rd_valid_q,
+    input wire                log_lost_valid
 );
 
   wire [LADDR_W+WAY_W+1:0] request = {mn_req_inv, mn_req_setway, mn_req_laddr, mn_req_way};
@@ -71,6 +74,18 @@ module shn_llc_maint_chk #(
   a_err_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) mt_err |-> mt_done)
   else $error("maint: error reported without done");
+
+  // The register block captures a drop in the cycle its log pulse is seen
+  // and sets done one cycle after mt_done, so the log leads done.
+  a_lost_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mt_done |-> lost_count == {FLIGHT_W{1'b0}} && !lost_rd_valid_q && !log_lost_valid)
+  else $error("maint: command done before its dropped way was logged");
+
+  a_lost_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_count != {FLIGHT_W{1'b0}} |-> flight_q != {FLIGHT_W{1'b0}})
+  else $error("maint: dropped way pending with no operation in flight");
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mn_req_valid, mt_done, mt_err}))

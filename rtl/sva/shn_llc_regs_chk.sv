@@ -4,7 +4,8 @@
 
 module shn_llc_regs_chk #(
     parameter NUM_SLICES = 8,
-    parameter IRQ_BITS   = 7,
+    parameter IRQ_BITS   = 8,
+    parameter DONE_BIT   = 6,
     parameter ADDR_W     = 12
 ) (
     input wire                  clk,
@@ -150,7 +151,7 @@ module shn_llc_regs_chk #(
   a_maint_irq_on_done :
   assert property (@(posedge clk) disable iff (!rst_n) maint_done_q && !$past(
       maint_done_q
-  ) |-> irq_status_q[IRQ_BITS-1])
+  ) |-> irq_status_q[DONE_BIT])
   else $error("regs: command finished without IRQ_MAINT_DONE");
 
 endmodule

@@ -56,6 +56,10 @@ module tb_regs;
   localparam O_AXI_ERR_ADDR_HI = 7'h4C;
   localparam O_AXI_ERR_INFO = 7'h50;
   localparam O_PROTO_INFO = 7'h54;
+  localparam O_LOST_INFO = 7'h58;
+  localparam O_LOST_WORDS = 7'h5C;
+  localparam O_LOST_OWNERS = 7'h60;
+  localparam O_LOST_CNT = 7'h64;
 
   // events, in the order of the per-slice event inputs below
   localparam EV_HIT = 0;
@@ -69,9 +73,12 @@ module tb_regs;
   localparam EV_TPAR = 8;
   localparam EV_AXI = 9;
   localparam EV_PROTO = 10;
-  localparam NUM_EV = 11;
+  localparam EV_LOST = 11;
+  localparam EV_WBL = 12;
+  localparam NUM_EV = 13;
+  localparam NUM_CNT = 10;
 
-  localparam int COUNTER_EV[9] = '{
+  localparam int COUNTER_EV[NUM_CNT] = '{
       EV_HIT,
       EV_MISS,
       EV_RVK,
@@ -80,9 +87,10 @@ module tb_regs;
       EV_REJ,
       EV_CE,
       EV_UE,
-      EV_TPAR
+      EV_TPAR,
+      EV_LOST
   };
-  localparam logic [6:0] COUNTER_OFS[9] = '{
+  localparam logic [6:0] COUNTER_OFS[NUM_CNT] = '{
       O_CNT_HIT,
       O_CNT_MISS,
       O_CNT_RVK,
@@ -91,7 +99,8 @@ module tb_regs;
       O_CNT_REJ,
       O_ECC_CE_CNT,
       O_ECC_UE_CNT,
-      O_TPAR_CNT
+      O_TPAR_CNT,
+      O_LOST_CNT
   };
 
   localparam WORDS = LINE_BYTES / 4;
@@ -138,6 +147,17 @@ module tb_regs;
   logic [NUM_SLICES*LADDR_W-1:0] axi_laddr = '0;
   logic [NUM_SLICES*CLIENT_W-1:0] proto_client = '0;
   logic [NUM_SLICES*TRK_W-1:0] proto_trk = '0;
+  logic [NUM_SLICES*SET_W-1:0] lost_set = '0;
+  logic [NUM_SLICES*WAY_W-1:0] lost_way = '0;
+  logic [NUM_SLICES-1:0] lost_dirty = '0;
+  logic [NUM_SLICES*WORDS-1:0] lost_words = '0;
+  logic [NUM_SLICES*NUM_CLIENTS-1:0] lost_owners = '0;
+  logic [NUM_SLICES*CLIENT_W-1:0] wbl_client = '0;
+  logic [NUM_SLICES*TRK_W-1:0] wbl_trk = '0;
+  wire [NUM_SLICES-1:0] rg_lost_valid;
+  wire [NUM_SLICES*SET_W-1:0] rg_lost_set;
+  wire [NUM_SLICES*WORDS-1:0] rg_lost_words;
+  wire [NUM_SLICES*NUM_CLIENTS-1:0] rg_lost_owners;
 
   initial for (int e = 0; e < NUM_EV; e++) ev[e] = '0;
 
@@ -198,6 +218,19 @@ module tb_regs;
       .log_proto_valid (ev[EV_PROTO]),
       .log_proto_client(proto_client),
       .log_proto_trk   (proto_trk),
+      .log_lost_valid  (ev[EV_LOST]),
+      .log_lost_set    (lost_set),
+      .log_lost_way    (lost_way),
+      .log_lost_dirty  (lost_dirty),
+      .log_lost_words  (lost_words),
+      .log_lost_owners (lost_owners),
+      .log_wbl_valid   (ev[EV_WBL]),
+      .log_wbl_client  (wbl_client),
+      .log_wbl_trk     (wbl_trk),
+      .rg_lost_valid   (rg_lost_valid),
+      .rg_lost_set     (rg_lost_set),
+      .rg_lost_words   (rg_lost_words),
+      .rg_lost_owners  (rg_lost_owners),
       .mt_start        (mt_start),
       .mt_action       (mt_action),
       .mt_scope        (mt_scope),
@@ -371,7 +404,7 @@ module tb_regs;
 
   task automatic test_identity();
     check(A_ID, 32'h5348_4E4C, "ID");
-    check(A_VERSION, 32'h0001_0000, "VERSION");
+    check(A_VERSION, 32'h0001_0001, "VERSION");
     check(A_CFG0, cfg0(), "CFG0");
     check(A_CFG1, cfg1(), "CFG1");
     check(A_CFG2, 32'(NUM_VBUFS), "CFG2");
@@ -411,9 +444,9 @@ module tb_regs;
     check(A_S_CAPABLE, client_mask(), "S_CAPABLE all ones");
 
     wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    check(A_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE all ones");
+    check(A_IRQ_ENABLE, 32'hFF, "IRQ_ENABLE all ones");
     wr(A_IRQ_ENABLE, 32'h0, 4'b0010);
-    check(A_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE upper strobe only");
+    check(A_IRQ_ENABLE, 32'hFF, "IRQ_ENABLE upper strobe only");
     wr(A_IRQ_ENABLE, 32'h0);
 
     wr(A_MAINT_ADDR_LO, 32'hDEAD_BEEF);
@@ -445,7 +478,7 @@ module tb_regs;
     check_unmapped(12'h016);
     check_unmapped(slice_reg(0, 7'h18));
     check_unmapped(slice_reg(0, 7'h1C));
-    check_unmapped(slice_reg(0, 7'h58));
+    check_unmapped(slice_reg(0, 7'h68));
     check_unmapped(slice_reg(0, 7'h7C));
     check_unmapped(slice_reg(0, 7'h02));
     check_unmapped(slice_reg(NUM_SLICES - 1, 7'h21));
@@ -457,16 +490,16 @@ module tb_regs;
 
   // random pulses on every counter of every slice, then read back
   task automatic test_counters();
-    int expected[NUM_SLICES][9];
+    int expected[NUM_SLICES][NUM_CNT];
     for (int s = 0; s < NUM_SLICES; s++)
-      for (int c = 0; c < 9; c++) begin
+      for (int c = 0; c < NUM_CNT; c++) begin
         wr(slice_reg(s, COUNTER_OFS[c]), 32'h0);
         expected[s][c] = 0;
       end
     for (int i = 0; i < 400; i++) begin
       @(posedge clk);
       for (int s = 0; s < NUM_SLICES; s++)
-      for (int c = 0; c < 9; c++) begin
+      for (int c = 0; c < NUM_CNT; c++) begin
         bit fire = ($urandom_range(2) == 0);
         ev[COUNTER_EV[c]][s] <= fire;
         expected[s][c] += fire;
@@ -475,7 +508,7 @@ module tb_regs;
     @(posedge clk);
     clear_events();
     for (int s = 0; s < NUM_SLICES; s++)
-      for (int c = 0; c < 9; c++)
+      for (int c = 0; c < NUM_CNT; c++)
         check(slice_reg(s, COUNTER_OFS[c]), 32'(expected[s][c]), $sformatf(
               "slice %0d counter %0d", s, c));
 
@@ -513,6 +546,13 @@ module tb_regs;
   logic [1:0] cap_resp;
   logic [CLIENT_W-1:0] cap_client;
   logic [TRK_W-1:0] cap_trk;
+  logic [SET_W-1:0] cap_lost_set;
+  logic [WAY_W-1:0] cap_lost_way;
+  logic cap_dirty;
+  logic [WORDS-1:0] cap_words;
+  logic [NUM_CLIENTS-1:0] cap_owners;
+  logic [CLIENT_W-1:0] cap_wbl_client;
+  logic [TRK_W-1:0] cap_wbl_trk;
 
   task automatic set_fields(int s);
     cap_laddr = LADDR_W'({$urandom, $urandom});
@@ -534,6 +574,20 @@ module tb_regs;
     axi_laddr[s*LADDR_W+:LADDR_W] <= cap_laddr;
     proto_client[s*CLIENT_W+:CLIENT_W] <= cap_client;
     proto_trk[s*TRK_W+:TRK_W] <= cap_trk;
+    cap_lost_set = SET_W'($urandom);
+    cap_lost_way = WAY_W'($urandom);
+    cap_dirty = 1'($urandom);
+    cap_words = WORDS'({$urandom, $urandom});
+    cap_owners = NUM_CLIENTS'($urandom);
+    cap_wbl_client = CLIENT_W'($urandom);
+    cap_wbl_trk = TRK_W'($urandom);
+    lost_set[s*SET_W+:SET_W] <= cap_lost_set;
+    lost_way[s*WAY_W+:WAY_W] <= cap_lost_way;
+    lost_dirty[s] <= cap_dirty;
+    lost_words[s*WORDS+:WORDS] <= cap_words;
+    lost_owners[s*NUM_CLIENTS+:NUM_CLIENTS] <= cap_owners;
+    wbl_client[s*CLIENT_W+:CLIENT_W] <= cap_wbl_client;
+    wbl_trk[s*TRK_W+:TRK_W] <= cap_wbl_trk;
   endtask
 
   function automatic logic [63:0] line_address(logic [LADDR_W-1:0] laddr);
@@ -551,6 +605,7 @@ module tb_regs;
   capture_t want_axi[NUM_SLICES];
   logic [31:0] want_tpar[NUM_SLICES];
   logic [31:0] want_proto[NUM_SLICES];
+  capture_t want_lost[NUM_SLICES];
 
   function automatic void note_capture(int s, int kind);
     logic [63:0] a = line_address(cap_laddr);
@@ -565,6 +620,16 @@ module tb_regs;
         want_axi[s] = '{a[31:0], a[63:32], 32'h8000_0000 | (32'(cap_resp) << 1) | 32'(cap_write)};
       EV_PROTO:
       if (!want_proto[s][31]) want_proto[s] = 32'h8000_0000 | (32'(cap_trk) << 8) | 32'(cap_client);
+      EV_WBL:
+      if (!want_proto[s][31])
+        want_proto[s] = 32'h8001_0000 | (32'(cap_wbl_trk) << 8) | 32'(cap_wbl_client);
+      EV_LOST:
+      if (!want_lost[s].info[31])
+        want_lost[s] = '{
+            32'(cap_words),
+            32'(cap_owners),
+            32'h8000_0000 | (32'(cap_dirty) << 30) | (32'(cap_lost_way) << 16) | 32'(cap_lost_set)
+        };
       default: ;
     endcase
   endfunction
@@ -597,31 +662,48 @@ module tb_regs;
     rd(slice_reg(s, O_PROTO_INFO), data);
     expect_eq({when, " PROTO info"}, want_proto[s][31] ? data : (data & 32'h8000_0000),
               want_proto[s]);
+    if (want_lost[s].info[31]) begin
+      check(slice_reg(s, O_LOST_WORDS), want_lost[s].lo, {when, " LOST words"});
+      check(slice_reg(s, O_LOST_OWNERS), want_lost[s].hi, {when, " LOST owners"});
+      checks++;
+      if (rg_lost_set[s*SET_W+:SET_W] !== want_lost[s].info[SET_W-1:0] ||
+          rg_lost_words[s*WORDS+:WORDS] !== WORDS'(want_lost[s].lo) ||
+          rg_lost_owners[s*NUM_CLIENTS+:NUM_CLIENTS] !== NUM_CLIENTS'(want_lost[s].hi))
+        fail({when, " LOST fields at the slice"});
+    end
+    rd(slice_reg(s, O_LOST_INFO), data);
+    expect_eq({when, " LOST info"}, want_lost[s].info[31] ? data : (data & 32'h8000_0000),
+              want_lost[s].info);
+    checks++;
+    if (rg_lost_valid[s] !== want_lost[s].info[31]) fail({when, " LOST valid at the slice"});
   endtask
 
   task automatic test_capture();
-    int kinds[5] = '{EV_CE, EV_UE, EV_TPAR, EV_AXI, EV_PROTO};
-    logic [6:0] info_ofs[5] = '{
+    int kinds[7] = '{EV_CE, EV_UE, EV_TPAR, EV_AXI, EV_PROTO, EV_WBL, EV_LOST};
+    logic [6:0] info_ofs[7] = '{
         O_ECC_CE_INFO,
         O_ECC_UE_INFO,
         O_TPAR_INFO,
         O_AXI_ERR_INFO,
-        O_PROTO_INFO
+        O_PROTO_INFO,
+        O_PROTO_INFO,
+        O_LOST_INFO
     };
     for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int k = 0; k < 5; k++) wr(slice_reg(s, info_ofs[k]), 32'h0);
+      for (int k = 0; k < 7; k++) wr(slice_reg(s, info_ofs[k]), 32'h0);
       want_ce[s] = '{0, 0, 0};
       want_ue[s] = '{0, 0, 0};
       want_axi[s] = '{0, 0, 0};
       want_tpar[s] = 0;
       want_proto[s] = 0;
+      want_lost[s] = '{0, 0, 0};
       check_captures(s, "empty");
     end
 
     // first event of each kind is kept, later ones are not
     for (int round = 0; round < 3; round++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int k = 0; k < 5; k++) begin
+        for (int k = 0; k < 7; k++) begin
           @(posedge clk);
           set_fields(s);
           drive_event(s, kinds[k]);
@@ -635,7 +717,7 @@ module tb_regs;
 
     // a write to INFO rearms; an event in the cycle of that write is captured
     for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 0; k < 7; k++) begin
         @(posedge clk);
         set_fields(s);
         pulse_in_access = 1'b1;
@@ -648,19 +730,35 @@ module tb_regs;
           EV_UE:   want_ue[s].info = 0;
           EV_TPAR: want_tpar[s] = 0;
           EV_AXI:  want_axi[s].info = 0;
+          EV_LOST: want_lost[s].info = 0;
           default: want_proto[s] = 0;
         endcase
         note_capture(s, kinds[k]);
       end
       check_captures(s, "rearmed with an event");
-      for (int k = 0; k < 5; k++) wr(slice_reg(s, info_ofs[k]), 32'h0, 4'h0);
+      for (int k = 0; k < 7; k++) wr(slice_reg(s, info_ofs[k]), 32'h0, 4'h0);
       want_ce[s].info = 0;
       want_ue[s].info = 0;
       want_tpar[s] = 0;
       want_axi[s].info = 0;
       want_proto[s] = 0;
+      want_lost[s].info = 0;
       check_captures(s, "rearmed");
     end
+
+    // an unexpected answer and a writeback of lost words in one cycle: the
+    // answer is captured
+    @(posedge clk);
+    set_fields(0);
+    drive_event(0, EV_PROTO);
+    drive_event(0, EV_WBL);
+    note_capture(0, EV_PROTO);
+    @(posedge clk);
+    clear_events();
+    check_captures(0, "answer and lost writeback together");
+    wr(slice_reg(0, O_PROTO_INFO), 32'h0);
+    want_proto[0] = 0;
+    check_captures(0, "rearmed");
   endtask
 
   task automatic test_interrupt();
@@ -671,6 +769,8 @@ module tb_regs;
     bit_of[EV_UE] = 1;
     bit_of[EV_TPAR] = 2;
     bit_of[EV_PROTO] = 5;
+    bit_of[EV_WBL] = 5;
+    bit_of[EV_LOST] = 7;
 
     wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
     wr(A_IRQ_ENABLE, 32'h0);
@@ -731,7 +831,7 @@ module tb_regs;
     check(A_IRQ_STATUS, 32'h0, "bit cleared after");
 
     // irq follows the enabled bits with all sources
-    wr(A_IRQ_ENABLE, 32'h7F);
+    wr(A_IRQ_ENABLE, 32'hFF);
     pulse(0, EV_PROTO);
     pulse(0, EV_CE);
     cycles(2);
@@ -974,7 +1074,7 @@ module tb_regs;
     check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
     check(A_MAINT_ADDR_LO, 32'h0, "MAINT_ADDR_LO after reset");
     for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int c = 0; c < 9; c++)
+      for (int c = 0; c < NUM_CNT; c++)
       check(slice_reg(s, COUNTER_OFS[c]), 32'h0, $sformatf("slice %0d counter %0d after reset", s, c
             ));
       rd(slice_reg(s, O_ECC_CE_INFO), data);

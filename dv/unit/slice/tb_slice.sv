@@ -107,6 +107,21 @@ module tb_slice;
   wire [1:0] log_axi_resp;
   wire [CLIENT_W-1:0] log_proto_client;
   wire [TRK_W-1:0] log_proto_trk;
+  wire log_lost_valid;
+  wire [SET_W-1:0] log_lost_set;
+  wire [WAY_W-1:0] log_lost_way;
+  wire log_lost_dirty;
+  wire [WORDS-1:0] log_lost_words;
+  wire [NUM_CLIENTS-1:0] log_lost_owners;
+  wire log_wbl_valid;
+  wire [CLIENT_W-1:0] log_wbl_client;
+  wire [TRK_W-1:0] log_wbl_trk;
+
+  // stands in for the LOST registers of the register block
+  logic rg_lost_valid = 1'b0;
+  logic [SET_W-1:0] rg_lost_set = '0;
+  logic [WORDS-1:0] rg_lost_words = '0;
+  logic [NUM_CLIENTS-1:0] rg_lost_owners = '0;
 
   logic mt_start = 1'b0;
   logic [1:0] mt_action = '0;
@@ -206,6 +221,19 @@ module tb_slice;
       .log_proto_valid (log_proto_valid),
       .log_proto_client(log_proto_client),
       .log_proto_trk   (log_proto_trk),
+      .log_lost_valid  (log_lost_valid),
+      .log_lost_set    (log_lost_set),
+      .log_lost_way    (log_lost_way),
+      .log_lost_dirty  (log_lost_dirty),
+      .log_lost_words  (log_lost_words),
+      .log_lost_owners (log_lost_owners),
+      .log_wbl_valid   (log_wbl_valid),
+      .log_wbl_client  (log_wbl_client),
+      .log_wbl_trk     (log_wbl_trk),
+      .rg_lost_valid   (rg_lost_valid),
+      .rg_lost_set     (rg_lost_set),
+      .rg_lost_words   (rg_lost_words),
+      .rg_lost_owners  (rg_lost_owners),
       .mt_start        (mt_start),
       .mt_action       (mt_action),
       .mt_scope        (mt_scope),
@@ -228,6 +256,16 @@ module tb_slice;
   int ue_logs = 0;
   int tpar_logs = 0;
   logic [SET_W-1:0] tpar_set;
+  int lost_logs = 0;
+  logic [SET_W-1:0] lost_set_seen;
+  logic [WAY_W-1:0] lost_way_seen;
+  logic lost_dirty_seen;
+  logic [WORDS-1:0] lost_words_seen;
+  logic [NUM_CLIENTS-1:0] lost_owners_seen;
+  int wbl_logs = 0;
+  logic [CLIENT_W-1:0] wbl_client_seen;
+  logic [TRK_W-1:0] wbl_trk_seen;
+  logic [TRK_W-1:0] wb_trk_seen;
   int commits = 0;
   int hit_events = 0;
   int miss_events = 0;
@@ -599,6 +637,20 @@ module tb_slice;
       tpar_logs++;
       tpar_set = log_tpar_set;
     end
+    if (log_lost_valid) begin
+      lost_logs++;
+      lost_set_seen    = log_lost_set;
+      lost_way_seen    = log_lost_way;
+      lost_dirty_seen  = log_lost_dirty;
+      lost_words_seen  = log_lost_words;
+      lost_owners_seen = log_lost_owners;
+    end
+    if (log_wbl_valid) begin
+      wbl_logs++;
+      wbl_client_seen = log_wbl_client;
+      wbl_trk_seen    = log_wbl_trk;
+    end
+    if (dut.cm_valid_t3 && dut.cm_op_t3 == REQ_WB) wb_trk_seen = dut.cm_trk_t3;
     if (dut.cm_valid_t3) begin
       commits++;
       if (dut.cm_laddr_t3 == watch_line && dut.cm_wmask_t3[watch_word]) begin
@@ -821,6 +873,17 @@ module tb_slice;
         return row[w*TE_W+:TE_W];
     end
     return '0;
+  endfunction
+
+  // way that holds a present line, or -1
+  function automatic int way_of(input logic [LADDR_W-1:0] la);
+    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.g_tag[0].u_tag_ram.mem[la[SET_W-1:0]];
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (row[w*TE_W+LADDR_W-SET_W+WORDS+:3] != 3'd0 &&
+          row[w*TE_W+:LADDR_W-SET_W] == la[LADDR_W-1:SET_W])
+        return w;
+    end
+    return -1;
   endfunction
 
   function automatic bit line_dirty(input logic [LADDR_W-1:0] la);
@@ -1759,6 +1822,76 @@ module tb_slice;
       expect_word(2, ls2, 1, 32'h7A30_0008, "FWD turn: written back word");
       if (fwd_meet == meet0) fail("FWD turn: a forward and an Inv never met at the FWD output");
       else $display("[%0d] ok   forward and Inv met %0d times at the FWD output", cycle, fwd_meet - meet0);
+    end
+
+    // 45: set-and-way invalidate of a bad way with owned words logs them,
+    // and a later ReqWB of those words by a named owner is logged
+    begin
+      logic [LADDR_W-1:0] ll = 'h7C5;
+      logic [SET_W-1:0] set = ll[SET_W-1:0];
+      logic [WORDS-1:0] exp_words = wbit(2) | wbit(5) | wbit(7);
+      logic [NUM_CLIENTS-1:0] exp_owners = NUM_CLIENTS'('b0110);
+      line_t d = '0;
+      bit err;
+      int took;
+      int way;
+      int l0;
+      int w0;
+      int p0;
+      write_word(0, ll, 0, 32'h7C50_0000, 4'hF);
+      take_owner(1, ll, 2, 32'h7C51_0002);
+      take_owner(1, ll, 5, 32'h7C51_0005);
+      take_owner(2, ll, 7, 32'h7C52_0007);
+      way = way_of(ll);
+      if (way < 0) fail("lost log: line not present");
+
+      // a flipped tag bit leaves the owned mask and dirty bit as they were
+      l0 = lost_logs;
+      dut.u_tp.g_tag[0].u_tag_ram.mem[set][way*TE_W] ^= 1'b1;
+      maint(M_INV, M_SETWAY, '0, int'(set), way, err, took);
+      if (!err) fail("lost log: invalidate of a bad way reported no error");
+      if (lost_logs != l0 + 1) fail($sformatf("lost log: %0d log pulses", lost_logs - l0));
+      else if (lost_set_seen !== set || lost_way_seen !== WAY_W'(way) || lost_dirty_seen !== 1'b1 ||
+               lost_words_seen !== exp_words || lost_owners_seen !== exp_owners)
+        fail($sformatf("lost log: set %0h way %0d dirty %0d words %h owners %h", lost_set_seen,
+                       lost_way_seen, lost_dirty_seen, lost_words_seen, lost_owners_seen));
+      else $display("[%0d] ok   dropped way logged with its owners", cycle);
+
+      rg_lost_valid  <= 1'b1;
+      rg_lost_set    <= lost_set_seen;
+      rg_lost_words  <= lost_words_seen;
+      rg_lost_owners <= lost_owners_seen;
+      @(posedge clk);
+
+      // a named owner writes back a lost word: RspWB, nothing written, logged
+      w0 = wbl_logs;
+      p0 = proto_logs;
+      d[2*32+:32] = 32'hDEAD_7C52;
+      do_req(1, REQ_WB, ll, wbit(2), d, word_bytes(wbit(2)), r);
+      repeat (4) @(posedge clk);
+      if (r.rsp_op !== RSP_RSPWB) fail($sformatf("lost ReqWB: op %0d", r.rsp_op));
+      if (wbl_logs != w0 + 1 || wbl_client_seen !== CLIENT_W'(1) || wbl_trk_seen !== wb_trk_seen)
+        fail($sformatf("lost ReqWB: %0d logs, client %0d", wbl_logs - w0, wbl_client_seen));
+      else if (proto_logs != p0) fail("lost ReqWB: logged as an unexpected answer");
+      else $display("[%0d] ok   ReqWB of a lost word logged", cycle);
+      expect_word(0, ll, 2, mem_line(ll) [2*32+:32], "lost ReqWB: memory data kept");
+
+      // no match for a client that is not named, for another word, or once
+      // the log is rearmed
+      d[5*32+:32] = 32'hDEAD_7C55;
+      do_req(3, REQ_WB, ll, wbit(5), d, word_bytes(wbit(5)), r);
+      d[3*32+:32] = 32'hDEAD_7C53;
+      do_req(1, REQ_WB, ll, wbit(3), d, word_bytes(wbit(3)), r);
+      rg_lost_valid <= 1'b0;
+      @(posedge clk);
+      d[7*32+:32] = 32'hDEAD_7C57;
+      do_req(2, REQ_WB, ll, wbit(7), d, word_bytes(wbit(7)), r);
+      repeat (4) @(posedge clk);
+      if (wbl_logs != w0 + 1) fail($sformatf("lost ReqWB: %0d unmatched logs", wbl_logs - w0 - 1));
+      else $display("[%0d] ok   ReqWB not matching the log is not logged", cycle);
+      owned_data[1][ll].delete(2);
+      owned_data[1][ll].delete(5);
+      owned_data[2][ll].delete(7);
     end
 
     // every commit report counts once as a hit or a miss
