@@ -55,6 +55,7 @@ module shn_tb_axi_mem #(
   int unsigned jitter     = 8;
   int unsigned ready_pct  = 80;
   bit          interleave = 0;
+  bit          b_hold     = 0;
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -249,7 +250,7 @@ module shn_tb_axi_mem #(
       if (!bvalid || bready) begin
         automatic int ready [$];
         foreach (b_q[i]) if (b_q[i].t <= longint'(cycle)) ready.push_back(i);
-        if (ready.size() > 0 && rnd_ready()) begin
+        if (ready.size() > 0 && !b_hold && rnd_ready()) begin
           automatic int k = ready[rng.range(ready.size() - 1)];
           bvalid <= 1;
           bid    <= 6'(b_q[k].id);

@@ -1338,7 +1338,13 @@ package shn_tb_pkg;
                 fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
               end
             end
-            if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
+            if (o.mask[w]) begin
+              answer_word(client, o, w, 0, 0, 0, 0);
+              // Even after a forwarded ReqV the words are given up, and the
+              // request returns them poisoned.
+              if (own_get(o.laddr, w) == client) own_put(o.laddr, w, -1);
+              if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) reqs[o.rk].cap_pois[w] = 1'b1;
+            end
           end
           if (o.rk >= 0) try_perform(o.rk);
         end
