@@ -1678,6 +1678,7 @@
 `include "shn_tb_tests_maint.svh"
 `include "shn_tb_tests_refuse.svh"
 `include "shn_tb_tests_cov.svh"
+`include "shn_tb_tests_corner.svh"
 
 `undef SHN_TB_TEST
 
