@@ -1679,6 +1679,7 @@
 `include "shn_tb_tests_refuse.svh"
 `include "shn_tb_tests_cov.svh"
 `include "shn_tb_tests_corner.svh"
+`include "shn_tb_tests_lost.svh"
 
 `undef SHN_TB_TEST
 
