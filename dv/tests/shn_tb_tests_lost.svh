@@ -5,12 +5,7 @@
   // ---------------------------------------------------------------------------
   // test_lost_owner_setway: owned words dropped with a failing way
   // ---------------------------------------------------------------------------
-  localparam logic [6:0] LOST_INFO_REG   = 7'h58;
-  localparam logic [6:0] LOST_WORDS_REG  = 7'h5C;
-  localparam logic [6:0] LOST_OWNERS_REG = 7'h60;
-  localparam logic [6:0] LOST_CNT_REG    = 7'h64;
-  localparam int         IRQ_LOST_BIT    = 7;
-  localparam int         PROTO_LOST_WB   = 16;
+  localparam int PROTO_LOST_WB = 16;
 
   // The way of a dirty V line is found by cleaning one way at a time until
   // the line is written. The line is left V and clean.
@@ -50,22 +45,22 @@
   endfunction
 
   task automatic lost_arm(int s);
-    apb_wr(sreg(s, LOST_INFO_REG), 0);
-    apb_wr(sreg(s, LOST_CNT_REG), 0);
+    apb_wr(sreg(s, SREG_LOST_INFO), 0);
+    apb_wr(sreg(s, SREG_LOST_CNT), 0);
     apb_wr(sreg(s, SREG_TPAR_CNT), 0);
     apb_wr(sreg(s, SREG_TPAR_INFO), 0);
     proto_arm(s);
-    apb_wr(REG_IRQ_STATUS, (32'd1 << IRQ_LOST_BIT) | (32'd1 << IRQ_TAG_PAR));
-    apb_wr(REG_IRQ_ENABLE, (32'd1 << IRQ_LOST_BIT) | (32'd1 << IRQ_PROTO_ERR));
+    apb_wr(REG_IRQ_STATUS, (32'd1 << IRQ_OWN_LOST) | (32'd1 << IRQ_TAG_PAR));
+    apb_wr(REG_IRQ_ENABLE, (32'd1 << IRQ_OWN_LOST) | (32'd1 << IRQ_PROTO_ERR));
   endtask
 
   task automatic expect_lost(string what, int s, int set, int way, bit dirty, bit [31:0] words, bit [31:0] owners);
-    expect_reg({what, ": LOST_INFO"}, sreg(s, LOST_INFO_REG),
+    expect_reg({what, ": LOST_INFO"}, sreg(s, SREG_LOST_INFO),
                32'h8000_0000 | (32'(dirty) << 30) | (32'(way) << 16) | 32'(set));
-    expect_reg({what, ": LOST_WORDS"}, sreg(s, LOST_WORDS_REG), words);
-    expect_reg({what, ": LOST_OWNERS"}, sreg(s, LOST_OWNERS_REG), owners);
-    expect_reg({what, ": LOST_CNT"}, sreg(s, LOST_CNT_REG), 1);
-    expect_irq(IRQ_LOST_BIT, 1);
+    expect_reg({what, ": LOST_WORDS"}, sreg(s, SREG_LOST_WORDS), words);
+    expect_reg({what, ": LOST_OWNERS"}, sreg(s, SREG_LOST_OWNERS), owners);
+    expect_reg({what, ": LOST_CNT"}, sreg(s, SREG_LOST_CNT), 1);
+    expect_irq(IRQ_OWN_LOST, 1);
   endtask
 
   // the dropped data never reaches memory, and a read returns what memory had
