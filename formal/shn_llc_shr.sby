@@ -1,0 +1,33 @@
+# ============================================================================
+# shn_llc_shr.sby : Inv fan-out and ack count proof
+# ============================================================================
+
+[tasks]
+ack
+
+[options]
+mode prove
+timeout 900
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop shn_ram_1r1w.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
+prep -top shn_llc_shr_prop
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../rtl/include/shn_msg.vh
+../rtl/include/shn_cfg.vh
+../rtl/include/shn_core.vh
+../rtl/common/shn_ram_1r1w.v
+../rtl/common/shn_fifo.v
+../rtl/llc/shn_llc_shr.v
+../rtl/llc/shn_llc_trk_ent.v
+shn_llc_shr_prop.sv

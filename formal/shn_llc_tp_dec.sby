@@ -1,0 +1,24 @@
+# ============================================================================
+# shn_llc_tp_dec.sby : T3 sharer row on Inv jobs proof
+# ============================================================================
+
+[options]
+mode prove
+depth 1
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -I. --top shn_llc_tp_dec_prop shn_llc_tp_dec.v shn_llc_tp_dec_prop.sv
+prep -top shn_llc_tp_dec_prop
+
+[files]
+../rtl/include/shn_msg.vh
+../rtl/include/shn_cfg.vh
+../rtl/include/shn_state.vh
+../rtl/include/shn_data.vh
+../rtl/include/shn_core.vh
+../rtl/llc/shn_llc_tp_dec.v
+shn_llc_tp_dec_prop.sv
