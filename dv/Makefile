@@ -25,7 +25,8 @@ SVA_CORE += rtl/sva/shn_fifo_formal_chk.sv rtl/sva/shn_rr_arb_formal_chk.sv \
             rtl/sva/shn_llc_netport_formal_chk.sv rtl/sva/shn_llc_link_rx_chk.sv \
             rtl/sva/shn_llc_trk_age_formal_chk.sv rtl/sva/shn_llc_trk_iss_chk.sv \
             rtl/sva/shn_llc_trk_hold_chk.sv rtl/sva/shn_llc_tp_formal_chk.sv \
-            rtl/sva/shn_llc_vbuf_formal_chk.sv
+            rtl/sva/shn_llc_vbuf_formal_chk.sv rtl/sva/shn_llc_owner_formal_chk.sv \
+            rtl/sva/shn_llc_shr_formal_chk.sv rtl/sva/shn_llc_tp_dec_chk.sv
 SVA_TU   := rtl/sva/shn_mesi_tu_chk.sv rtl/sva/shn_gpu_tu_chk.sv rtl/sva/shn_bind_tu.sv
 
 FLIST_main := rtl/shn_llc_full.f
