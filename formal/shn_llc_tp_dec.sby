@@ -4,7 +4,7 @@
 
 [options]
 mode prove
-depth 1
+depth 2
 timeout 900
 
 [engines]
