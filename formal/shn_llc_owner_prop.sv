@@ -11,7 +11,7 @@ module shn_llc_owner_prop #(
     parameter PADDR_WIDTH  = 12,
     parameter NUM_VBUFS    = 2,
     parameter LINE_OWNERS  = 32'h0000_0001,
-    parameter CHECK        = 4'b1111
+    parameter CHECK        = 5'b01111
 ) (
     clk,
     rst_n,
@@ -547,5 +547,15 @@ module shn_llc_owner_prop #(
   assert property (@(posedge clk) !rst_n || !CHECK[2] ||
       ((!(np_rspi_pop && ri_answer) || an_rsp_valid) &&
        (!(np_dati_pop && di_fwddata) || (u_dut.di_ok && (!di_last || an_dat_valid)))));
+
+  // reachability
+  c_two_steps :
+  cover property (@(posedge clk) rst_n && CHECK[4] && oe_done_valid && fwd_job && steps_q == 1);
+
+  c_clash :
+  cover property (@(posedge clk) rst_n && CHECK[4] && u_dut.di_clash && an_rsp_valid);
+
+  c_inv_between :
+  cover property (@(posedge clk) rst_n && CHECK[4] && fwd_out && fwd_inv && steps_q == 1);
 
 endmodule

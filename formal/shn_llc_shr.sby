@@ -4,17 +4,21 @@
 
 [tasks]
 ack
+cover
 
 [options]
-mode prove
+ack: mode prove
+ack: depth 3
+cover: mode cover
+cover: depth 14
 timeout 900
-depth 3
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop shn_ram_1r1w.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
+ack: read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop shn_ram_1r1w.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
+cover: read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop -G COVER=1 shn_ram_1r1w.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
 prep -top shn_llc_shr_prop
 flatten
 memory_map

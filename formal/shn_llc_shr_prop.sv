@@ -9,7 +9,8 @@ module shn_llc_shr_prop #(
     parameter NUM_CLIENTS  = 2,
     parameter NUM_TRACKERS = 8,
     parameter PADDR_WIDTH  = 12,
-    parameter NUM_VBUFS    = 2
+    parameter NUM_VBUFS    = 2,
+    parameter COVER        = 0
 ) (
     clk,
     rst_n,
@@ -489,6 +490,27 @@ module shn_llc_shr_prop #(
 
   a_wait_exit :
   assert property (@(posedge clk) !rst_n || !sym_ready_q || sym_state != TS_WAIT);
+
+  // reachability
+  reg acked_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acked_q <= 1'b0;
+    end else if (ack_here) begin
+      acked_q <= 1'b1;
+    end
+  end
+
+  c_two_inv :
+  cover property (@(posedge clk) rst_n && COVER && inv_here && due_q == {NUM_CLIENTS{1'b1}});
+
+  c_ack_exit :
+  cover property (@(posedge clk) rst_n && COVER && acked_q && u_ent.main_done[symbolic] &&
+      sym_state == TS_WAIT);
+
+  c_victim_exit :
+  cover property (@(posedge clk) rst_n && COVER && acked_q && u_ent.vic_done[symbolic]);
 
   // ---------------------------------------------------------------------------
   // Induction helpers
