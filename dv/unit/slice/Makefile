@@ -25,7 +25,7 @@ endif
 
 .PHONY: run test build clean
 
-run: test accel perf
+run: test accel perf perf_accel
 
 test: build
 	$(BUILD)/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_full.dat) | tee $(BUILD)/tb_slice.log
@@ -48,6 +48,16 @@ perf: $(BUILD)/perf/tb_slice
 $(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 	@mkdir -p $(BUILD)/perf
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/perf -DSLICE_PERF $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+
+# the same mix without ReqS, on the accelerator-only slice
+.PHONY: perf_accel
+perf_accel: $(BUILD)/perf_accel/tb_slice
+	$(BUILD)/perf_accel/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_perf_accel.dat) | tee $(BUILD)/perf_accel/tb_slice.log
+	grep -q "^PASS" $(BUILD)/perf_accel/tb_slice.log
+
+$(BUILD)/perf_accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
+	@mkdir -p $(BUILD)/perf_accel
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/perf_accel -DSLICE_PERF -DSLICE_ACCEL $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 
 # accelerator-only build, no sharer directory
 .PHONY: accel

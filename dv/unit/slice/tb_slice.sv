@@ -1778,12 +1778,19 @@ module tb_slice;
   // ---------------------------------------------------------------------------
   // Uniform hit mix throughput
   // ---------------------------------------------------------------------------
-  // Each client works on its own lines: LINES_PER words lines for writes and
+  // Each client works on its own lines: LINES_PER lines for writes and
   // ownership, and one line for ReqS that is never owned. No two outstanding
   // requests name the same word.
+  //
+  // The next type is the one furthest behind its share among those the client
+  // can issue now. Only ReqWB returns ownership, so an equal mix leaves one
+  // more owned word for every KINDS requests. LINES_PER is sized so the pool
+  // of unowned words outlasts the run.
 
-  localparam LINES_PER = 4;
+  localparam LINES_PER = 32;
   localparam MEASURE = 10000;
+  localparam KINDS = SHARERS ? 7 : 6;
+  localparam TRIES = 8;
 
   typedef struct {
     int client;
@@ -1792,9 +1799,16 @@ module tb_slice;
     int word;
   } pend_t;
 
+  typedef struct {
+    logic [LADDR_W-1:0] la;
+    int word;
+  } word_ref_t;
+
   pend_t pend[int];
   bit busy_word[logic [LADDR_W-1:0]][int];
   bit own_word[logic [LADDR_W-1:0]][int];
+  word_ref_t held[NUM_CLIENTS][$];
+  int issued_op[8];
   int accepted = 0;
   bit measuring = 1'b0;
 
@@ -1812,6 +1826,14 @@ module tb_slice;
 
   function automatic logic [LADDR_W-1:0] own_line(input int c, input int k);
     return LADDR_W'('h1000 + (c * (LINES_PER + 1) + k) * 7);
+  endfunction
+
+  function automatic bit word_busy(input logic [LADDR_W-1:0] la, input int w);
+    return busy_word.exists(la) && busy_word[la].exists(w);
+  endfunction
+
+  function automatic bit word_owned(input logic [LADDR_W-1:0] la, input int w);
+    return own_word.exists(la) && own_word[la].exists(w);
   endfunction
 
   task automatic retire();
@@ -1833,33 +1855,89 @@ module tb_slice;
     end
   endtask
 
-  task automatic issue_one();
-    int c = $urandom_range(NUM_CLIENTS - 1);
-    logic [2:0] op = 3'($urandom_range(6));
-    logic [LADDR_W-1:0] la;
-    int w;
+  task automatic send_one(input int c, input logic [2:0] op, input logic [LADDR_W-1:0] la, input int w);
     int txn;
     line_t d = '0;
+    issued_op[op]++;
+    if (op == REQ_S) begin
+      busy_word[la][-1] = 1'b1;
+      send_req(c, REQ_S, la, '1, '0, '0, 3'd0, 1'b0, txn);
+    end else begin
+      busy_word[la][w] = 1'b1;
+      d[w*32+:32] = $urandom;
+      send_req(c, op, la, wbit(w), d, word_bytes(wbit(w)), AMO_ADD, AMO_SIZE_32, txn);
+    end
+    pend[key(c, txn)] = '{client: c, op: op, la: la, word: w};
+  endtask
+
+  // returns 1 when a request of type op was sent for client c
+  task automatic try_op(input int c, input logic [2:0] op, output bit sent);
+    logic [LADDR_W-1:0] la;
+    int w;
+    sent = 1'b0;
+
+    // ReqS on the client's shared line, whole line idle
     if (op == REQ_S) begin
       la = own_line(c, LINES_PER);
       if (busy_word.exists(la) && busy_word[la].num() != 0) return;
-      busy_word[la][-1] = 1'b1;
-      send_req(c, REQ_S, la, '1, '0, '0, 3'd0, 1'b0, txn);
-      pend[key(c, txn)] = '{client: c, op: op, la: la, word: -1};
+      send_one(c, REQ_S, la, -1);
+      sent = 1'b1;
       return;
     end
-    la = own_line(c, $urandom_range(LINES_PER - 1));
-    w  = $urandom_range(WORDS - 1);
-    if (busy_word.exists(la) && busy_word[la].exists(w)) return;
+
+    // ReqWB on a word the client owns
     if (op == REQ_WB) begin
-      if (!(own_word.exists(la) && own_word[la].exists(w))) return;
-    end else if (own_word.exists(la) && own_word[la].exists(w)) begin
+      for (int t = 0; t < TRIES && held[c].size() > 0; t++) begin
+        automatic int i = $urandom_range(held[c].size() - 1);
+        automatic word_ref_t h = held[c][i];
+        if (word_owned(h.la, h.word) && !word_busy(h.la, h.word)) begin
+          held[c][i] = held[c][held[c].size()-1];
+          void'(held[c].pop_back());
+          send_one(c, REQ_WB, h.la, h.word);
+          sent = 1'b1;
+          return;
+        end
+      end
       return;
     end
-    busy_word[la][w] = 1'b1;
-    d[w*32+:32] = $urandom;
-    send_req(c, op, la, wbit(w), d, word_bytes(wbit(w)), AMO_ADD, AMO_SIZE_32, txn);
-    pend[key(c, txn)] = '{client: c, op: op, la: la, word: w};
+
+    // every other type on an unowned, idle word
+    for (int t = 0; t < TRIES; t++) begin
+      la = own_line(c, $urandom_range(LINES_PER - 1));
+      w  = $urandom_range(WORDS - 1);
+      if (word_busy(la, w) || word_owned(la, w)) continue;
+      if (op == REQ_O || op == REQ_ODATA) held[c].push_back('{la: la, word: w});
+      send_one(c, op, la, w);
+      sent = 1'b1;
+      return;
+    end
+  endtask
+
+  task automatic issue_one();
+    int c = $urandom_range(NUM_CLIENTS - 1);
+    logic [2:0] order[$];
+    bit sent;
+    for (int op = 0; op < 7; op++) if (SHARERS || op != REQ_S) order.push_back(3'(op));
+    order.shuffle();
+    order.sort(op) with (issued_op[op]);
+    foreach (order[i]) begin
+      try_op(c, order[i], sent);
+      if (sent) return;
+    end
+  endtask
+
+  task automatic check_mix();
+    string names[7] = '{"ReqV", "ReqS", "ReqWT", "ReqO", "ReqWT+data", "ReqO+data", "ReqWB"};
+    string line = "";
+    real share;
+    for (int op = 0; op < 7; op++) begin
+      if (!SHARERS && op == REQ_S) continue;
+      share = real'(accepted_op[op]) / real'(accepted);
+      line = {line, $sformatf(" %s %0d (%0.1f%%)", names[op], accepted_op[op], 100.0 * share)};
+      if (share < 0.9 / KINDS || share > 1.1 / KINDS)
+        fail($sformatf("%s share %0.3f is more than 10%% off 1/%0d", names[op], share, KINDS));
+    end
+    $display("[%0d] info mix:%s", cycle, line);
   endtask
 
   initial begin
@@ -1896,9 +1974,7 @@ module tb_slice;
     $display(
         "[%0d] info cycles without REQ: %0d queue empty, %0d no credit; %0d cycles with trackers full",
         cycle, stall_empty, stall_credit, full_trk);
-    $display("[%0d] info mix: ReqV %0d, ReqS %0d, ReqWT %0d, ReqO %0d, ReqWT+data %0d, ReqO+data %0d, ReqWB %0d",
-             cycle, accepted_op[REQ_V], accepted_op[REQ_S], accepted_op[REQ_WT], accepted_op[REQ_O],
-             accepted_op[REQ_WTDATA], accepted_op[REQ_ODATA], accepted_op[REQ_WB]);
+    check_mix();
     if (real'(accepted) / real'(cycle - start) < 0.85) fail("throughput below 0.85");
     repeat (2000) begin
       retire();
