@@ -74,6 +74,9 @@ module shn_tb_net #(
 
   // measurement
   longint unsigned req_to_slice [NUM_SLICES];
+  longint unsigned req_op_to_slice [NUM_SLICES][8];
+  longint unsigned req_crd_wait [NUM_SLICES][2];
+  longint unsigned req_none [NUM_SLICES];
 
   // ---------------------------------------------------------------------------
   // Test hooks
@@ -390,6 +393,8 @@ module shn_tb_net #(
         // send toward the slice, REQ general and writeback share one flit bus
         if (up) begin
           automatic int pick = -1;
+          for (int k = 0; k < 2; k++) if (sq[s][k].size() > 0 && s_tx_crd[s][k] == 0) req_crd_wait[s][k]++;
+          if (sq[s][0].size() == 0 && sq[s][1].size() == 0) req_none[s]++;
           if (sq[s][1].size() > 0 && s_tx_crd[s][1] > 0 && !hold_s[s][1] && sq[s][1][0].t <= longint'(cycle) && !stall(stall_pct))
             pick = 1;
           else if (sq[s][0].size() > 0 && s_tx_crd[s][0] > 0 && !hold_s[s][0] && sq[s][0][0].t <= longint'(cycle) && !stall(stall_pct))
@@ -400,6 +405,7 @@ module shn_tb_net #(
             v_req[s] = 1;
             s_req_flit[s*99 +: 99] <= it.f[98:0];
             req_to_slice[s]++;
+            req_op_to_slice[s][req_op(it.f)]++;
             if (observe) obs_req_accept(req_src(it.f), it.f);
           end
           if (sq[s][2].size() > 0 && s_tx_crd[s][2] > 0 && !hold_s[s][2] && sq[s][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin

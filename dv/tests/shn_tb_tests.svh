@@ -547,13 +547,32 @@
   // ---------------------------------------------------------------------------
   // Target: throughput under the uniform hit mix
   // ---------------------------------------------------------------------------
+  // Each client takes the type furthest behind its share among those it can
+  // issue now. Only ReqWB hands ownership back, so an equal mix leaves one
+  // more owned word for every round of types. The lines fill slice 0 up to 64
+  // per client and the window is kept at 10,000 cycles, so the unowned words
+  // last the whole run. The accelerator-only build ends with most of its words
+  // owned.
+  localparam int TPUT_KINDS = SHARERS_EN ? 7 : 6;
+  localparam int TPUT_TRIES = 32;
+  localparam string TPUT_NAMES [7] = '{"ReqV", "ReqS", "ReqWT", "ReqO", "ReqWT+data", "ReqO+data", "ReqWB"};
+
   bit [45:0] own_lines [NC][$];
   bit [45:0] shr_lines [NC][$];
+  longint    tput_held [NC][$];
+  int        tput_sent [8];
 
   task automatic test_target_throughput();
-    int lines_per = 24, sl_per = 6, n = 0;
+    int sl_per = SHARERS_EN ? 6 : 0;
+    int lines_per = NUM_SETS * NUM_WAYS / NUM_ACC - sl_per;
+    int n = 0;
     longint unsigned c0, r0, c1, r1;
+    longint unsigned op0 [8], wait0 [2], none0;
     real tput;
+    string mix = "", counts = "";
+    bit mix_off = 0;
+    int owned = 0;
+    if (lines_per > 64) lines_per = 64;
     u_net.stall_pct = 0;
     u_net.crd_pct = 0;
     u_net.max_lat = 0;
@@ -563,7 +582,7 @@
         own_lines[c].push_back(line_at(0, n % NUM_SETS, n / NUM_SETS));
         n++;
       end
-      if (SHARERS_EN) for (int i = 0; i < sl_per; i++) begin
+      for (int i = 0; i < sl_per; i++) begin
         shr_lines[c].push_back(line_at(0, n % NUM_SETS, n / NUM_SETS));
         n++;
       end
@@ -576,66 +595,115 @@
     wait_idle();
     for (int c = 0; c < NC; c++) g_cli_acc_knobs(c, 0, 20);
 
-    for (int cyc = 0; cyc < 12000; cyc++) begin
+    // warm up for 1,000 cycles, then count REQ flits into slice 0
+    for (int cyc = 0; cyc < 11000; cyc++) begin
       @(posedge clk);
       if (cyc == 1000) begin
         c0 = shn_tb_pkg::cycle;
         r0 = u_net.req_to_slice[0];
-      end
-      if (cyc == 11999) begin
-        c1 = shn_tb_pkg::cycle;
-        r1 = u_net.req_to_slice[0];
+        for (int t = 0; t < 8; t++) op0[t] = u_net.req_op_to_slice[0][t];
+        for (int k = 0; k < 2; k++) wait0[k] = u_net.req_crd_wait[0][k];
+        none0 = u_net.req_none[0];
       end
       for (int k = 0; k < NUM_ACC; k++) begin
         int c = acc_id(k);
         if (cmd_q[c].size() < 2) tput_cmd(c);
       end
     end
+    @(posedge clk);
+    c1 = shn_tb_pkg::cycle;
+    r1 = u_net.req_to_slice[0];
     tput = real'(r1 - r0) / real'(c1 - c0);
-    figure = $sformatf("%.3f requests/cycle (target 0.85)", tput);
+
+    // realized shares over the same window
+    for (int t = 0; t < 7; t++) begin
+      longint unsigned count = u_net.req_op_to_slice[0][t] - op0[t];
+      real part = real'(count) / real'(r1 - r0);
+      if (!SHARERS_EN && t == REQ_S) continue;
+      mix = {mix, $sformatf(", %s %0.1f%%", TPUT_NAMES[t], 100.0 * part)};
+      counts = {counts, $sformatf(" %s %0d", TPUT_NAMES[t], count)};
+      if (part < 0.9 / TPUT_KINDS || part > 1.1 / TPUT_KINDS) mix_off = 1;
+    end
+    foreach (tput_held[c]) owned += tput_held[c].size();
+    $display("throughput: %0d REQ in %0d cycles,%s", r1 - r0, c1 - c0, counts);
+    $display("throughput: cycles with no REQ queued %0d, general REQ waiting for credit %0d, ReqWB waiting for credit %0d",
+             u_net.req_none[0] - none0, u_net.req_crd_wait[0][0] - wait0[0], u_net.req_crd_wait[0][1] - wait0[1]);
+    $display("throughput: %0d of %0d words owned or being taken at the end", owned,
+             NUM_ACC * lines_per * WORDS);
+    figure = $sformatf("%.3f requests/cycle (target 0.85)%s", tput, mix);
     if (tput < 0.85) figure_fail = 1;
+    if (mix_off) fail($sformatf("a request type is more than 10%% off its share of 1/%0d", TPUT_KINDS));
     wait_idle();
   endtask
 
+  // no request out or queued on the word
   function automatic bit word_free(int c, bit [45:0] la, int w);
-    longint key = wkey(la, w);
-    if (out_words.exists(key)) return 0;
+    if (out_words.exists(wkey(la, w))) return 0;
+    foreach (cmd_q[c][i]) if (cmd_q[c][i].laddr == la && cmd_q[c][i].wmask[w]) return 0;
     return 1;
   endfunction
 
   function automatic void tput_cmd(int c);
     rand_stream rng = client_rng(c);
-    int kinds = SHARERS_EN ? 7 : 6;
-    int t = rng.range(kinds - 1);
+    int order [$];
+    int first = rng.range(6);
+    for (int i = 0; i < 7; i++) begin
+      int t = (first + i) % 7;
+      if (SHARERS_EN || t != REQ_S) order.push_back(t);
+    end
+    order.sort(t) with (tput_sent[t]);
+    foreach (order[i]) if (tput_try(c, rng, order[i])) return;
+  endfunction
+
+  // sends one request of type t for client c if it has a word for it
+  function automatic bit tput_try(int c, rand_stream rng, int t);
     bit [45:0] la;
     int w;
-    if (t == 6) begin
+
+    // ReqS on an idle shared line
+    if (t == REQ_S) begin
       la = shr_lines[c][rng.range(shr_lines[c].size() - 1)];
-      for (int i = 0; i < WORDS; i++) if (!word_free(c, la, i)) return;
+      for (int i = 0; i < WORDS; i++) if (!word_free(c, la, i)) return 0;
       share(c, la);
-      return;
+      tput_sent[t]++;
+      return 1;
     end
-    for (int tries = 0; tries < 8; tries++) begin
+
+    // ReqWB on an idle owned word
+    if (t == REQ_WB) begin
+      for (int tries = 0; tries < TPUT_TRIES && tput_held[c].size() > 0; tries++) begin
+        int i = rng.range(tput_held[c].size() - 1);
+        longint key = tput_held[c][i];
+        la = 46'(key >> 5);
+        w = int'(key & 31);
+        if (bel_own.exists(key) && bel_own[key] == c && word_free(c, la, w)) begin
+          tput_held[c][i] = tput_held[c][tput_held[c].size() - 1];
+          void'(tput_held[c].pop_back());
+          wb(c, la, wbit(w));
+          tput_sent[t]++;
+          return 1;
+        end
+      end
+      return 0;
+    end
+
+    // the rest on an idle unowned word
+    for (int tries = 0; tries < TPUT_TRIES; tries++) begin
       la = own_lines[c][rng.range(own_lines[c].size() - 1)];
       w = rng.range(WORDS - 1);
-      if (!word_free(c, la, w)) continue;
-      if (t == 5) begin
-        if (bel_own.exists(wkey(la, w)) && bel_own[wkey(la, w)] == c) begin
-          wb(c, la, wbit(w));
-          return;
-        end
-        continue;
-      end
-      if (bel_own.exists(wkey(la, w))) continue;
+      if (!word_free(c, la, w) || bel_own.exists(wkey(la, w))) continue;
       case (t)
-        0: rd(c, la, wbit(w));
-        1: wr(c, la, wbit(w));
-        2: own(c, la, wbit(w));
-        3: amo(c, la, w, AMO_ADD, 0, 1, 0);
-        default: ownd(c, la, wbit(w));
+        REQ_V:      rd(c, la, wbit(w));
+        REQ_WT:     wr(c, la, wbit(w));
+        REQ_O:      own(c, la, wbit(w));
+        REQ_WTDATA: amo(c, la, w, AMO_ADD, 0, 1, 0);
+        default:    ownd(c, la, wbit(w));
       endcase
-      return;
+      if (t == REQ_O || t == REQ_ODATA) tput_held[c].push_back(wkey(la, w));
+      tput_sent[t]++;
+      return 1;
     end
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
