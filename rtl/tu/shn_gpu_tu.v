@@ -88,7 +88,7 @@ module shn_gpu_tu #(
   output reg l1_rsp_valid;
   output reg [L1_ID_W-1:0] l1_rsp_id;
   output reg [GTU_OP_W-1:0] l1_rsp_op;
-  output reg [TU_LINE_W-1:0] l1_rsp_data;
+  output wire [TU_LINE_W-1:0] l1_rsp_data;
   output reg [TU_WORDS-1:0] l1_rsp_wmask;
   output reg l1_rsp_install;
   output reg l1_rsp_err;
@@ -215,7 +215,6 @@ module shn_gpu_tu #(
   reg [MISS_ENTRIES-1:0] ms_poison_q;
   reg [TU_LADDR_W-1:0] ms_laddr_q[0:MISS_ENTRIES-1];
   reg [TU_WORDS-1:0] ms_mask_q[0:MISS_ENTRIES-1];
-  reg [TU_LINE_W-1:0] ms_data_q[0:MISS_ENTRIES-1];
 
   reg [LOAD_ENTRIES-1:0] wt_valid_q;
   reg [MISS_W-1:0] wt_miss_q[0:LOAD_ENTRIES-1];
@@ -425,11 +424,27 @@ module shn_gpu_tu #(
   assign dati_pop = dat_go;
   assign rspi_pop = rsp_go;
 
+  // Load and fence data come from the miss line RAM, read in the cycle the
+  // response is formed. Atomic data is registered here.
+  wire ms_rd = drain_go || fn_rsp_go;
+  wire [MISS_W-1:0] ms_rd_idx = drain_go ? drain_miss : fn_miss_q;
+  wire [TU_LINE_W-1:0] ms_rd_line;
+  reg [MSG_CDATA_W-1:0] rsp_amo_data_q;
+  reg rsp_from_ms_q;
+
+  assign l1_rsp_data = rsp_from_ms_q ? ms_rd_line : {TU_CHUNKS{rsp_amo_data_q}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l1_rsp_valid <= 1'b0;
+      l1_rsp_valid  <= 1'b0;
+      rsp_from_ms_q <= 1'b0;
     end else begin
       l1_rsp_valid <= dat_amo_go || rsp_l1_go || drain_go || fn_rsp_go;
+      if (dat_amo_go) begin
+        rsp_from_ms_q <= 1'b0;
+      end else if (ms_rd) begin
+        rsp_from_ms_q <= 1'b1;
+      end
     end
   end
 
@@ -437,7 +452,7 @@ module shn_gpu_tu #(
     if (dat_amo_go) begin
       l1_rsp_id <= wr_id_q[dat_wr];
       l1_rsp_op <= GTU_OP_ATOMIC;
-      l1_rsp_data <= {TU_CHUNKS{dat_data}};
+      rsp_amo_data_q <= dat_data;
       l1_rsp_wmask <= wr_mask_q[dat_wr];
       l1_rsp_install <= 1'b0;
       l1_rsp_err <= 1'b0;
@@ -452,7 +467,6 @@ module shn_gpu_tu #(
     end else if (drain_go) begin
       l1_rsp_id <= wt_id_q[drain_idx];
       l1_rsp_op <= GTU_OP_LOAD;
-      l1_rsp_data <= ms_data_q[drain_miss];
       l1_rsp_wmask <= ms_mask_q[drain_miss];
       l1_rsp_install <= !ms_marked_now[drain_miss] && !ms_err_q[drain_miss] && !ms_poison_q[drain_miss];
       l1_rsp_err <= ms_err_q[drain_miss];
@@ -460,7 +474,6 @@ module shn_gpu_tu #(
     end else if (fn_rsp_go) begin
       l1_rsp_id <= fn_id_q;
       l1_rsp_op <= fn_acq_q ? GTU_OP_ACQUIRE : GTU_OP_RELEASE;
-      l1_rsp_data <= ms_data_q[fn_miss_q];
       l1_rsp_wmask <= fn_has_miss_q ? ms_mask_q[fn_miss_q] : {TU_WORDS{1'b0}};
       l1_rsp_install <= 1'b0;
       l1_rsp_err <= fn_has_miss_q && ms_err_q[fn_miss_q];
@@ -601,9 +614,6 @@ module shn_gpu_tu #(
         ms_laddr_q[u] <= l1_acc_laddr;
         ms_mask_q[u]  <= l1_acc_wmask;
       end
-      if (dat_go && dat_is_fill && (dat_miss == u[MISS_W-1:0])) begin
-        ms_data_q[u][dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] <= dat_data;
-      end
     end
     for (u = 0; u < LOAD_ENTRIES; u = u + 1) begin
       if (wt_alloc && (wt_free_idx == u[LOAD_W-1:0])) begin
@@ -622,6 +632,28 @@ module shn_gpu_tu #(
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Miss line RAM
+  // ---------------------------------------------------------------------------
+  // Fill chunks are written into the miss line one lane at a time.
+
+  wire [TU_CHUNKS-1:0] fill_lane = {{(TU_CHUNKS - 1) {1'b0}}, 1'b1} << dat_chunk;
+
+  shn_ram_1r1w #(
+      .DEPTH  (MISS_ENTRIES),
+      .WIDTH  (TU_LINE_W),
+      .WMASK_W(TU_CHUNKS)
+  ) u_ms_line (
+      .clk  (clk),
+      .re   (ms_rd),
+      .raddr(ms_rd_idx),
+      .rdata(ms_rd_line),
+      .we   (dat_go && dat_is_fill),
+      .waddr(dat_miss),
+      .wdata({TU_CHUNKS{dat_data}}),
+      .wmask(fill_lane)
+  );
 
   // ---------------------------------------------------------------------------
   // Payloads

@@ -10,6 +10,7 @@ SEEDS     ?= 1 2 3
 LINES     ?= 64 128
 
 RTL := $(ROOT)/rtl/common/shn_fifo.v \
+       $(ROOT)/rtl/common/shn_ram_1r1w.v \
        $(ROOT)/rtl/common/shn_link_credit.v \
        $(ROOT)/rtl/tu/shn_tu_link.v \
        $(ROOT)/rtl/tu/shn_tu_payload.v \
