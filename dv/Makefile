@@ -19,7 +19,7 @@ SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_l
             rtl/sva/shn_bind_link.sv rtl/sva/shn_llc_ingress_chk.sv \
             rtl/sva/shn_llc_regs_chk.sv rtl/sva/shn_llc_core_chk.sv rtl/sva/shn_llc_data_chk.sv \
             rtl/sva/shn_llc_miss_chk.sv rtl/sva/shn_llc_maint_chk.sv rtl/sva/shn_bind_core.sv \
-            rtl/sva/shn_bind_edge.sv rtl/sva/shn_bind_maint.sv
+            rtl/sva/shn_bind_edge.sv rtl/sva/shn_bind_maint.sv rtl/sva/shn_llc_resp_chk.sv
 # concurrent forms of the proved properties, with their binds
 SVA_CORE += rtl/sva/shn_fifo_formal_chk.sv rtl/sva/shn_rr_arb_formal_chk.sv \
             rtl/sva/shn_llc_netport_formal_chk.sv rtl/sva/shn_llc_link_rx_chk.sv \

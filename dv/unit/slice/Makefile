@@ -9,6 +9,7 @@ JOBS      ?= $(shell nproc)
 
 RTL_FILES := $(wildcard $(ROOT)/rtl/common/*.v) $(wildcard $(ROOT)/rtl/llc/*.v)
 SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv \
+             $(ROOT)/rtl/sva/shn_llc_resp_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_maint_chk.sv $(ROOT)/rtl/sva/shn_bind_maint.sv
 TB_FILES  := tb_slice.sv
 
