@@ -557,8 +557,11 @@ module shn_llc_shr_prop #(
       sym_state == TS_PARK || sym_state == TS_PIPE || sym_state == TS_COMMIT ||
       sym_state == TS_INSTALL);
 
+  // The victim hold outlives the victim wait until the miss completes.
   a_vic_flags :
-  assert property (@(posedge clk) !rst_n || (u_ent.hvic_q[symbolic] == u_ent.vact_q[symbolic] &&
+  assert property (@(posedge clk) !rst_n || ((!u_ent.vact_q[symbolic] || u_ent.hvic_q[symbolic]) &&
+      (!u_ent.hvic_q[symbolic] || sym_state == TS_WAIT || sym_state == TS_COMMIT ||
+       sym_state == TS_INSTALL || sym_state == TS_PIPE) &&
       (!(u_ent.w_vdp_q[symbolic] || u_ent.vb_valid_q[symbolic]) || u_ent.vact_q[symbolic])));
 
 endmodule

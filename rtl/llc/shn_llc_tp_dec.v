@@ -397,6 +397,10 @@ module shn_llc_tp_dec #(
         end
       end else if (dep_any || (t3_hit && (hit_state == LS_FILL))) begin
         do_park(1'b0, 1'b0, 1'b0);
+      end else if (t3_wpt) begin
+        // A line whose write still waits for its B parks, present or not,
+        // so memory holds the line when the command is done.
+        do_park(1'b1, 1'b0, 1'b0);
       end else if (!t3_hit) begin
         tp_up_next = NX_RSP;
       end else if (!t3_minv && mnt_need_own) begin
@@ -407,8 +411,6 @@ module shn_llc_tp_dec #(
         end
       end else if (!t3_minv && !hit_dirty) begin
         tp_up_next = NX_RSP;
-      end else if (mnt_need_read && t3_wpt) begin
-        do_park(1'b1, 1'b0, 1'b0);
       end else if (mnt_need_read && !ms_vb_free) begin
         do_park(1'b0, 1'b1, 1'b0);
       end else if ((mnt_need_inv && t3_minv && !sd_room) || (mnt_need_own && !oe_room)) begin

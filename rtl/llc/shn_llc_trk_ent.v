@@ -620,9 +620,11 @@ module shn_llc_trk_ent #(
         end
 
         // victim done
+        // The victim hold is kept until the miss completes, because the
+        // victim write can still wait for AXI and a line operation on the
+        // victim must not be done before it.
         if (vic_done[i] && (!vb_valid_q[i] || vdone_gnt[i])) begin
           vact_q[i]     <= 1'b0;
-          hvic_q[i]     <= 1'b0;
           vb_valid_q[i] <= 1'b0;
         end
 
@@ -638,12 +640,14 @@ module shn_llc_trk_ent #(
             rsp_op_q[i]    <= RSP_ERR;
             rsp_err_q[i]   <= ERR_OWNED;
             hold_q[i]      <= {WORDS{1'b0}};
+            hvic_q[i]      <= 1'b0;
             way_valid_q[i] <= 1'b0;
           end else begin
             case (after_q[i])
               AF_RSP: begin
                 st_q[i]        <= TS_RSP;
                 hold_q[i]      <= {WORDS{1'b0}};
+                hvic_q[i]      <= 1'b0;
                 way_valid_q[i] <= 1'b0;
               end
               AF_DRSP: begin
@@ -652,6 +656,7 @@ module shn_llc_trk_ent #(
                 end else begin
                   st_q[i]        <= TS_DRSP;
                   hold_q[i]      <= {WORDS{1'b0}};
+                  hvic_q[i]      <= 1'b0;
                   way_valid_q[i] <= 1'b0;
                 end
               end
@@ -677,6 +682,7 @@ module shn_llc_trk_ent #(
           if (inst_now[i] && (op_q[i] == REQ_V)) begin
             st_q[i]        <= TS_FREE;
             hold_q[i]      <= {WORDS{1'b0}};
+            hvic_q[i]      <= 1'b0;
             way_valid_q[i] <= 1'b0;
           end else begin
             st_q[i] <= TS_PIPE;
@@ -687,6 +693,7 @@ module shn_llc_trk_ent #(
         if (tp_up_valid && (tp_up_trk == i[TRK_W-1:0])) begin
           rsp_op_q[i]  <= tp_up_rsp_op;
           rsp_err_q[i] <= tp_up_rsp_err;
+          hvic_q[i]    <= (tp_up_next == NX_WAIT) && tp_up_vic_act;
           if (tp_up_report) begin
             reported_q[i] <= 1'b1;
           end
@@ -731,7 +738,6 @@ module shn_llc_trk_ent #(
               rx_q[i]        <= {WORDS{1'b0}};
               if (tp_up_vic_act) begin
                 vact_q[i]     <= 1'b1;
-                hvic_q[i]     <= 1'b1;
                 vladdr_q[i]   <= tp_up_vic_laddr;
                 vowned_q[i]   <= tp_up_vic_owned;
                 vb_valid_q[i] <= tp_up_vb_valid;
