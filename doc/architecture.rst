@@ -281,9 +281,11 @@ the victim's state alone, so the sharer row only supplies the Inv targets.
 
 A tracker holds the words it acts on from its T3 pass until it completes, and
 the whole line when it acts on the line (fill, eviction, Inv fan-out, ReqS to
-an O line). A miss holds both its line and the victim line. A request that
-completes inside the pipeline takes no hold, because the in-order pipeline
-orders it.
+an O line). A miss holds both its line and the victim line until its install
+pass. The victim hold outlives the victim's move to the victim buffer, so a
+line operation on the victim parks until the miss completes and then finds
+the write in the write-pending table. A request that completes inside the
+pipeline takes no hold, because the in-order pipeline orders it.
 
 The hold lookup runs in T2 against every tracker (a CAM on line address with a
 word mask per entry). A request whose words meet an older hold parks at T3
@@ -482,6 +484,8 @@ decision at T3 for an address operation is listed below.
      - Action at T3
    * - Held, or fill pending
      - Park, as any request
+   * - Present or absent, with a write-pending entry
+     - Park on the write-pending table, as a miss does
    * - Absent, or clean and unowned for a clean
      - Complete
    * - Owned, for a clean

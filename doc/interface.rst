@@ -1712,7 +1712,10 @@ that finds every way held parks until a hold in the set is released. A miss
 whose victim is valid also needs a free victim buffer, and parks until one is
 free. In its pass the miss writes the new tag in the fill-pending state into
 the victim way, so the next miss to the set never picks the same way, and it
-holds both the missing line and the victim line.
+holds both the missing line and the victim line. Both holds last until the
+miss completes, also after the victim data has moved to the victim buffer. A
+victim write that still has no B response after that is found through the
+write-pending table (section 6.5).
 
 The victim is handled as listed below. Its data goes to a victim buffer and
 never to the tracker's line buffer, which receives only the fill.
@@ -1890,6 +1893,10 @@ is listed below.
        line until its write has had its B response (section 10.5.3).
    * - Maintenance operation and a fill of its line
      - The operation parks and acts after the install pass
+   * - Maintenance operation and an eviction of its line
+     - The operation parks on the victim hold until the evicting miss
+       completes, then waits for the write-pending table until the victim
+       write has had its B response, and then finds the line absent
    * - Maintenance operation and victim choice
      - The way of a line operation is held and is not chosen as a victim
        until the operation completes
@@ -2812,7 +2819,9 @@ command has had its B response.
 A command acts on each selected line in the state it finds at the line's own
 tag-pipeline pass. The actions are listed below. A line that is fill pending
 is handled after its install pass, in the state the install leaves. A way that
-is invalid, and an address that is not present, need nothing.
+is invalid needs nothing. An address that is not present needs no action, but
+the operation is done only after any write of the line that has not had its B
+response (section 10.5.3).
 
 .. list-table::
    :header-rows: 1
@@ -2904,25 +2913,30 @@ memory.
 10.5.3 Ordering
 ~~~~~~~~~~~~~~~
 
-Within a slice each line operation is a tracker request whose footprint is
-the whole line. It parks behind any hold on the line like any request, holds
-the whole line from its acting pass until every Inv ack and revocation answer
-it waits for has arrived and its AXI write, if any, has had its B response. The
-hold stays in force while the operation waits for a victim buffer, a
-write-pending entry or forwarding room after its acting pass. The replay of a
-clean after its revocation commit does not wait for the requests parked on the
-line (section 6.5). Its way is never chosen as a victim while it holds.
-Requests that meet its hold park. The order between a line operation and a
-request to the line is their T3 order and is free. A request that passes
+Within a slice each line operation is a tracker request whose footprint is the
+whole line. It parks behind any hold on the line like any request, the victim
+hold of a miss that evicts the line included. It also parks while the
+write-pending table has an entry for the line, whether the line is present or
+not, and passes again after that write's B response. An address that is not
+present is therefore done only when its eviction write is in memory. The
+operation holds the whole line from its acting pass until every Inv ack and
+revocation answer it waits for has arrived and its AXI write, if any, has had
+its B response. The hold stays in force while the operation waits for a victim
+buffer, a write-pending entry or forwarding room after its acting pass. The
+replay of a clean after its revocation commit does not wait for the requests
+parked on the line (section 6.5). Its way is never chosen as a victim while it
+holds. Requests that meet its hold park. The order between a line operation
+and a request to the line is their T3 order and is free. A request that passes
 after an invalidate finds the line I and misses, and its fill waits for the
-write-pending table, so it reads the written data. A write that passes after
-a clean can make the line dirty again.
+write-pending table, so it reads the written data. A write that passes after a
+clean can make the line dirty again.
 
 A write acknowledged before the go write is therefore in memory when done is
-set, for every line that the command covers. An all command covers every line
-present when the go write completes, except a line evicted before the walk
-reaches its way, which its eviction has written back. A line installed while
-the walk runs may or may not be covered.
+set, for every line that the command covers, a line evicted before the
+operation's pass included. An all command covers every line present when the
+go write completes, except a line evicted before the walk reaches its way,
+which its eviction has written back. A line installed while the walk runs may
+or may not be covered.
 
 10.5.4 Bounds
 ~~~~~~~~~~~~~
