@@ -137,7 +137,7 @@ pnr: snapshot
 # top-level netlist is simulated with it from unknown state: a reset check
 # followed by an exchange between an accelerator, a MESI L1 and a GPU L1.
 TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1 16:320:1:1 \
-               8:558:1:1 8:1094:1:1 8:1024:4:1
+               8:558:1:1 8:1094:1:1 8:1024:4:1 8:576:1:1 8:1152:1:1
 
 tilers: snapshot
 	mkdir -p $(BUILD)/tilers

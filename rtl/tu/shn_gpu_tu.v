@@ -224,8 +224,6 @@ module shn_gpu_tu #(
   reg [WRITE_ENTRIES-1:0] wr_atomic_q;
   reg [TU_LADDR_W-1:0] wr_laddr_q[0:WRITE_ENTRIES-1];
   reg [TU_WORDS-1:0] wr_mask_q[0:WRITE_ENTRIES-1];
-  reg [LINE_BYTES-1:0] wr_be_q[0:WRITE_ENTRIES-1];
-  reg [TU_LINE_W-1:0] wr_data_q[0:WRITE_ENTRIES-1];
   reg [MSG_AMO_OP_W-1:0] wr_amo_op_q[0:WRITE_ENTRIES-1];
   reg [WRITE_ENTRIES-1:0] wr_amo_size_q;
   reg [L1_ID_W-1:0] wr_id_q[0:WRITE_ENTRIES-1];
@@ -625,8 +623,6 @@ module shn_gpu_tu #(
       if (wr_alloc && (wr_free_idx == u[WR_W-1:0])) begin
         wr_laddr_q[u]  <= l1_acc_laddr;
         wr_mask_q[u]   <= l1_acc_wmask;
-        wr_be_q[u]     <= l1_acc_be;
-        wr_data_q[u]   <= l1_acc_data;
         wr_amo_op_q[u] <= l1_acc_amo_op;
         wr_id_q[u]     <= l1_acc_id;
       end
@@ -656,14 +652,52 @@ module shn_gpu_tu #(
   );
 
   // ---------------------------------------------------------------------------
-  // Payloads
+  // Write line RAM
   // ---------------------------------------------------------------------------
-  // The home ignores byte enables of an atomic, so they are sent whole.
+  // The line of the pull queue's head is read every cycle, and a payload
+  // leaves only after that read has returned. This costs one cycle for each
+  // new head, and another after a write of the entry in its read cycle.
 
   wire pullq_full;
   wire [WR_W-1:0] pl_wr;
   wire pl_valid;
   wire [DAT_W-1:0] pl_flit;
+  wire [TU_LINE_W-1:0] pl_line;
+  wire [LINE_BYTES-1:0] pl_line_be;
+  reg [WR_W-1:0] pl_rd_idx_q;
+  reg pl_rd_ok_q;
+
+  shn_ram_1r1w #(
+      .DEPTH  (WRITE_ENTRIES),
+      .WIDTH  (LINE_BYTES + TU_LINE_W),
+      .WMASK_W(1)
+  ) u_wr_line (
+      .clk  (clk),
+      .re   (pl_valid),
+      .raddr(pl_wr),
+      .rdata({pl_line_be, pl_line}),
+      .we   (wr_alloc),
+      .waddr(wr_free_idx),
+      .wdata({l1_acc_be, l1_acc_data}),
+      .wmask(1'b1)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_rd_idx_q <= {WR_W{1'b0}};
+      pl_rd_ok_q  <= 1'b0;
+    end else begin
+      pl_rd_idx_q <= pl_wr;
+      pl_rd_ok_q  <= pl_valid && !(wr_alloc && (wr_free_idx == pl_wr));
+    end
+  end
+
+  wire pl_line_ok = pl_rd_ok_q && (pl_rd_idx_q == pl_wr);
+
+  // ---------------------------------------------------------------------------
+  // Payloads
+  // ---------------------------------------------------------------------------
+  // The home ignores byte enables of an atomic, so they are sent whole.
 
   shn_tu_payload #(
       .CLIENT_ID  (CLIENT_ID),
@@ -680,15 +714,15 @@ module shn_gpu_tu #(
       .pull_full (pullq_full),
       .pl_idx    (pl_wr),
       .pl_mask   (wr_mask_q[pl_wr]),
-      .pl_line   (wr_data_q[pl_wr]),
-      .pl_line_be(wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : wr_be_q[pl_wr]),
+      .pl_line   (pl_line),
+      .pl_line_be(wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : pl_line_be),
       .pl_poison ({TU_GRANULES{1'b0}}),
       .pl_valid  (pl_valid),
       .pl_send   (send_dat),
       .pl_flit   (pl_flit)
   );
 
-  assign send_dat = gtu_up && pl_valid && tx_nonzero[2];
+  assign send_dat = gtu_up && pl_valid && pl_line_ok && tx_nonzero[2];
 
   // ---------------------------------------------------------------------------
   // Forwards

@@ -185,20 +185,35 @@ module tb_gpu_tu #(
   // ---------------------------------------------------------------------------
   // Home memory and value history
   // ---------------------------------------------------------------------------
-  // Every value a word has held is kept with the time it was written, so a
-  // load result can be checked against the oldest time it may come from.
+  // Every value a word has held is kept with the point at which it was
+  // written, so a load result can be checked against the oldest point it may
+  // come from. A point is the cycle with the order of the write inside it,
+  // because writes of different clients in one cycle are still serialized.
+
+  localparam ORDER_W = 16;
 
   logic [31:0] mem[NL][W];
+  longint writes_this_cycle = 0;
   logic [31:0] hist_val[NL][W][$];
   longint hist_t[NL][W][$];
+
+  function automatic longint write_point();
+    return (now <<< ORDER_W) + writes_this_cycle;
+  endfunction
+
+  // an acquire bounds loads by the end of its cycle
+  function automatic longint cycle_end();
+    return ((now + 1) <<< ORDER_W) - 1;
+  endfunction
 
   task automatic mem_write(input int i, input int k, input logic [31:0] v);
     mem[i][k] = v;
     hist_val[i][k].push_back(v);
-    hist_t[i][k].push_back(now);
+    writes_this_cycle++;
+    hist_t[i][k].push_back(write_point());
   endtask
 
-  // the value was current at some time at or after lb
+  // the value was current at some point at or after lb
   function automatic bit fresh(input int i, input int k, input logic [31:0] v, input longint lb);
     for (int n = hist_val[i][k].size() - 1; n >= 0; n--) begin
       if (n < hist_val[i][k].size() - 1 && hist_t[i][k][n+1] <= lb) return 0;
@@ -422,7 +437,7 @@ module tb_gpu_tu #(
         for (int b = 0; b < 4; b++) if (pay_be[i][4*k+b]) v[8*b+:8] = pay_data[i][32*k+8*b+:8];
         mem_write(i, k, v);
       end
-      applied_t[h.seq] = now;
+      applied_t[h.seq] = write_point();
       if (delay_wt > 0) begin
         held_t x;
         x.release_at = now + delay_wt;
@@ -446,7 +461,7 @@ module tb_gpu_tu #(
       if (h.amo_size) events[EV_ATOMIC64]++;
       mem_write(i, k, nw[31:0]);
       if (h.amo_size) mem_write(i, k + 1, nw[63:32]);
-      applied_t[h.seq] = now;
+      applied_t[h.seq] = write_point();
       amo_old[h.seq] = old;
       line[32*k+:32] = old[31:0];
       if (h.amo_size) line[32*(k+1)+:32] = old[63:32];
@@ -646,8 +661,8 @@ module tb_gpu_tu #(
       GTU_OP_ACQUIRE: begin
         acq_pending = 1;
         acq_inv_seen = 0;
-        last_acq_t = now;
-        acc[id].lb_acq = now;
+        last_acq_t = cycle_end();
+        acc[id].lb_acq = cycle_end();
       end
       default: ;
     endcase
@@ -759,6 +774,7 @@ module tb_gpu_tu #(
 
   always @(posedge clk) begin
     now++;
+    writes_this_cycle = 0;
     if (!rst_n) begin
       reset_models();
       l1_acc_valid <= 1'b0;
