@@ -54,7 +54,8 @@ snapshot:
 	rm -rf $(SRC)
 	mkdir -p $(SRC)/syn
 	cp -r $(ROOT)/rtl $(SRC)/
-	cp $(CURDIR)/config.mk $(CURDIR)/constraints.sdc $(CURDIR)/pnr_check.tcl $(SRC)/syn/
+	cp $(CURDIR)/config.mk $(CURDIR)/constraints.sdc $(CURDIR)/pnr_check.tcl \
+	  $(CURDIR)/input_reference.tcl $(SRC)/syn/
 
 # ----------------------------------------------------------------------------
 # make synth

@@ -23,6 +23,12 @@ export VERILOG_FILES        = $(addprefix $(SHN_SRC)/, \
 export VERILOG_INCLUDE_DIRS = $(SHN_SRC)/rtl/include
 export VERILOG_DEFINES      = -D SHN_ASAP7
 export SDC_FILE             = $(SHN_SYN)/constraints.sdc
+export SHN_SDC_FILE         = $(SDC_FILE)
+
+# The input delays are moved to the latest clock sink before the timing
+# repair of clock tree synthesis and of global routing.
+export PRE_CTS_TCL          = $(SHN_SYN)/input_reference.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SHN_SYN)/input_reference.tcl
 
 # One slice of 64 KiB. The other values are those of the full build. A
 # unit too large to route in one run has its own reduced set below, and the

@@ -15,21 +15,20 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 # ----------------------------------------------------------------------------
 # The link, AXI and APB peers are assumed to register at their boundary, so
 # each side gets a fifth of the period.
-set input_delay_max    500
-set input_delay_min    30
-set output_delay_max   500
-set output_delay_min   50
+set input_delay_max       500
+set clock_to_output_min   30
+set clock_skew_budget     50
+set output_delay_max      500
+set output_delay_min      50
 
+# Input delays are counted from one clock sink of the unit, not from the ideal
+# edge, because in the slice every unit input is launched by a flop on the
+# same tree. Every sink of the slice must arrive within clock_skew_budget of
+# every other, so the launch lies within that budget of any sink and both
+# delays are widened by it. input_reference.tcl moves the reference to the
+# latest sink once the tree is built.
 set data_inputs  [delete_from_list [all_inputs] [get_ports $clock_port]]
-
-# In the slice every unit input is launched by a register on the same clock
-# tree, and several reach macro write pins (50 ps hold) through a mux only.
-# Input delays are therefore counted from the clock arrival at one of the
-# unit's own clock sinks, not from the ideal edge, and the minimum is the
-# fast-corner clock-to-output of the smallest flop (34 ps), rounded down.
-# Counted from the ideal edge, every such pin would fail hold by the whole
-# insertion delay, which no launch in the slice can produce.
-set clock_sinks {}
+set clock_sinks  {}
 foreach pin [all_registers -clock_pins] {
   lappend clock_sinks [list [get_full_name $pin] $pin]
 }
@@ -39,7 +38,9 @@ if {[llength $clock_sinks] > 0} {
   set reference_option [list -reference_pin $reference_pin]
 }
 
-set_input_delay  -max $input_delay_max  -clock core_clock {*}$reference_option $data_inputs
-set_input_delay  -min $input_delay_min  -clock core_clock {*}$reference_option $data_inputs
+set_input_delay  -max [expr {$input_delay_max + $clock_skew_budget}] -clock core_clock \
+  {*}$reference_option $data_inputs
+set_input_delay  -min [expr {$clock_to_output_min - $clock_skew_budget}] -clock core_clock \
+  {*}$reference_option $data_inputs
 set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
 set_output_delay -min $output_delay_min -clock core_clock [all_outputs]

@@ -11,6 +11,26 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set fh [open $::env(REPORTS_DIR)/signoff.txt w]
 
 # ----------------------------------------------------------------------------
+# Clock sinks and input reference
+# ----------------------------------------------------------------------------
+# The input delays hold only while the unit's own sinks stay within the skew
+# budget at both corners, so the spread is reported for report.py to compare.
+source [file join [file dirname [info script]] input_reference.tcl]
+set reference [shn_reference_inputs]
+puts $fh "clock_skew_budget [shn_sdc_value clock_skew_budget]"
+puts $fh "input_reference $reference"
+puts $fh "input_delay_min [expr {[shn_sdc_value clock_to_output_min] - [shn_sdc_value clock_skew_budget]}]"
+puts $fh "input_delay_max [expr {[shn_sdc_value input_delay_max] + [shn_sdc_value clock_skew_budget]}]"
+foreach corner $::env(CORNERS) {
+  lassign [shn_clock_arrivals $corner] early early_pin late late_pin
+  puts $fh "clock_early_$corner $early"
+  puts $fh "clock_early_pin_$corner $early_pin"
+  puts $fh "clock_late_$corner $late"
+  puts $fh "clock_late_pin_$corner $late_pin"
+  puts $fh "clock_spread_$corner [format %.1f [expr {$late - $early}]]"
+}
+
+# ----------------------------------------------------------------------------
 # Slack per corner
 # ----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {

@@ -202,16 +202,21 @@ def shorten(value):
 
 def pnr_report(build, tops):
     keys = ["std_cells", "macros", "unrouted_nets", "drc_violations",
-            "setup_ws_WC", "hold_ws_WC", "setup_ws_BC", "hold_ws_BC"]
-    print(f"{'module':<20}" + "".join(f"{key:>15}" for key in keys) + f"{'result':>8}")
+            "setup_ws_WC", "hold_ws_WC", "setup_ws_BC", "hold_ws_BC",
+            "clock_spread_WC", "clock_spread_BC"]
+    print(f"{'module':<20}" + "".join(f"{key:>16}" for key in keys) + f"{'result':>8}")
     failed = False
     for top in tops:
         values = read_keys(build / top / "reports" / "asap7" / top / "base" / "signoff.txt")
+        budget = float(values.get("clock_skew_budget", "-1"))
+        spreads = [float(values.get(f"clock_spread_{corner}", "inf")) for corner in ("WC", "BC")]
         passed = bool(values) and values.get("unrouted_nets") == "0" \
             and values.get("drc_violations") == "0" \
-            and all(float(values.get(key, "-1")) >= 0 for key in keys[4:])
+            and all(float(values.get(key, "-1")) >= 0 for key in keys[4:8]) \
+            and "input_reference" in values \
+            and budget >= 0 and all(spread <= budget for spread in spreads)
         failed |= not passed
-        print(f"{top:<20}" + "".join(f"{shorten(values.get(key, 'n/a')):>15}" for key in keys)
+        print(f"{top:<20}" + "".join(f"{shorten(values.get(key, 'n/a')):>16}" for key in keys)
               + f"{'pass' if passed else 'FAIL':>8}")
     return 1 if failed else 0
 
