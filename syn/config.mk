@@ -82,7 +82,14 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION     ?= 40
+# The owner engine has 12,406 ports, which need a die of about 300 um a side
+# at two tracks apart on one layer per edge. Its pins go on two layers per
+# edge and its die is sized for them rather than for its cells.
+CORE_UTILIZATION_shn_llc_owner = 8
+
+export CORE_UTILIZATION     ?= $(or $(CORE_UTILIZATION_$(PNR_TOP)),40)
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
 export CORE_ASPECT_RATIO    = 1
 export PLACE_DENSITY        ?= 0.60
 export MACRO_PLACE_HALO     = 2 2
