@@ -23,6 +23,12 @@ export VERILOG_FILES        = $(addprefix $(SHN_SRC)/, \
 export VERILOG_INCLUDE_DIRS = $(SHN_SRC)/rtl/include
 export VERILOG_DEFINES      = -D SHN_ASAP7
 export SDC_FILE             = $(SHN_SYN)/constraints.sdc
+export SHN_SDC_FILE         = $(SDC_FILE)
+
+# The input delays are moved to the latest clock sink before the timing
+# repair of clock tree synthesis and of global routing.
+export PRE_CTS_TCL          = $(SHN_SYN)/input_reference.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SHN_SYN)/input_reference.tcl
 
 # One slice of 64 KiB. The other values are those of the full build. A
 # unit too large to route in one run has its own reduced set below, and the
@@ -76,7 +82,14 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION     ?= 40
+# The owner engine has 12,406 ports, which need a die of about 300 um a side
+# at two tracks apart on one layer per edge. Its pins go on two layers per
+# edge and its die is sized for them rather than for its cells.
+CORE_UTILIZATION_shn_llc_owner = 8
+
+export CORE_UTILIZATION     ?= $(or $(CORE_UTILIZATION_$(PNR_TOP)),40)
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
 export CORE_ASPECT_RATIO    = 1
 export PLACE_DENSITY        ?= 0.60
 export MACRO_PLACE_HALO     = 2 2
