@@ -19,13 +19,12 @@ found the cases S1 to S5.
 
 Each finding below gives the failing case, its severity, the fix and the test
 or run that covers it, with its result on the RTL of this revision. Every
-named top-level test is a line of dv/tests/tests.list and was run on the main
-build, one list line at a time as make -C dv run TEST=<name> runs it, with
-every list line of that test on that build. The unit testbenches were run
-with make -C dv/unit/<unit> run and the models with make model and
-make -C model variants. The figures of make synth are from its last run,
-which was not repeated for this table. The lines of the same tests on the
-other builds were not run for it either.
+named top-level test is a line of dv/tests/tests.list. The test results are
+those of make test COVER=1 in the CI run of this revision, which runs every
+list line on every build and every unit testbench. The models were run with
+make model and make -C model variants on an earlier revision, and were not
+repeated for the later rows. The figures of make synth and make pnr are those
+of syn/README.rst section 4.
 
 2 First review
 ==============
@@ -137,7 +136,7 @@ The findings of the first review are listed below.
      - critical
      - A victim buffer frees on its last W beat, and a write-pending table
        serves the miss-waits-for-writeback check.
-     - test_r11_dirty_victim_bandwidth, passes with 14.29 victim bytes per
+     - test_r11_dirty_victim_bandwidth, passes with 14.18 victim bytes per
        cycle
    * - R12
      - A miss holds its tracker for the memory latency plus about 15 cycles
@@ -165,7 +164,7 @@ The findings of the first review are listed below.
      - A same-client request waits only for the older one's issue, so one
        atomic per word can complete every 2 cycles. The bound for a MESI
        client that re-reads the word in S between atomics is stated.
-     - test_r14_hot_atomic_one_client, passes with 3.74 cycles per atomic
+     - test_r14_hot_atomic_one_client, passes with 3.86 cycles per atomic
 
 Two minor findings were also taken into the plan. The line buffer is banked by
 chunk, so an install moves a whole line in one cycle and an AXI beat and a DAT
@@ -438,3 +437,71 @@ in which they were fixed.
      - The owner engine logs NotOwner to a forward or RvkO and dropped
        flits only.
      - test_notowner_log (main and acc), passes
+   * - C14
+     - An invalidate by set and way that rewrites a way failing tag parity
+       drops its owned words and dirty data without an RvkO, because the
+       line address is lost. Nothing records which words were owned or by
+       whom, and a MESI L1 given its line back in M after a refused PutM
+       still believes it owns them.
+     - major
+     - The rewriting pass reads the way from the data array first and
+       logs slice, set, way, owned mask, owner vector and dirty bit
+       (LOST_INFO, LOST_WORDS, LOST_OWNERS, LOST_CNT, IRQ_OWN_LOST). A later
+       ReqWB of those words by a named owner writes nothing and is logged in
+       PROTO_INFO (section 8.7 of the specification).
+     - test_lost_owner_setway (main and acc), register and slice testbench
+       cases, pass
+   * - C15
+     - A ReqWB that finds its line absent is reported on the commit report
+       but counted in neither CNT_HIT nor CNT_MISS, so the two no longer add
+       up to the reports.
+     - minor
+     - It counts as a miss.
+     - Slice testbench case of the lost-ownership log, passes
+   * - C16
+     - The throughput testbenches gave ReqWB about twice the share of every
+       other type, so the figure was not measured with the mix of section 13
+       of the specification.
+     - major
+     - Each client issues the type furthest behind its share among those it
+       can issue, and the run fails when a share is more than 10% off.
+     - test_target_throughput (main and acc) and the slice perf runs with
+       and without sharers, pass at 1.000 requests per cycle
+   * - C17
+     - At 128-byte lines the response builder's DAT queue (8,752 bits) and
+       the GPU unit's miss lines (8,192 bits) are flop stores above the
+       4,096-bit limit.
+     - major
+     - Both are held in shn_ram_1r1w. A push into an empty DAT queue goes to
+       a head register, so the RAM read adds no cycle.
+     - shn_llc_resp_chk in every top-level test, the GPU unit testbench,
+       make -C syn tilers, the store list of syn/stores.sh, pass
+   * - C18
+     - The input delays of a laid-out unit were counted from its first clock
+       sink by name, which makes the hold check optimistic when that sink
+       arrives late.
+     - major
+     - Every sink of the slice is held to a 50 ps skew budget, the delays
+       are widened by it and counted from the latest sink, and pnr_check.tcl
+       fails a unit whose own spread exceeds the budget.
+     - make pnr (syn/README.rst section 4.2)
+   * - C19
+     - Unit inputs of the sharer directory, the line buffer and the tag
+       pipeline reached RAM macro pins through logic only, so the unit
+       layouts met hold problems that no slice has.
+     - major
+     - Each unit registers its RAM inputs, and a read in the cycle a write
+       lands takes the written value from a bypass.
+     - Shadow-array checkers of the three units in every top-level test,
+       the line buffer testbench, make pnr of shn_llc_shr and shn_llc_lbuf
+   * - C20
+     - A clean or invalidate by address of a line that a miss is evicting is
+       done before the miss completes, even before the victim write leaves
+       the slice, because the miss released its victim hold once the victim
+       data reached the victim buffer, and an absent line was completed
+       without a look at the write-pending table.
+     - critical
+     - The victim hold lasts until the miss completes, and a line operation
+       parks on a write-pending entry of its line whether the line is
+       present or not.
+     - test_maint_wp_park (main and acc), passes

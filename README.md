@@ -61,6 +61,12 @@ SystemVerilog under Verilator.
 - Maintenance commands (clean and invalidate, by address, by set and way, and
   all) run in each slice as low-priority tracker requests that reuse the
   eviction path, with busy, done, error and refused status and an interrupt.
+  A line operation by address is done only once the line's latest data is in
+  memory, also when a miss is evicting the line at the time.
+- A set/way invalidate that rewrites a way failing tag parity first reads the
+  way's owner IDs and logs the set, way, owned words, former owners and dirty
+  bit, with an interrupt. A later writeback of those words by a former owner
+  is answered, not written, and logged as a protocol error.
 - APB4 register block with configuration, event counters, first-error capture
   and an interrupt. C header in `sw/shn_llc_regs.h`.
 - Two shipped builds from one RTL: the full heterogeneous home
@@ -112,10 +118,10 @@ for the bandwidth figure.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
-| Accepted requests per cycle per slice, uniform random hit mix | >= 0.85 | 0.995 (top level), 0.991 (slice testbench) | `make test` (test_target_throughput, and the perf run of `dv/unit/slice`) |
+| Accepted requests per cycle per slice, uniform random hit mix, the seven request types in equal shares | >= 0.85 | 1.000 on main and acc (top level) and in the slice testbench with and without sharers; every type within 0.1% of its share (1/7, or 1/6 without ReqS in the accelerator-only build) | `make test` (test_target_throughput on main and acc, and the perf and perf_accel runs of `dv/unit/slice`) |
 | Read hit to an unowned word, acceptance to first data flit, unloaded | <= 16 cycles | 12 cycles | `make test` (test_target_latency) |
 | Revocations for disjoint-word ReqO by two accelerators | 0 | 0 | `make test` (test_target_norvk) |
-| Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.74 cycles (one GPU unit) | `make test` (test_target_amo) |
+| Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.86 cycles (one GPU unit) | `make test` (test_target_amo) |
 | Fill bandwidth at 120-cycle latency, 47 misses in flight | >= 23.5 bytes/cycle | 23.59 bytes/cycle | `make test` (test_target_membw) |
 
 Other results:
@@ -125,18 +131,18 @@ Other results:
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | every line passes, and the known-failures list is empty | `make test COVER=1` |
-| Coverage over the unit runs and every test list line | lines 2,821 of 2,844 (99.2%), branches 909 of 918 (99.0%), cover points 60 of 60, over 119 test list lines and 50 unit runs; toggle not collected | `make coverage` |
-| Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing and progress, tag pipeline line state and owner-ID protection | 22 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; about 3 minutes on two cores | `make formal` |
+| Coverage over the unit runs and every test list line | lines 3,039 of 3,060 (99.3%), branches 983 of 992 (99.1%), cover points 60 of 60, over 128 test list lines and 53 unit runs; toggle not collected | `make coverage` |
+| Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing and progress, tag pipeline line state and owner-ID protection, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 30 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; about 5 minutes with two jobs on a shared machine | `make formal` |
 | Planted faults, 40 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block) | 38 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone (lint, elab, test with coverage, coverage, formal, mutants) | passes; 49 minutes (2,937 s) on 6 cores shared with a seed sweep, a layout and the two-core run below. Limited to two cores (taskset, JOBS=2) it passes in 71 minutes (4,268 s): lint, elab, test and coverage 47 minutes, formal 3, planted faults 21 | `.ci/run` |
-| Same stimulus under other code generation (acc against acc_alt) | identical port traces and commit order for test_random seeds 2 to 5 and test_maint_walk_random seed 20, compared run by run with `+port_trace` and `+verbose` | `make -C dv build BUILDS="acc acc_alt"` |
+| Same stimulus under other code generation (acc against acc_alt) | identical port traces and commit order for test_random seeds 2 to 5 and test_maint_walk_random seed 20, compared run by run with `+port_trace` and `+verbose` on the instrumented builds of the CI run of this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 60 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 360 of 360 pass on the merged RTL | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,121,791 cells, 569,370 flops, 2,088 macros, 638,592 um2 cell area; one slice 636,931 cells, 70,674 flops, 261 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +118.9 ps with none of 132,589 endpoints failing; top level and register block +575.1 ps | `make synth` |
-| Layout of slice units, slow and fast corners | shn_llc_maint (526 cells) routed with no DRC violation, setup +1,566.7 ps and hold +31.8 ps at worst; shn_llc_ingress routed and passing under the earlier input delays; shn_llc_lbuf (4,365 cells, 13 macros) routed with no DRC violation and setup met, but fast-corner hold -2.8 ps | `make pnr` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,153,276 cells, 571,020 flops, 2,192 macros, 641,852 um2 cell area; one slice 640,277 cells, 70,784 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +116.7 ps with none of 137,346 endpoints failing; top level and register block +580.5 ps | `make synth` |
+| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress (1,806 cells) routed with no DRC violation, setup +879.6 ps and hold +17.6 ps at worst, own sink spread 18.2 ps; the other units are not laid out under these constraints (known issues) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (315,791 cells, 12 macros) | passes, zero-delay in Icarus; every control output known after reset | `make -C syn gls` |
 
 The seed sweep ran as below, after `make -C dv build`:
@@ -153,62 +159,84 @@ for b in main acc big; do for t in test_random test_maint_walk_random; do for s 
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- `.ci/run` limited to two cores misses the aim of 30 minutes and the limit
-  of 60 after two attempts. The first took 123 minutes on a clean clone while
-  the machine ran other jobs at a load average of 12 to 36. The second
-  passed in 71 minutes, of which lint, elab, test and coverage took 47,
-  formal 3 and the planted faults 21, while other jobs ran on the other
-  cores. Instrumented test
-  builds take 65 CPU-minutes, of which the 16-slice build is 18.5, and the
-  40 planted faults about 40 CPU-minutes.
+- CI_TWO_CORES
 - The 16-slice build still compiles the slice code once per slice. A Verilator
   hierarchical block for shn_llc_slice saved nothing, because the commit
   monitor, RAM doors and cover points bound into the slice call the testbench
   package, and the block would hold its own copy of that package.
-- `make pnr` has laid out shn_llc_maint under the present constraints,
-  shn_llc_ingress under the earlier input delays, and shn_llc_lbuf, which
-  misses fast-corner hold by 2.8 ps. A 20 ps hold repair margin was added
-  after that run, which was not repeated with it. shn_llc_shr still stops in
-  clock tree synthesis under the present constraints, where hold repair of
-  544 endpoints reached the flow's buffer limit after 858 buffers.
-  shn_llc_owner, shn_llc_regs, shn_llc_resp, shn_llc_netport, shn_llc_tp,
-  shn_llc_miss, shn_llc_trk and the data unit's bank and merge sub-units have
-  not been laid out, and the reduced sizes set for them in `syn/config.mk`
-  have not been synthesized.
+- `make pnr` has laid out only shn_llc_ingress under the present constraints
+  (input delays against a 50 ps skew budget between every clock sink of the
+  slice), and it passes. The budget itself is a requirement on slice
+  assembly that no slice clock tree has yet been built to check. Layouts of
+  shn_llc_owner (29,917 cells at 8% utilization, because of its 12,406
+  ports) and of shn_llc_data_bank were still running when this revision was
+  made, and shn_llc_shr, shn_llc_lbuf, shn_llc_maint, shn_llc_regs,
+  shn_llc_merge, shn_llc_netport, shn_llc_resp, shn_llc_miss, shn_llc_tp and
+  shn_llc_trk have not been laid out under them. With their RAM inputs
+  registered, shn_llc_shr and shn_llc_lbuf passed clock tree synthesis under
+  the earlier constraints (977 and 971 hold buffers, hold +20.0 ps), where
+  shn_llc_shr used to stop at the buffer limit. Output delays are still
+  counted from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and leaves out the ReqWB
-  commit pass, and the owner engine, the sharer directory's ack counting and
-  the tracker entry state machine are checked by simulation assertions only.
-  The progress bound of 4 cycles at the head of an issue class is counted in
-  the simulation checker only, and the completion bound of section 6.6 of the
-  specification may not count forced maintenance passes.
-- No directed test reaches a maintenance park on a write-pending entry at T3,
-  poison of an atomic result or a forward miss that goes to a commit pass.
-- Both throughput testbenches give ReqWB about twice the share of the other
-  request types (slice perf run: 2,435 ReqWB against 1,210 to 1,275 of each
-  other type), because ReqO and ReqO+data grant ownership faster than ReqWB
-  returns it, so the equal shares of section 13 of the specification do not
-  hold in steady state.
-- At 128-byte lines the response builder's DAT queue holds 8,192 bits in four
-  2,048-bit flop FIFOs, above the 4,096-bit limit for a store in flops. The
-  shipped builds use 64-byte lines, where it holds 4,096 bits. The data
-  unit's four bank command queues (2,704 bits each) are counted as separate
-  stores.
-- A maintenance invalidate by set and way that rewrites a way with a tag
-  parity error drops its owned words without an RvkO (section 10.5.2 of the
-  specification), so an owner, such as a MESI L1 given its line back after a
-  refused PutM, still believes it owns them. The specification does not say
-  what the owner must do.
+  commit pass. The tracker entry states after the answer wait (commit and
+  install passes, response handshakes), the word effects of FwdData and
+  NotOwner answers and the owner engine's victim buffer writes are checked by
+  simulation assertions only, and the sharer directory proof has no
+  forwards. The completion bound of section 6.6 of the specification may not
+  count forced maintenance passes.
+- Two flop stores pass 4,096 bits at the largest corner of the parameter
+  range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
+  enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
+  readers (issue stage, owner engine and response builder), and each needs a
+  read one cycle ahead before they can move into a RAM. The MESI unit's
+  request slot lines are 4,160 bits at 128-byte lines, and they stay in
+  flops because the unit merges the last fill chunk with the stored line in
+  the cycle it arrives, so a RAM read would add a cycle to every fill
+  response. Neither store passes the limit in the shipped builds.
+- At 128-byte lines the victim buffer of the miss unit maps to macros whose
+  write pins are reached from unit inputs through logic only, as the
+  sharer directory, line buffer and tag pipeline were before their RAM
+  inputs were registered. The shipped builds use 64-byte lines, where it is
+  flops.
+- While LOST_INFO is valid, a normal race of a ReqWB that crossed an
+  eviction's RvkO is also logged in PROTO_INFO when its client, set and words
+  match the log, because the address of the dropped line is not known.
+  LOST_OWNERS can name a client that owned nothing when the parity error is
+  in an owned bit of the entry.
+- The equal mix of section 13 of the specification cannot be kept up
+  indefinitely, because only ReqWB returns ownership. The throughput tests
+  keep it over their 10,000-cycle window by giving each client enough
+  resident lines, and the accelerator-only build ends the window with 1,834
+  of its 2,048 words owned. The figures are at the link's limit of one REQ
+  flit per cycle per slice, so they do not show the slice's own margin.
+- A request to a line that a miss is evicting now waits for that miss to
+  complete, where it used to wait only until the victim data reached the
+  victim buffer. The target tests show no loss, but this latency was not
+  measured on its own. A line operation parked on the write-pending table
+  wakes on the release of any entry, so it can replay more than once under
+  heavy write traffic.
+- With its write entry lines in a RAM, the GPU unit sends the first payload
+  flit of each DataPull one cycle later, and one GPU unit's hot-word atomics
+  went from 1 per 3.74 cycles to 1 per 3.86 (target 4). Reading the next head
+  of the payload queue one cycle ahead would win the cycle back.
+- No directed test reaches a forwarded word that no answer carried (FwdData
+  that lacks a named word), so the tracker's path from such a word to a
+  commit pass is not covered. The tracker then takes the word as given up,
+  as for NotOwner, while section 8.3 of the specification says ownership
+  changes as for the expected answer. The two must be made to agree.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
-  deadlock it prevents needs many lines.
-- The design review table gives results on the main build and the unit
-  testbenches. The other builds' lines of the same tests were not run for it.
-- test_maint_vb_park reads tracker state through hierarchical references into
-  the slice, so it must follow renames there.
-- The gate-level exchange is simulated without delays, because Icarus skips the
-  timing checks of the cell models. It was last run before a formatting
-  change of its bench, after which only the RTL run was repeated.
-- `make synth` ran on the merged RTL before the last one-line change of the
-  owner engine's protocol log condition, and was not repeated after it.
+  deadlock it prevents needs many lines. Neither model has the write-pending
+  table, so the park of a line operation on it is checked by simulation only
+  (test_maint_wp_park).
+- The line buffer's late-write bypass is reached only by its own unit
+  testbench (dv/unit/lbuf). The slice's timing keeps top-level reads away
+  from a landing write.
+- test_maint_vb_park and the slice testbench read tracker state through
+  hierarchical references into the slice, and the simulation checkers of the
+  owner engine and tracker entry read internal signals, so they must follow
+  renames there.
+- The gate-level exchange is simulated without delays, because Icarus skips
+  the timing checks of the cell models.
