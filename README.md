@@ -133,22 +133,22 @@ Other results:
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | every line passes, and the known-failures list is empty | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,039 of 3,060 (99.3%), branches 983 of 992 (99.1%), cover points 60 of 60, over 128 test list lines and 53 unit runs; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing and progress, tag pipeline line state and owner-ID protection, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 30 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; about 5 minutes with two jobs on a shared machine | `make formal` |
-| Planted faults, 40 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block) | 38 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
+| Planted faults, 39 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block; row 22 left the table when its line of the GPU unit was removed) | 37 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone (lint, elab, test with coverage, coverage, formal, mutants) | passes; 49 minutes (2,937 s) on 6 cores shared with a seed sweep, a layout and the two-core run below. Limited to two cores (taskset, JOBS=2) it passes in 71 minutes (4,268 s): lint, elab, test and coverage 47 minutes, formal 3, planted faults 21 | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical port traces and commit order for test_random seeds 2 to 5 and test_maint_walk_random seed 20, compared run by run with `+port_trace` and `+verbose` on the instrumented builds of the CI run of this revision | `make -C dv build BUILDS="acc acc_alt"` |
-| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 60 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 360 of 360 pass on the merged RTL | loop below |
+| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 40 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 240 of 240 pass on the RTL of this revision (earlier, seeds 1 to 60 on the RTL before the registered RAM inputs: 360 of 360) | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,153,276 cells, 571,020 flops, 2,192 macros, 641,852 um2 cell area; one slice 640,277 cells, 70,784 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +116.7 ps with none of 137,346 endpoints failing; top level and register block +580.5 ps | `make synth` |
 | Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress (1,806 cells) routed with no DRC violation, setup +879.6 ps and hold +17.6 ps at worst, own sink spread 18.2 ps; the other units are not laid out under these constraints (known issues) | `make pnr` |
-| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (315,791 cells, 12 macros) | passes, zero-delay in Icarus; every control output known after reset | `make -C syn gls` |
+| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (239,953 cells, 52 macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
-The seed sweep ran as below, after `make -C dv build`:
+The seed sweep runs as below, after `make -C dv build`. The sweep of this revision ran the same loop on the instrumented builds of its CI run.
 
 ```
-for b in main acc big; do for t in test_random test_maint_walk_random; do for s in $(seq 1 60); do
+for b in main acc big; do for t in test_random test_maint_walk_random; do for s in $(seq 1 40); do
   echo $b $t $s; done; done; done | xargs -P 3 -L 1 sh -c 'x=; [ $1 = test_random ] && x=+axi_interleave=1;
   [ $0 = big ] && { [ $1 = test_random ] && x="$x +ops=150" || x=+ops=60; };
   cd build/dv/$0 && ./Vshn_tb_top +test=$1 +seed=$2 +shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50 $x | grep "^TEST"'
@@ -169,9 +169,11 @@ found by a probe, with its reason.
   slice), and it passes. The budget itself is a requirement on slice
   assembly that no slice clock tree has yet been built to check. Layouts of
   shn_llc_owner (29,917 cells at 8% utilization, because of its 12,406
-  ports) and of shn_llc_data_bank were still running when this revision was
-  made, and shn_llc_shr, shn_llc_lbuf, shn_llc_maint, shn_llc_regs,
-  shn_llc_merge, shn_llc_netport, shn_llc_resp, shn_llc_miss, shn_llc_tp and
+  ports) and of shn_llc_data_bank were started and stopped unfinished, the
+  first at the end of clock tree synthesis and the second in the first
+  detailed routing pass (796 violations at 90% of it, 9.9 GB).
+  shn_llc_shr, shn_llc_lbuf, shn_llc_maint, shn_llc_regs, shn_llc_merge,
+  shn_llc_netport, shn_llc_resp, shn_llc_miss, shn_llc_tp and
   shn_llc_trk have not been laid out under them. With their RAM inputs
   registered, shn_llc_shr and shn_llc_lbuf passed clock tree synthesis under
   the earlier constraints (977 and 971 hold buffers, hold +20.0 ps), where
@@ -220,11 +222,14 @@ found by a probe, with its reason.
   flit of each DataPull one cycle later, and one GPU unit's hot-word atomics
   went from 1 per 3.74 cycles to 1 per 3.86 (target 4). Reading the next head
   of the payload queue one cycle ahead would win the cycle back.
-- No directed test reaches a forwarded word that no answer carried (FwdData
-  that lacks a named word), so the tracker's path from such a word to a
-  commit pass is not covered. The tracker then takes the word as given up,
-  as for NotOwner, while section 8.3 of the specification says ownership
-  changes as for the expected answer. The two must be made to agree.
+- No test reaches a forwarded word that no answer carried (FwdData that
+  lacks a named word), so the tracker's path from such a word to a commit
+  pass is not covered, and none reaches a miss parked for lack of sharer or
+  owner-engine room for its victim's Inv or RvkO. Both show as uncovered
+  lines in `make coverage`. For such a word the tracker takes the word as
+  given up, as for NotOwner, while section 8.3 of the specification says
+  ownership changes as for the expected answer. The two must be made to
+  agree.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
