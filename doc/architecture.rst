@@ -67,14 +67,21 @@ The units of a slice and their files are listed below.
      - shn_llc_resp
      - RSP and DAT responses from the line buffer or the data result
    * - Data unit
-     - shn_llc_data
-     - Four banks, per-bank queues, SECDED, merge, atomics, owner-ID words, B3
+     - shn_llc_data, shn_llc_data_bank, shn_llc_merge, shn_llc_amo
+     - Four banks, per-bank queues, SECDED, merge, atomics, owner-ID words,
+       B3, the result buffer
    * - Miss unit
-     - shn_llc_miss
-     - Fills, victim buffers, write-pending table, the AXI4 master
+     - shn_llc_miss, shn_llc_axi_rd, shn_llc_vbuf, shn_llc_axi_wr
+     - Fills and the AR and R channels, victim buffers and the write-pending
+       table, victim writes and the AW, W and B channels
+   * - Maintenance sequencer
+     - shn_llc_maint
+     - Line operations of a maintenance command, the lost-ownership log and
+       the match of writebacks of lost words
    * - Register block
      - shn_llc_regs
-     - APB slave, registers, counters, first-error capture, interrupt
+     - APB slave, registers, counters, first-error capture, interrupt, one
+       instance in shn_llc for all slices
 
 The tracker and the tag pipeline are each split into the modules below. The
 top module of each holds the allocation or the pipeline registers and RAMs,
@@ -98,6 +105,9 @@ and connects the others.
      - T2 hold lookup and held ways
    * - shn_llc_trk_rsp
      - RSP and DAT response arbitration, victim buffer release
+   * - shn_llc_trk_mnt
+     - Line operation state: write-pending entry, B response wait, error
+       bit and completion report to the sequencer
    * - shn_llc_tp
      - Tag walk after reset, issue to T1, stage registers, one set-index
        register per RAM group, tag and PLRU RAMs with their registered
@@ -109,6 +119,29 @@ and connects the others.
      - Footprint and dependencies, tag row update, B1 register, reports
    * - shn_llc_tp_dec
      - The T3 protocol decision
+
+The blocks below, in rtl/common, are shared by the units and the
+translation units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - shn_fifo
+     - Synchronous flop FIFO with count, used for every small queue
+   * - shn_rr_arb
+     - Round-robin arbiter
+   * - shn_link_credit
+     - Link-ready levels, credit return and output credit counters
+   * - shn_secded_enc, shn_secded_dec
+     - SECDED(72,64) encoder, and decoder with correction
+   * - shn_ram_1rw, shn_ram_1r1w
+     - RAM wrappers, with the ASAP7 tilers shn_ram_1rw_asap7 and
+       shn_ram_1r1w_asap7 (section 10)
+   * - shn_rst_sync
+     - Reset synchronizer, asynchronous assertion and synchronous release
 
 3 Request flow
 ==============
@@ -332,9 +365,10 @@ and acts in that pass. Without this, a ReqWB that releases its hold from the
 merge result, outside the pipeline, can leave a request parked on a free
 tracker (model case model_release_in_flight). Releases by commit and install
 passes cannot meet this case, because S3 keeps T2 and T3 from holding passes
-of the same set in one cycle. Same-client order needs no hold, because a request is not
-issued before an older request of the same client on an overlapping word has
-been issued, and the in-order pipeline keeps them in that order.
+of the same set in one cycle. Same-client order needs no hold, because a
+request is not issued before an older request of the same client on an
+overlapping word has been issued, and the in-order pipeline keeps them in
+that order.
 
 Requests to disjoint words of one line do not meet in the lookup and proceed
 concurrently, which is the non-blocking ownership transfer of the reference
@@ -512,13 +546,35 @@ write while the first is outstanding, so the memory never sees two writes to
 one line at once. A double error on the victim read is logged with the line
 address as for an eviction, and the granule is written with its WUSER bit.
 
-10 RAMs
-=======
+9.4 Lost-ownership log
+----------------------
 
-Every RAM sits behind shn_ram_1rw or shn_ram_1r1w with a behavioral model. In
-synthesis an array over 4,096 bits maps to ASAP7 fakeram (one port, no write
-mask) or fakeregfile (one read and one write port), and smaller arrays become
-flops. The RAMs of one slice are listed below.
+The lookup pass of an invalidate by set and way, or of all, whose named way
+fails tag parity writes that way invalid with good parity. When the entry as
+read has owned words or its dirty bit, the same pass also sends a DK_LOST
+read of the whole way to the data unit and the operation waits for its
+result. The tag pipeline hands the set, way, owned mask and dirty bit to
+shn_llc_maint, which keeps them in a queue of MAINT_INFLIGHT entries. Data
+results leave in command order, so each DK_LOST result belongs to the head
+of that queue. The sequencer takes the voted owner IDs of the owned words
+from the result, builds the client vector and pulses log_lost_valid with the
+captured fields one cycle later.
+
+The same unit watches the commit report. A ReqWB reported in a pass that
+completes it has written nothing, and it is compared in the next cycle with
+the slice's LOST_INFO, LOST_WORDS and LOST_OWNERS as they stood in the cycle
+of the report (rg_lost_*, registered). A match on set, client and words
+pulses log_wbl_valid, which the register block captures in PROTO_INFO with
+the lost-writeback bit.
+
+10 RAMs and queues
+==================
+
+Every RAM sits behind shn_ram_1rw or shn_ram_1r1w, which have a behavioral
+model. Under SHN_ASAP7 a RAM over 4,096 bits maps to ASAP7 fakeram7 (one
+port, no write mask) or fakeregfile (one read and one write port, bit write
+mask), and a RAM of 4,096 bits or less stays in flops. The RAMs of one slice
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -529,8 +585,9 @@ flops. The RAMs of one slice are listed below.
      - Shape
    * - Tag
      - 1R1W
-     - NUM_SETS rows of NUM_WAYS entries (tag, state, dirty, owned mask,
-       parity)
+     - NUM_SETS rows of NUM_WAYS entries of TAG_W + WORDS + 5 bits (tag,
+       state, dirty, owned mask, parity), one RAM per group of eight ways
+       (two at 16 ways)
    * - Sharer (full build)
      - 1R1W
      - NUM_SETS rows of NUM_WAYS x NUM_CLIENTS bits
@@ -542,22 +599,45 @@ flops. The RAMs of one slice are listed below.
      - NUM_SETS x NUM_WAYS x LINE_BYTES / 128 rows of 288 bits per bank
    * - Result buffer
      - 4 x 1R1W
-     - DP_ROB_DEPTH rows of 280 + 8 x log2(NUM_CLIENTS) bits per bank
+     - DP_ROB_DEPTH rows of 280 + 8 x CLIENT_W bits per bank
    * - Line buffers
-     - 1R1W per chunk
-     - NUM_TRACKERS lines, one bank per chunk
+     - CHUNKS x 1R1W
+     - NUM_TRACKERS rows of 256 bits with a byte write mask, one RAM per
+       chunk
+   * - Atomic operand bank
+     - 1R1W
+     - NUM_TRACKERS rows of 260 bits (one chunk and its four poison bits)
+   * - DAT queue
+     - 1R1W
+     - RS_DAT_DEPTH rows of one whole response, LINE_BYTES x 8 + WORDS +
+       GRANULES + CLIENT_W + TRK_W + 11 bits (558 in the full-size
+       configuration)
+   * - Fill addresses
+     - 1R1W
+     - NUM_TRACKERS rows of LADDR_W bits, read for the log of a read error
+       (flops at every legal size)
    * - Victim buffers
      - 1R1W
-     - NUM_VBUFS rows of one line, with a word write mask (flops at 64-byte
-       lines, where the store holds 4,096 bits)
+     - NUM_VBUFS rows of one line, with a word write mask (flops with 8
+       buffers of 64 bytes, where the store holds 4,096 bits)
+
+The DAT queue keeps whole entries in its RAM. Its head is the RAM read data
+or a head register, which takes the read data once the RAM must read the
+next entry. The RAM read enable and address come from registers only, so a
+pop does not reach the macro pins. A push into an empty queue is also loaded
+straight into the head register, so an unloaded response sees no RAM read
+and the hit path of section 3 keeps its 12 cycles. The bound checker
+shn_llc_resp_chk compares every popped head with a reference copy of the
+queue.
 
 10.1 Registered RAM inputs
 --------------------------
 
-Every macro input pin is driven from a flop of the unit that holds the RAM,
-so the units can be laid out one by one without a path from a unit input to
-a macro pin. A write is registered in that unit and reaches the RAM one
-cycle after it is presented. A read that falls in that cycle misses it and
+Every macro input pin of the tag, PLRU, sharer and line buffer RAMs is
+driven from a flop of the unit that holds the RAM, so these units can be laid
+out one by one without a path from a unit input to a macro pin. A write is
+registered in that unit and reaches the RAM one cycle after it is
+presented. A read that falls in that cycle misses it and
 gets the written value through a bypass of the same unit. Seen from its
 ports, each unit therefore behaves as if the write had landed at once. The
 registers and bypasses are listed below.
@@ -571,7 +651,7 @@ registers and bypasses are listed below.
      - Bypass
    * - Tag, PLRU
      - The B1 registers drive the write data, and enable and set are
-       registered per RAM. The read set is registered at issue, as before.
+       registered per RAM. The read set is registered at issue.
      - B2 in T2 for a pass that read the set in the cycle of the write
    * - Sharer
      - Read presented by the tag pipeline in the issue cycle (sd_rd_en,
@@ -591,16 +671,72 @@ registers and bypasses are listed below.
 
 Port B is read ahead while it presents a request and in the cycle after a
 grant, when the next request may already be waiting. A request that first
-appears while port B is idle is therefore granted one cycle later than
-before, and back-to-back line buffer responses keep their rate of one every
-two cycles. The hit path of section 3 does not use the line buffer, and its
-length is unchanged.
+appears while port B is idle is therefore granted in the cycle after it
+appears, and back-to-back line buffer responses leave at one every two
+cycles. The hit path of section 3 does not use the line buffer.
 
 Bound checkers compare every read with a shadow array that takes each write
 in the cycle it is presented: shn_llc_tp_ram_chk checks the tag, PLRU and
 sharer rows that reach T2, shn_llc_shr_chk the sharer rows at the directory
 ports and shn_llc_lbuf_chk the line buffer and atomic operand reads at the
 line buffer ports.
+
+The other RAMs are not built this way. The result buffer reads from a
+registered address and the DAT queue starts its reads from registers only,
+but the DAT queue is written from the data result and the line buffer read
+data, and the victim buffers from registered outputs of the owner engine.
+
+10.2 Queues
+-----------
+
+The queues of one slice are listed below. Every one except the DAT
+response queue and the result buffer is held in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Queue
+     - Entries
+     - Contents and store
+   * - General and writeback REQ buffers
+     - REQ_GEN_DEPTH, REQ_WB_DEPTH (8, 4)
+     - REQ flits, in shn_llc_netport
+   * - RSP and DAT input buffers
+     - RSP_IN_DEPTH, DAT_IN_DEPTH (8, 8)
+     - Client-to-home flits, in shn_llc_netport
+   * - DAT response queue
+     - RS_DAT_DEPTH (8)
+     - One whole DAT response per entry, RAM in shn_llc_resp (section 10)
+   * - Owner engine jobs
+     - OE_DEPTH (4)
+     - Forward and RvkO jobs with their owner IDs
+   * - Inv fan-out jobs (full build)
+     - SD_DEPTH (4)
+     - Sharer vector, line and tracker of each fan-out
+   * - Bank queues
+     - DP_QUEUE_DEPTH (8) per bank
+     - Data-unit operations waiting for their bank
+   * - Result buffer
+     - DP_ROB_DEPTH (16)
+     - Results in command order, RAM per bank (section 7)
+   * - AR queue
+     - NUM_TRACKERS
+     - Fill reads waiting for the AR channel
+   * - AW and W queues
+     - NUM_VBUFS each
+     - Victim buffers waiting for AW and for their W beats
+   * - Write-pending table
+     - NUM_VBUFS + NUM_TRACKERS
+     - Line address of every victim write until its B response, compared
+       with a line address in every cycle
+   * - Lost-ownership reads
+     - MAINT_INFLIGHT
+     - Set, way, owned mask and dirty bit of each dropped way whose read is
+       outstanding, in shn_llc_maint
+
+The depths OE_DEPTH, SD_DEPTH and RS_DAT_DEPTH are in shn_core.vh, and the
+data-unit depths in shn_data.vh.
 
 11 Internal interfaces
 ======================
@@ -731,7 +867,9 @@ DOP_READ, DOP_WRITE and DOP_AMO are in shn_data.vh.
      - Opaque tag returned with the result
    * - dp_room
      - out
-     - Every bank queue has room for DP_ROOM_OPS more operations
+     - Every bank queue and the result buffer have room for DP_ROOM_OPS (4)
+       more operations. A command may still arrive up to DP_ROOM_LAG (3)
+       cycles after the last cycle in which dp_room was high.
    * - dp_res_valid, dp_res_tag
      - out
      - Result and its tag, no backpressure
@@ -774,6 +912,9 @@ those of the slice.
    * - ms_vb_free, ms_vb_free_id, ms_vb_alloc, ms_vb_alloc_laddr
      - out, out, in, in
      - Victim buffer allocation
+   * - ms_vb_alloc_entry
+     - out
+     - Write-pending entry that the allocated buffer's write will use
    * - ms_vbw_valid, ms_vbw_id, ms_vbw_wmask, ms_vbw_data, ms_vbw_poison
      - in
      - Words into a victim buffer
@@ -783,6 +924,10 @@ those of the slice.
    * - ms_wpt_laddr, ms_wpt_hit, ms_wpt_free
      - in, out, out
      - Write-pending lookup and release pulse
+   * - ms_wpt_done_valid, ms_wpt_done_entry, ms_wpt_done_err
+     - out
+     - B response of a write-pending entry, marked when it is not OKAY. A
+       line operation waits for the entry of its own write.
    * - ms_rerr_valid, ms_rerr_laddr, ms_rerr_resp
      - out
      - Read error event, with the response of the first failing beat
@@ -794,7 +939,8 @@ those of the slice.
 -------------------
 
 Each slice drives the per-slice inputs of the register block, packed by
-slice, and receives rg_s_capable. The inputs are listed below.
+slice, and receives the signals that the register block drives back. Both
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -815,8 +961,88 @@ slice, and receives rg_s_capable. The inputs are listed below.
      - AXI error event
    * - log_proto_valid, log_proto_client, log_proto_trk
      - Unexpected client answer
+   * - log_lost_valid, log_lost_set, log_lost_way, log_lost_dirty,
+       log_lost_words, log_lost_owners
+     - Way dropped with owned words or dirty data, from shn_llc_maint
+   * - log_wbl_valid, log_wbl_client, log_wbl_trk
+     - Writeback of lost words, from shn_llc_maint
+   * - mt_done, mt_err
+     - Maintenance command finished in the slice, with its error bit
+   * - rg_s_capable (to the slices)
+     - S_CAPABLE register
+   * - rg_lost_valid, rg_lost_set, rg_lost_words, rg_lost_owners (to the
+       slices)
+     - The slice's LOST_INFO, LOST_WORDS and LOST_OWNERS capture, for the
+       writeback match
+   * - mt_start, mt_action, mt_scope, mt_laddr, mt_set, mt_way (to the
+       slices)
+     - Start pulse per slice and the command fields (section 9.1)
 
-12 Reset and initialization
+12 Translation units
+====================
+
+Each translation unit is one client on the network (interface
+specification, section 2.2). It holds a receive block, a payload sender and
+the logic that maps L1 operations onto requests. The common blocks are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - shn_tu_link
+     - Receive buffers of FWD_DEPTH, RSP_DEPTH and DAT_DEPTH flits in flops,
+       and shn_link_credit for the link-ready levels and the credits of the
+       three output channels
+   * - shn_tu_payload
+     - A queue of DataPulls, one entry per outstanding write, answered in
+       arrival order with one Payload flit per chunk that holds a named word
+
+A response finds its entry without a search. The top bit of txn
+(TU_TXN_POOL) selects the pool of entries and the low bits
+(TU_TXN_IDX_W) the entry.
+
+shn_mesi_tu holds LINES_IN_FLIGHT request slots and WB_DEPTH writeback
+buffers, each with its line data and poison marks in flops.
+shn_mesi_tu_req sends their requests in allocation order from one queue per
+credit pool, ReqWB first, and shn_mesi_tu_fwd is the forward and Inv
+engine. A slot merges the last fill chunk with its stored chunks in
+the cycle it arrives, so its line is not in a RAM. At 128-byte lines the slot
+lines hold 4,160 bits, over the 4,096-bit limit for a flop store.
+
+shn_gpu_tu holds MISS_ENTRIES miss entries for outstanding ReqV,
+LOAD_ENTRIES loads waiting on them and WRITE_ENTRIES write entries for
+outstanding ReqWT and ReqWT+data. shn_gpu_tu_req queues the requests to send
+(MISS_ENTRIES + WRITE_ENTRIES entries). The lines are held in the two RAMs
+listed below, which map to macros under the same rule as the RAMs of a
+slice, and the addresses, masks and IDs of the entries in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - RAM
+     - Ports
+     - Shape
+   * - Miss lines
+     - 1R1W
+     - MISS_ENTRIES rows of LINE_BYTES x 8 bits with one write lane per
+       chunk, so each fill chunk is written as it arrives. A line is read in
+       the cycle its load or fence response is formed.
+   * - Write entry lines
+     - 1R1W
+     - WRITE_ENTRIES rows of LINE_BYTES + LINE_BYTES x 8 bits (byte enables
+       and data), written at allocation and read for the payload of the
+       entry at the head of the DataPull queue
+
+With the default eight entries the miss lines hold 4,096 bits at 64-byte
+lines, which stay in flops, and 8,192 bits at 128-byte lines. The write
+entry lines hold 4,608 and 9,216 bits, so they map to macros at either line
+size.
+
+13 Reset and initialization
 ===========================
 
 shn_rst_sync synchronizes rst_n once in shn_llc, and every unit gets the
@@ -826,7 +1052,7 @@ init_done. Only then does its network port raise lnk_rdy_o and return credits.
 Control state is reset. RAM contents and data-path flops are not, and nothing
 reads them before it has been written.
 
-13 Budgets
+14 Budgets
 ==========
 
 How the design reaches each target is listed below.
