@@ -131,6 +131,9 @@ localparams of shn_cfg.vh.
    * - SET_W
      - log2(NUM_SETS)
      - 9
+   * - WAY_W
+     - log2(NUM_WAYS)
+     - 4
    * - LADDR_W
      - PADDR_WIDTH - LINE_SHIFT
      - 42
@@ -2383,7 +2386,9 @@ its src in client, its tracker in tracker and lost writeback set, and it sets
 IRQ_PROTO_ERR. Its RspWB and its commit report are those of any ReqWB that
 writes nothing. A ReqWB that finds any named word owned, by itself or by
 another client, is not logged, and neither is a ReqWB refused with
-ERR_TAG_PAR.
+ERR_TAG_PAR. When an unexpected answer (section 8.3) and a writeback of lost
+words of one slice reach an empty PROTO_INFO in the same cycle, the
+unexpected answer is captured, with lost writeback clear.
 
 A ReqWB that writes nothing is also the normal outcome of a ReqWB that
 crossed the RvkO of an eviction (section 6.5), and it is not logged unless it
@@ -2591,109 +2596,134 @@ are not in the map.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 24 12 52
+   :widths: 10 22 10 8 50
 
    * - Offset
      - Name
      - Access
+     - Reset
      - Content
    * - 0x00
      - CNT_HIT
      - RC
+     - 0
      - Reported requests that found their line V, S or O
    * - 0x04
      - CNT_MISS
      - RC
+     - 0
      - Reported requests that found their line I
    * - 0x08
      - CNT_RVK
      - RC
+     - 0
      - RvkO messages sent
    * - 0x0C
      - CNT_INV
      - RC
+     - 0
      - Inv messages sent
    * - 0x10
      - CNT_FWD
      - RC
+     - 0
      - Forwarded ReqV, ReqO, ReqO+data and ReqS messages sent
    * - 0x14
      - CNT_REJ
      - RC
+     - 0
      - Requests refused at ingress (section 8.1)
    * - 0x20
      - ECC_CE_CNT
      - RC
+     - 0
      - Data-array operations with a corrected error
    * - 0x24
      - ECC_UE_CNT
      - RC
+     - 0
      - Data-array operations with an uncorrectable granule
    * - 0x28
      - ECC_CE_ADDR_LO
      - RO
+     - 0
      - Captured line byte address [31:0]
    * - 0x2C
      - ECC_CE_ADDR_HI
      - RO
+     - 0
      - Captured line byte address [PADDR_WIDTH-1:32]
    * - 0x30
      - ECC_CE_INFO
      - RW
+     - 0
      - [31] valid, [15:8] syndrome, [4:0] granule
    * - 0x34
      - ECC_UE_ADDR_LO
      - RO
+     - 0
      - As ECC_CE_ADDR_LO
    * - 0x38
      - ECC_UE_ADDR_HI
      - RO
+     - 0
      - As ECC_CE_ADDR_HI
    * - 0x3C
      - ECC_UE_INFO
      - RW
+     - 0
      - [31] valid, [15:8] syndrome, [4:0] granule
    * - 0x40
      - TPAR_INFO
      - RW
+     - 0
      - [31] valid, [19:16] way, [15:0] set
    * - 0x44
      - TPAR_CNT
      - RC
+     - 0
      - Tag parity errors
    * - 0x48
      - AXI_ERR_ADDR_LO
      - RO
+     - 0
      - Captured line byte address [31:0]
    * - 0x4C
      - AXI_ERR_ADDR_HI
      - RO
+     - 0
      - Captured line byte address [PADDR_WIDTH-1:32]
    * - 0x50
      - AXI_ERR_INFO
      - RW
+     - 0
      - [31] valid, [2:1] response, [0] write
    * - 0x54
      - PROTO_INFO
      - RW
+     - 0
      - [31] valid, [16] lost writeback, [13:8] tracker, [4:0] client
    * - 0x58
      - LOST_INFO
      - RW
+     - 0
      - [31] valid, [30] dirty, [19:16] way, [15:0] set (section 8.7)
    * - 0x5C
      - LOST_WORDS
      - RO
+     - 0
      - Owned mask of the dropped way as read. Bits at and above WORDS read
        zero.
    * - 0x60
      - LOST_OWNERS
      - RO
+     - 0
      - Clients named by the owner IDs of LOST_WORDS. Bits at and above
        NUM_CLIENTS read zero.
    * - 0x64
      - LOST_CNT
      - RC
+     - 0
      - Ways dropped with owned words or dirty data
 
 Counters (RC) are 32 bits, reset to zero, stop at 0xFFFF_FFFF and are cleared
@@ -2717,7 +2747,8 @@ this section under the same names with the prefix ``SHN_LLC_``.
 
 The IRQ_STATUS bits are listed below. A bit is set by its event in any slice
 and cleared by writing one to it, and an event in the cycle of the clearing
-write leaves the bit set. irq is high while any bit of IRQ_STATUS AND
+write leaves the bit set. irq is driven from a register, so it is high in
+each cycle that follows a cycle in which any bit of IRQ_STATUS AND
 IRQ_ENABLE is set.
 
 .. list-table::
