@@ -19,7 +19,8 @@ found the cases S1 to S5.
 
 Each finding below gives the failing case, its severity, the fix and the test
 or run that covers it, with its result on the RTL of this revision. Every
-named top-level test is a line of dv/tests/tests.list. The test results are
+named top-level test is a line of dv/tests/tests.list, or a second name that
+the testbench maps onto one. The test results are
 those of make test COVER=1 in the CI run of this revision, which runs every
 list line on every build and every unit testbench. The models were run with
 make model and make -C model variants on an earlier revision, and were not
@@ -68,10 +69,11 @@ The findings of the first review are listed below.
      - critical
      - S3 spaces passes to one set by a cycle, and a miss writes its new tag
        as fill pending into the victim way at T3.
-     - test_r3_back_to_back_miss_same_set passes, and the case
-       model_same_set_misses passes in the slice testbench. The pipeline
-       model passes. It failed with S3 or B1 removed in a run before the
-       whole-line and hold-lookup rules were added, which was not repeated.
+     - test_r3_back_to_back_miss_same_set passes, and the slice
+       testbench case written from the model case model_same_set_misses
+       passes. The pipeline model passes. It failed with S3 or B1 removed
+       in a run before the whole-line and hold-lookup rules were added,
+       which was not repeated.
    * - R4
      - A ReqV misses and its victim has word 3 owned by an accelerator. The
        late RvkO answer overwrites word 3 of the fill, or the fill overwrites
@@ -154,8 +156,9 @@ The findings of the first review are listed below.
      - critical
      - The hold lookup moves to T2, and S3 replaces the bypass into T2 with a
        one-cycle gap between passes to one set.
-     - make synth, the whole slice with paths between units at 400 MHz:
-       meets with +121 ps before placement
+     - make synth, the whole slice with paths between units at 400 MHz,
+       meets before placement with +116.7 ps and none of 137,346 endpoints
+       failing
    * - R14
      - The GPU unit sends every atomic under one client ID, and the
        same-client rule waited for the older atomic to pass T3, exactly 4
@@ -370,15 +373,24 @@ in which they were fixed.
      - The MESI translation unit keeps the FWD credit of a partial take that
        waits for a writeback buffer, and the FWD channel stops.
      - critical
-     - Up to HOLD_DEPTH such takes return their credit as they park.
+     - First fixed by returning the credit of up to HOLD_DEPTH such takes as
+       they parked. L4 then removed partial takes and HOLD_DEPTH, so no
+       forward waits in the unit for a writeback buffer.
      - MESI unit testbench (make -C dv/unit/mesi_tu run, seeds 1 to 3 with
        64- and 128-byte lines) and test_r6_wb_credit_starvation, pass
    * - C7
      - A ReqWB that names a word now owned by another client sets the line
        dirty without writing it, so a clean line is written back.
      - minor
-     - ReqWB sets dirty only for written words, in a commit pass.
-     - test_wb_dirty_only_written, passes
+     - A ReqWB that finds none of its named words owned leaves dirty as it
+       is. One that names an owned word sets dirty in its single pass, so a
+       stale ReqWB whose words are all owned elsewhere still leaves a clean
+       line dirty, at the cost of one memory write that was not needed. A
+       commit pass that set dirty only for written words took a second pass
+       for every ReqWB and cost the throughput margin of R10, so it was
+       dropped (section 6.2 of the specification).
+     - test_wb_dirty_only_written (ReqWB of unowned words, and a ReqWB that
+       crossed a clean's RvkO), passes
    * - C8
      - An atomic or ReqWT parks on the words of an atomic that kept its
        hold after its revocation, and the atomic's replay waits for it. Neither
@@ -468,12 +480,13 @@ in which they were fixed.
      - test_target_throughput (main and acc) and the slice perf runs with
        and without sharers, pass at 1.000 requests per cycle
    * - C17
-     - At 128-byte lines the response builder's DAT queue (8,752 bits) and
-       the GPU unit's miss lines (8,192 bits) are flop stores above the
-       4,096-bit limit.
+     - At 128-byte lines the response builder's DAT queue (8,752 bits), the
+       GPU unit's miss lines (8,192 bits) and its write entry lines with
+       their byte enables (9,216 bits) are flop stores above the 4,096-bit
+       limit.
      - major
-     - Both are held in shn_ram_1r1w. A push into an empty DAT queue goes to
-       a head register, so the RAM read adds no cycle.
+     - All three are held in shn_ram_1r1w. A push into an empty DAT queue
+       goes to a head register, so the RAM read adds no cycle.
      - shn_llc_resp_chk in every top-level test, the GPU unit testbench,
        make -C syn tilers, the store list of syn/stores.sh, pass
    * - C18
@@ -492,8 +505,10 @@ in which they were fixed.
      - major
      - Each unit registers its RAM inputs, and a read in the cycle a write
        lands takes the written value from a bypass.
-     - Shadow-array checkers of the three units in every top-level test,
-       the line buffer testbench, make pnr of shn_llc_shr and shn_llc_lbuf
+     - Shadow-array checkers of the three units in every top-level test
+       and the line buffer testbench, pass. shn_llc_shr and shn_llc_lbuf
+       passed clock tree synthesis in make pnr under the constraints before
+       the 50 ps skew budget and have not been laid out under it.
    * - C20
      - A clean or invalidate by address of a line that a miss is evicting is
        done before the miss completes, even before the victim write leaves
