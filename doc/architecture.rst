@@ -994,8 +994,9 @@ listed below.
      - Contents
    * - shn_tu_link
      - Receive buffers of FWD_DEPTH, RSP_DEPTH and DAT_DEPTH flits in flops,
-       and shn_link_credit for the link-ready levels and the credits of the
-       three output channels
+       and shn_link_credit for the link-ready levels and the output credit
+       counters (four in the MESI unit, which uses the writeback pool, and
+       three in the GPU unit, which does not)
    * - shn_tu_payload
      - A queue of DataPulls, one entry per outstanding write, answered in
        arrival order with one Payload flit per chunk that holds a named word

@@ -24,7 +24,9 @@ the testbench maps onto one. The test results are those of make test COVER=1
 in the CI run of this revision, which runs every list line on every build and
 every unit testbench. The main-build lines of the named directed and target
 tests, but not those of test_random and test_maint_walk_random, were run again
-alone on this revision and gave the same results and figures. The models were
+alone on this revision and gave the same results and figures, and so did the
+line buffer and GPU unit testbenches and the full build of the slice
+testbench. The models were
 run with make model and make -C model variants on an earlier revision, and
 were not repeated for the later rows. The figures of make synth and make pnr
 are those of syn/README.rst section 4.
