@@ -1006,19 +1006,19 @@ A response finds its entry without a search. The top bit of txn
 (TU_TXN_IDX_W) the entry.
 
 shn_mesi_tu holds LINES_IN_FLIGHT request slots and WB_DEPTH writeback
-buffers, each with its line data and poison marks in flops.
-shn_mesi_tu_req sends their requests in allocation order from one queue per
-credit pool, ReqWB first, and shn_mesi_tu_fwd is the forward and Inv
-engine. A slot merges the last fill chunk with its stored chunks in
-the cycle it arrives, so its line is not in a RAM. At 128-byte lines the slot
-lines hold 4,160 bits, over the 4,096-bit limit for a flop store.
+buffers, each with its line data and poison marks in flops. shn_mesi_tu_req
+sends their requests in allocation order from one queue per credit pool,
+ReqWB first, and shn_mesi_tu_fwd is the forward and Inv engine. A slot
+merges the last fill chunk with its stored chunks in the cycle the chunk
+arrives, so its line is not in a RAM. At 128-byte lines the slot lines hold
+4,160 bits, over the 4,096-bit limit for a flop store.
 
 shn_gpu_tu holds MISS_ENTRIES miss entries for outstanding ReqV,
 LOAD_ENTRIES loads waiting on them and WRITE_ENTRIES write entries for
 outstanding ReqWT and ReqWT+data. shn_gpu_tu_req queues the requests to send
 (MISS_ENTRIES + WRITE_ENTRIES entries). The lines are held in the two RAMs
-listed below, which map to macros under the same rule as the RAMs of a
-slice, and the addresses, masks and IDs of the entries in flops.
+listed below, and the addresses, masks and IDs of the entries in flops. The
+RAMs map to macros under the same rule as those of a slice.
 
 .. list-table::
    :header-rows: 1
