@@ -7,7 +7,9 @@
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from the data path, and each line gets the first operator of
 the fixed list that applies to it. Rows already in the table are kept.
-A later draw can be limited to some files: draw.py COUNT SEED FILE...
+A later draw can be limited to some files or line ranges of them:
+draw.py COUNT SEED FILE[:FIRST-LAST]... An odd count gives the extra row to
+control logic.
 """
 import os
 import re
@@ -44,12 +46,15 @@ DATA_WORDS = re.compile(
 SKIP = re.compile(r"\bfor\s*\(|rst_n|\$|initial|assert|`")
 
 
-def candidates(units):
+def candidates(units, ranges=None):
     rows = []
     for unit, files in units.items():
         for path in files:
+            spans = (ranges or {}).get(path)
             with open(os.path.join(ROOT, path)) as handle:
                 for number, text in enumerate(handle, 1):
+                    if spans and not any(first <= number <= last for first, last in spans):
+                        continue
                     code = text.split("//")[0]
                     if SKIP.search(code):
                         continue
@@ -91,13 +96,20 @@ def main():
             tests[unit] = test
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     seed = sys.argv[2] if len(sys.argv) > 2 else "schilthorn"
-    only = set(sys.argv[3:])
+    only = set()
+    ranges = {}
+    for arg in sys.argv[3:]:
+        path, _, span = arg.partition(":")
+        only.add(path)
+        if span:
+            first, _, last = span.partition("-")
+            ranges.setdefault(path, []).append((int(first), int(last or first)))
     if only:
         units = {unit: [p for p in paths if p in only] for unit, paths in units.items()}
         missing = only - {p for paths in units.values() for p in paths}
         if missing:
             sys.exit("draw.py: not in units.tsv: " + " ".join(sorted(missing)))
-    rows = candidates(units)
+    rows = candidates(units, ranges)
     drawn = set()
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
@@ -108,7 +120,7 @@ def main():
     keyed = {"%s:%d" % (r[1], r[2]): r for r in rows if "%s:%d" % (r[1], r[2]) not in drawn}
     control = [k for k, r in keyed.items() if r[4] == "control"]
     data = [k for k, r in keyed.items() if r[4] == "data"]
-    picked = shuf(control, count // 2, seed) + shuf(data, count - count // 2, seed + "-data")
+    picked = shuf(control, count - count // 2, seed) + shuf(data, count // 2, seed + "-data")
     # New ids follow the highest one, because rows whose lines are gone leave gaps.
     last = 0
     if os.path.exists(TABLE):
