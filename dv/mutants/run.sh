@@ -45,7 +45,9 @@ run_one() {
        ! grep -qE "^(PASS|FAIL)|Assertion failed|watchdog" "$copy/run.log"; then
     echo "broken $id $unit does not build, see m$id/run.log"
   elif [ $rc -ne 0 ] && grep -qE "FAIL|Assertion failed|watchdog|%Fatal" "$copy/run.log"; then
-    echo "killed $id $unit by $test"
+    local why
+    why=$(grep -m1 -E "ERROR|FAIL|Assertion failed|watchdog|%Fatal" "$copy/run.log" | cut -c1-160)
+    echo "killed $id $unit by $test, first report: $why"
     rm -rf "$copy"
   else
     echo "survived $id $unit $test"
