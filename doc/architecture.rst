@@ -350,16 +350,21 @@ named owned words by owner and sends one FWD per distinct owner per cycle. The
 tracker counts the answers and merges their data into its line buffer, or into
 the victim buffer for an eviction.
 
+A named word that a FwdData leaves out counts as answered, and ownership
+changes as for a full answer. The request uses the word that its line buffer
+still holds from an earlier request of the same tracker, and does not poison
+it. The revocations of a victim or a maintenance operation instead poison such
+a word, as they do for NotOwner. The case is not logged.
+
 A write or ReqO that names an owned word of a fully owned line holds the whole
 line and passes every owned word to the owner engine (tp_up_fwd_words). The
 engine sends a line-granular owner (LINE_OWNERS) all of its words, with RvkO
 unless the request names them all, and sends any other owner only its named
 words. The words left with their owners are reported on oe_left_valid,
 oe_left_trk and oe_left_words and dropped from the tracker's forwarded set,
-so the commit pass neither counts them as missing nor clears their
-ownership. The commit pass of a ReqO writes the data of the other revoked
-words and clears their owned bits. A ReqWB that crosses an RvkO is resolved by
-the client obligations. The owner answers the RvkO from its writeback copy,
+so the commit pass does not clear their ownership. The commit pass of a ReqO
+writes the data of the other revoked words and clears their owned bits. A
+ReqWB that crosses an RvkO is resolved by the client obligations. The owner answers the RvkO from its writeback copy,
 and the later ReqWB finds the words no longer owned. A ReqO that crosses an
 eviction is resolved by holds. The eviction holds the line, so the ReqO parks,
 replays after the eviction and misses.

@@ -420,7 +420,7 @@ module shn_llc_trk_ent #(
                      !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
                      (!w_fill_q[s] || (bt_last_sure && (bt_trk == s[TRK_W-1:0])));
       opv_vec[s] = (op_q[s] == REQ_V);
-      fwd_miss[s] = vact_q[s] ? {WORDS{1'b0}} : (fwd_q[s] & ~rx_q[s] & ~notown_q[s]);
+      fwd_miss[s] = mnt_vec[s] ? (fwd_q[s] & ~rx_q[s] & ~notown_q[s]) : {WORDS{1'b0}};
       inst_now[s] = (st_q[s] == TS_INSTALL) ||
                     (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
@@ -629,8 +629,9 @@ module shn_llc_trk_ent #(
         end
 
         // waits complete
-        // A forwarded word that no answer carried is taken as given up
-        // without data, as for NotOwner.
+        // A forwarded word that no answer carried is poisoned only for a
+        // maintenance revocation. Any other request counts it as answered and
+        // uses the stale line buffer word as its data.
         if (main_done[i] && !err_owned_q[i] && (fwd_miss[i] != {WORDS{1'b0}})) begin
           notown_q[i] <= notown_q[i] | fwd_miss[i];
         end
@@ -651,14 +652,10 @@ module shn_llc_trk_ent #(
                 way_valid_q[i] <= 1'b0;
               end
               AF_DRSP: begin
-                if (fwd_miss[i] != {WORDS{1'b0}}) begin
-                  st_q[i] <= TS_COMMIT;
-                end else begin
-                  st_q[i]        <= TS_DRSP;
-                  hold_q[i]      <= {WORDS{1'b0}};
-                  hvic_q[i]      <= 1'b0;
-                  way_valid_q[i] <= 1'b0;
-                end
+                st_q[i]        <= TS_DRSP;
+                hold_q[i]      <= {WORDS{1'b0}};
+                hvic_q[i]      <= 1'b0;
+                way_valid_q[i] <= 1'b0;
               end
               AF_COMMIT: st_q[i] <= TS_COMMIT;
               default:   st_q[i] <= TS_INSTALL;
