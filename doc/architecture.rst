@@ -350,11 +350,12 @@ named owned words by owner and sends one FWD per distinct owner per cycle. The
 tracker counts the answers and merges their data into its line buffer, or into
 the victim buffer for an eviction.
 
-A named word that a FwdData leaves out counts as answered, and ownership
-changes as for a full answer. The request uses the word that its line buffer
-still holds from an earlier request of the same tracker, and does not poison
-it. The revocations of a victim or a maintenance operation instead poison such
-a word, as they do for NotOwner. The case is not logged.
+An answer of the wrong kind counts as the expected one, and a named word that a
+FwdData leaves out counts as answered. Ownership then changes as for a full
+answer. The request uses the word that its line buffer still holds from an
+earlier request of the same tracker, and does not poison it. The revocations
+of a victim or a maintenance operation instead poison such a word, as they do
+for NotOwner. Neither case is logged.
 
 A write or ReqO that names an owned word of a fully owned line holds the whole
 line and passes every owned word to the owner engine (tp_up_fwd_words). The

@@ -430,8 +430,9 @@ module shn_llc_owner #(
   // ---------------------------------------------------------------------------
   // An answer of the wrong kind is mapped onto an expected one. While a
   // tracker waits for Inv answers any answer counts as InvAck, and an InvAck
-  // or a FwdAck to a forward other than ReqO counts as NotOwner. Answers for
-  // a tracker that waits for none are dropped.
+  // or a FwdAck to a forward counts as FwdAck. A victim or maintenance
+  // revocation poisons the words that no answer carries, so there it counts as
+  // NotOwner. Answers for a tracker that waits for none are dropped.
 
   wire [3:0] ri_op = np_rspi_flit[RSP_OP_LSB+:RSP_OP_W];
   wire [TRK_W-1:0] ri_trk = np_rspi_flit[RSP_TRK_LSB+:TRK_W];
@@ -440,17 +441,17 @@ module shn_llc_owner #(
   wire ri_vic = tk_vmode_all[ri_trk];
   wire ri_ok = tk_ans_ok_all[ri_trk];
   wire ri_fmode = tk_fmode_all[ri_trk];
-  wire ri_reqo = !ri_vic && (tk_op_all[ri_trk*3+:3] == REQ_O);
+  wire ri_mnt = (tk_op_all[ri_trk*3+:3] == OP_MAINT);
   wire ri_answer = (ri_op == RSP_FWDACK) || (ri_op == RSP_INVACK) || (ri_op == RSP_NOTOWNER);
 
   reg [3:0] ri_kind;
   always @(*) begin
     if (!ri_fmode) begin
       ri_kind = RSP_INVACK;
-    end else if ((ri_op == RSP_FWDACK) && ri_reqo) begin
-      ri_kind = RSP_FWDACK;
-    end else begin
+    end else if ((ri_op == RSP_NOTOWNER) || ri_vic || ri_mnt) begin
       ri_kind = RSP_NOTOWNER;
+    end else begin
+      ri_kind = RSP_FWDACK;
     end
   end
 
@@ -542,7 +543,7 @@ module shn_llc_owner #(
   wire [WORDS-1:0] di_line_words = {{(WORDS - 8) {1'b0}}, di_wval} << (di_chunk * 8);
   wire [GRANULES-1:0] di_line_pois = {{(GRANULES - 4) {1'b0}}, di_poison} << (di_chunk * 4);
 
-  // words carried by owner data, so words missing from it count as NotOwner
+  // words carried by owner data
   assign ax_valid = np_dati_pop && di_fwddata && di_ok;
   assign ax_trk   = di_trk;
   assign ax_words = di_line_words;
