@@ -272,6 +272,7 @@ module tb_slice;
   int vb_parks = 0;
   int wpt_parks = 0;
   int fwd_drop_word = -1;
+  bit fwd_ack = 1'b0;
   logic [3:0] payload_poison = 4'd0;
   logic [LADDR_W-1:0] watch_line = '1;
   int watch_word = 0;
@@ -587,7 +588,8 @@ module tb_slice;
       case (op)
         FWD_INV: send_rsp(c, RSP_INVACK, trk, words);
         FWD_REQV: begin
-          if (any_owned) send_fwd_data(c, trk, la, words, 1'b0);
+          if (any_owned && fwd_ack) send_rsp(c, RSP_FWDACK, trk, words);
+          else if (any_owned) send_fwd_data(c, trk, la, words, 1'b0);
           else send_rsp(c, RSP_NOTOWNER, trk, words);
         end
         FWD_REQO: begin
@@ -595,7 +597,8 @@ module tb_slice;
           else send_rsp(c, RSP_NOTOWNER, trk, words);
         end
         default: begin
-          if (any_owned) send_fwd_data(c, trk, la, words, op == FWD_REQS);
+          if (any_owned && fwd_ack) send_rsp(c, RSP_FWDACK, trk, words);
+          else if (any_owned) send_fwd_data(c, trk, la, words, op == FWD_REQS);
           else send_rsp(c, RSP_NOTOWNER, trk, words);
         end
       endcase
@@ -1892,6 +1895,81 @@ module tb_slice;
       owned_data[1][ll].delete(2);
       owned_data[1][ll].delete(5);
       owned_data[2][ll].delete(7);
+    end
+
+    // 46: a FwdData that leaves out a named word, and a FwdAck to a
+    // forwarded ReqV, count as the expected answer. A clean poisons such
+    // words. None is logged.
+    begin
+      logic [LADDR_W-1:0] lx = 'h7D6;
+      logic [LADDR_W-1:0] ly = 'h7E7;
+      logic [LADDR_W-1:0] lz = 'h7F8;
+      bit err;
+      int took;
+      int p0;
+      int e0;
+      p0 = proto_logs;
+      e0 = errors;
+
+      // forwarded ReqV: the owner keeps both words
+      take_owner(1, lx, 4, 32'h7D61_0004);
+      take_owner(1, lx, 5, 32'h7D61_0005);
+      fwd_drop_word = 5;
+      do_req(0, REQ_V, lx, wbit(4) | wbit(5), '0, '0, r);
+      fwd_drop_word = -1;
+      if (!r.is_dat || r.dat_op != DAT_RSPV || !r.got[4] || !r.got[5])
+        fail("short FwdData to ReqV: no RspV with both words");
+      else if (word_of(r.data, 4) !== 32'h7D61_0004) fail("short FwdData to ReqV: wrong data");
+      f0 = fwd_count[FWD_REQV];
+      expect_word(2, lx, 5, 32'h7D61_0005, "owner kept the word left out of a FwdData");
+      if (fwd_count[FWD_REQV] != f0 + 1) fail("short FwdData to ReqV: word no longer owned");
+      fwd_ack = 1'b1;
+      do_req(0, REQ_V, lx, wbit(4), '0, '0, r);
+      fwd_ack = 1'b0;
+      if (!r.is_dat || r.dat_op != DAT_RSPV || !r.got[4]) fail("FwdAck to ReqV: no RspV");
+      f0 = fwd_count[FWD_REQV];
+      expect_word(2, lx, 4, 32'h7D61_0004, "owner kept the word answered with FwdAck");
+      if (fwd_count[FWD_REQV] != f0 + 1) fail("FwdAck to ReqV: word no longer owned");
+
+      // forwarded ReqO+data: both words move to the requester
+      take_owner(1, ly, 2, 32'h7E71_0002);
+      take_owner(1, ly, 3, 32'h7E71_0003);
+      fwd_drop_word = 3;
+      do_req(2, REQ_ODATA, ly, wbit(2) | wbit(3), '0, '0, r);
+      fwd_drop_word = -1;
+      if (!r.is_dat || r.dat_op != DAT_RSPODATA || !r.got[2] || !r.got[3])
+        fail("short FwdData to ReqO+data: no RspO+data with both words");
+      else if (word_of(r.data, 2) !== 32'h7E71_0002) fail("short FwdData to ReqO+data: wrong data");
+      owned_data[2][ly][2] = 32'h7E72_0002;
+      owned_data[2][ly][3] = 32'h7E72_0003;
+      f0 = fwd_count[FWD_REQV];
+      expect_word(0, ly, 3, 32'h7E72_0003, "requester owns the word left out of a FwdData");
+      if (fwd_count[FWD_REQV] != f0 + 1) fail("short FwdData to ReqO+data: word not owned");
+
+      // clean: a word left out or answered with FwdAck is poisoned
+      take_owner(1, lz, 5, 32'h7F81_0005);
+      take_owner(1, lz, 6, 32'h7F81_0006);
+      take_owner(2, lz, 9, 32'h7F82_0009);
+      fwd_drop_word = 6;
+      maint(M_CLEAN, M_ADDR, lz, 0, 0, err, took);
+      fwd_drop_word = -1;
+      take_owner(2, lz, 9, 32'h7F82_0009);
+      fwd_ack = 1'b1;
+      maint(M_CLEAN, M_ADDR, lz, 0, 0, err, took);
+      fwd_ack = 1'b0;
+      do_req(0, REQ_V, lz, wbit(5) | wbit(6) | wbit(9), '0, '0, r);
+      if (word_of(r.data, 5) !== 32'h7F81_0005 || r.poison[2] !== 1'b0)
+        fail("short FwdData to a clean: carried word lost");
+      if (r.poison[3] !== 1'b1) fail("short FwdData to a clean: word left out not poisoned");
+      if (r.poison[4] !== 1'b1) fail("FwdAck to a clean: word not poisoned");
+
+      if (proto_logs != p0) fail($sformatf("short FwdData: %0d protocol logs", proto_logs - p0));
+      else if (errors == e0)
+        $display("[%0d] ok   short FwdData and FwdAck to ReqV count as answers", cycle);
+      owned_data[1][lx].delete(4);
+      owned_data[1][lx].delete(5);
+      owned_data[2][ly].delete(2);
+      owned_data[2][ly].delete(3);
     end
 
     // every commit report counts once as a hit or a miss
