@@ -142,6 +142,7 @@ class acc_model;
     bit [31:0] m     = f[FWD_WMASK_LSB +: 32];
     int        trk   = int'(f[FWD_TRK_LSB +: 6]);
     bit [31:0] have = 0;
+    bit [31:0] sent;
     bit [31:0] val [32];
     bit [3:0]  be [32];
     bit        keeps;
@@ -168,14 +169,22 @@ class acc_model;
       rsp_q.push_back(make_rsp(RSP_NOTOWNER, CLIENT, slice, 0, trk, m, 0));
       return;
     end
-    keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (have == m);
+
+    // armed words are left out of a FwdData, as long as one word is still sent
+    sent = have;
+    if (op != FWD_REQO) begin
+      for (int w = 0; w < WORDS; w++) if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 1) sent[w] = 0;
+      if (sent == 0) sent = have;
+      for (int w = 0; w < WORDS; w++) if (have[w] && !sent[w]) fwd_short[k(la, w)] = 2;
+    end
+    keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (sent == m);
     if (op != FWD_REQV) begin
       for (int w = 0; w < WORDS; w++) if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
       for (int w = 0; w < WORDS; w++) if (have[w] && wb_txn.exists(k(la, w))) wb_gone[k(la, w)] = 1;
       bel_clr_own(CLIENT, la, have);
     end
     if (op == FWD_REQO) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
-    else send_dat(DAT_FWDDATA, slice, 0, trk, have, val, be, keeps);
+    else send_dat(DAT_FWDDATA, slice, 0, trk, sent, val, be, keeps);
     if (keeps) begin
       for (int w = 0; w < WORDS; w++) s_val[longint'(la)][w] = val[w];
       bel_set_s(CLIENT, la);

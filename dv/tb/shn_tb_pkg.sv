@@ -433,6 +433,7 @@ package shn_tb_pkg;
     bit [31:0]   cap_val [32];
     bit [31:0]   cap_mask;
     bit [31:0]   cap_pois;
+    bit [31:0]   cap_unspec;
     bit [15:0]   pay_pois;
     bit [31:0]   wb_words;
     bit          wb_checked;
@@ -448,6 +449,9 @@ package shn_tb_pkg;
 
   req_t reqs [int];
   int   trk_req [int];
+  // line of the last completed request of a tracker, for victim forwards that
+  // leave after a ReqV miss has had its response
+  bit [45:0] trk_gone [int];
   int   pull_req [int];
 
   // Forwards expected from a committed request, kept per request. A slice
@@ -482,6 +486,17 @@ package shn_tb_pkg;
   // word. The owner answers the next revocation with NotOwner, and the home
   // must then store the word's granule poisoned.
   bit own_dropped [longint];
+
+  // Owned words that their owner leaves out of its next FwdData, keyed by line
+  // and word. A test arms a word with 1, and the owner sets 2 once it sent the
+  // short answer. The home counts such an answer as complete and the word's
+  // data is then not specified.
+  int fwd_short [longint];
+
+  // Words whose home value is not specified, after a short answer that gave
+  // them up. The first read of such a word gives the value, and a write of
+  // every byte defines it again.
+  bit sh_unknown [longint];
 
   // Granules whose value in the home array or in memory is lost, keyed by
   // line and granule. A word read from the array there must come back
@@ -699,6 +714,12 @@ package shn_tb_pkg;
       shadow[wkey(laddr, w)] = v;
       hist_note(laddr, w, v, longint'(cycle));
       touched_lines[longint'(laddr)] = 1;
+    endfunction
+
+    // a word of unknown value takes the first value seen
+    static function automatic void sh_adopt(bit [45:0] laddr, int w, bit [31:0] v);
+      sh_unknown.delete(wkey(laddr, w));
+      sh_put(laddr, w, v);
     endfunction
 
     static function automatic int own_get(bit [45:0] laddr, int w);
@@ -927,6 +948,7 @@ package shn_tb_pkg;
       reqs[rk].t_commit  = longint'(cycle);
       trk_req[tk]        = rk;
       fexp[rk]           = {};
+      if (trk_gone.exists(tk)) trk_gone.delete(tk);
 
       // owners of the named words
       for (int w = 0; w < int'(cfg_words); w++) begin
@@ -1037,6 +1059,8 @@ package shn_tb_pkg;
               checks++;
               if (!reqs[rk].pay_mask[w])
                 fail($sformatf("%s payload lacks owned word %0d", rname(rk), w));
+              else if (sh_unknown.exists(wkey(la, w)) && reqs[rk].pay_be[w] == 4'hF)
+                sh_adopt(la, w, reqs[rk].pay_val[w]);
               else if (reqs[rk].pay_val[w] != sh_get(la, w) || reqs[rk].pay_be[w] != 4'hF)
                 fail($sformatf("%s payload word %0d = %08h be %h, owner's last value %08h", rname(rk), w,
                                reqs[rk].pay_val[w], reqs[rk].pay_be[w], sh_get(la, w)));
@@ -1077,6 +1101,12 @@ package shn_tb_pkg;
           sh_put(la, w0 + 1, nv[63:32]);
           own_put(la, w0 + 1, -1);
         end
+        // an operand of unknown value leaves the old value and the result unknown
+        if (sh_unknown.exists(wkey(la, w0)) ||
+            (reqs[rk].amo_size == AMO_SIZE_64 && sh_unknown.exists(wkey(la, w0 + 1)))) begin
+          reqs[rk].cap_unspec |= reqs[rk].wmask;
+          for (int w = 0; w < int'(cfg_words); w++) if (reqs[rk].wmask[w]) sh_unknown[wkey(la, w)] = 1;
+        end
         reqs[rk].done = reqs[rk].wmask;
         return;
       end
@@ -1084,6 +1114,7 @@ package shn_tb_pkg;
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (todo[w] && !reqs[rk].own_wait[w]) begin
           bit [31:0] v = reqs[rk].cap_mask[w] ? reqs[rk].cap_val[w] : sh_get(la, w);
+          if (!reqs[rk].cap_mask[w] && sh_unknown.exists(wkey(la, w))) reqs[rk].cap_unspec[w] = 1'b1;
           case (reqs[rk].op)
             REQ_V, REQ_S: reqs[rk].exp_val[w] = v;
             REQ_WT: begin
@@ -1091,6 +1122,7 @@ package shn_tb_pkg;
               sh_put(la, w, be_merge(sh_get(la, w), reqs[rk].pay_val[w],
                                      reqs[rk].pay_mask[w] ? reqs[rk].pay_be[w] : 4'h0));
               own_put(la, w, -1);
+              if (reqs[rk].pay_mask[w] && reqs[rk].pay_be[w] == 4'hF) sh_unknown.delete(wkey(la, w));
             end
             REQ_O: begin
               save_undo(rk, w);
@@ -1217,9 +1249,9 @@ package shn_tb_pkg;
       if (matched && trk_req.exists(tk)) o.rk = trk_req[tk];
 
       // eviction of another line of the same set by a miss
-      if (!matched && trk_req.exists(tk) && reqs.exists(trk_req[tk])) begin
-        int rk = trk_req[tk];
-        if (reqs[rk].laddr != la && set_of(reqs[rk].laddr) == set_of(la)) begin
+      if (!matched && ((trk_req.exists(tk) && reqs.exists(trk_req[tk])) || trk_gone.exists(tk))) begin
+        bit [45:0] miss_la = (trk_req.exists(tk) && reqs.exists(trk_req[tk])) ? reqs[trk_req[tk]].laddr : trk_gone[tk];
+        if (miss_la != la && set_of(miss_la) == set_of(la)) begin
           if (op == FWD_RVKO) begin
             bit ok = 1;
             for (int w = 0; w < int'(cfg_words); w++) if (mask[w] && own_get(la, w) != dst) ok = 0;
@@ -1302,6 +1334,8 @@ package shn_tb_pkg;
         if (o.op == FWD_REQV && !hist_ok(la, w, v, o.t))
           fail($sformatf("client %0d answered forward op%0d line %0h word %0d with %08h, not held since cycle %0d",
                          client, o.op, la, w, v, o.t));
+        else if (o.op != FWD_REQV && sh_unknown.exists(wkey(la, w)))
+          sh_adopt(la, w, v);
         else if (o.op != FWD_REQV && v != sh_get(la, w))
           fail($sformatf("client %0d answered forward op%0d line %0h word %0d with %08h, its last value is %08h",
                          client, o.op, la, w, v, sh_get(la, w)));
@@ -1407,12 +1441,21 @@ package shn_tb_pkg;
         note($sformatf("answer c%0d -> s%0d trk%0d FwdData L%0h", client, slice, trk, o.laddr));
         // data that leaves its owner takes its poison marks to the array
         if (o.op != FWD_REQV) gran_store(o.laddr, o.seen, o.pois);
-        // named words without data count as not owned
+        // named words without data count as not owned, unless the test had
+        // the owner leave them out
         for (int w = 0; w < int'(cfg_words); w++) begin
           if (o.mask[w] && !o.seen[w]) begin
-            if (own_get(o.laddr, w) == client)
+            longint key = wkey(o.laddr, w);
+            bit short_word = fwd_short.exists(key) && fwd_short[key] == 2;
+            if (short_word) fwd_short.delete(key);
+            else if (own_get(o.laddr, w) == client)
               fail($sformatf("client %0d forward data left out word %0d it owns", client, w));
             answer_word(client, o, w, 0, 0, 0, 0);
+            if (short_word) begin
+              note($sformatf("answer c%0d -> s%0d trk%0d left out L%0h word %0d", client, slice, trk, o.laddr, w));
+              if (o.op != FWD_REQV) sh_unknown[key] = 1;
+              if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) reqs[o.rk].cap_unspec[w] = 1'b1;
+            end
           end
         end
         fout[client].delete(i);
@@ -1437,7 +1480,10 @@ package shn_tb_pkg;
                            fexp[rk][i].dst, fexp[rk][i].mask));
           fexp.delete(rk);
         end
-        if (trk_req.exists(tk) && trk_req[tk] == rk) trk_req.delete(tk);
+        if (trk_req.exists(tk) && trk_req[tk] == rk) begin
+          trk_req.delete(tk);
+          trk_gone[tk] = reqs[rk].laddr;
+        end
       end
       n_done++;
       reqs.delete(rk);
@@ -1546,6 +1592,15 @@ package shn_tb_pkg;
           else if (reqs[rk].got[w]) fail($sformatf("%s response carries word %0d twice", rname(rk), w));
           else if (!reqs[rk].done[w])
             fail($sformatf("%s response word %0d sent before it was performed", rname(rk), w));
+          else if (reqs[rk].cap_unspec[w]) begin
+            // A word left out of a forward answer is not specified. A word
+            // read from the array, or taken over by the requester, then holds
+            // the value returned here. A poisoned one stays unknown.
+            bit kept_by_owner = reqs[rk].op == REQ_V && reqs[rk].cap_mask[w];
+            if (!pz && !kept_by_owner && sh_unknown.exists(wkey(reqs[rk].laddr, w)) && reqs[rk].op != REQ_WTDATA)
+              sh_adopt(reqs[rk].laddr, w, d);
+            note($sformatf("%s response word %0d = %08h poison %0d, not specified", rname(rk), w, d, pz));
+          end
           else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w))
             fail($sformatf("%s response word %0d poisoned", rname(rk), w));
           else if (!pz && pois_expected(rk, w))
@@ -1615,13 +1670,15 @@ package shn_tb_pkg;
         fail($sformatf("client %0d wrote line %0h word %0d locally, the home order gives owner %0d", c, la, w,
                        own_get(la, w)));
       sh_put(la, w, v);
+      sh_unknown.delete(wkey(la, w));
     endfunction
 
     // a read of a local owned or S copy
     static function automatic void local_read(int c, bit [45:0] la, int w, bit [31:0] v, string what);
       checks++;
       n_local++;
-      if (v != sh_get(la, w))
+      if (sh_unknown.exists(wkey(la, w))) sh_adopt(la, w, v);
+      else if (v != sh_get(la, w))
         fail($sformatf("client %0d read %s line %0h word %0d = %08h, expected %08h", c, what, la, w, v, sh_get(la, w)));
     endfunction
 
