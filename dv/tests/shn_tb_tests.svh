@@ -1748,6 +1748,7 @@
 `include "shn_tb_tests_cov.svh"
 `include "shn_tb_tests_corner.svh"
 `include "shn_tb_tests_lost.svh"
+`include "shn_tb_tests_fwd.svh"
 
 `undef SHN_TB_TEST
 
