@@ -559,8 +559,11 @@ so the units can be laid out one by one without a path from a unit input to
 a macro pin. A write is registered in that unit and reaches the RAM one
 cycle after it is presented. A read that falls in that cycle misses it and
 gets the written value through a bypass of the same unit. Seen from its
-ports, each unit therefore behaves as if the write had landed at once. The
-registers and bypasses are listed below.
+ports, each unit therefore behaves as if the write had landed at once. Apart
+from the tag pipeline, the write register and the bypass are those of one
+wrapper, shn_ram_1r1w_lw, which merges the registered write into the read
+data lane by lane under its write mask. The registers and bypasses are listed
+below.
 
 .. list-table::
    :header-rows: 1

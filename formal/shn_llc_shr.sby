@@ -17,8 +17,8 @@ timeout 900
 smtbmc yices
 
 [script]
-ack: read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop shn_ram_1r1w.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
-cover: read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop -G COVER=1 shn_ram_1r1w.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
+ack: read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop shn_ram_1r1w.v shn_ram_1r1w_lw.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
+cover: read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_shr_prop -G COVER=1 shn_ram_1r1w.v shn_ram_1r1w_lw.v shn_fifo.v shn_llc_shr.v shn_llc_trk_ent.v shn_llc_shr_prop.sv
 prep -top shn_llc_shr_prop
 flatten
 memory_map
@@ -31,6 +31,7 @@ setundef -anyseq
 ../rtl/include/shn_cfg.vh
 ../rtl/include/shn_core.vh
 ../rtl/common/shn_ram_1r1w.v
+../rtl/common/shn_ram_1r1w_lw.v
 ../rtl/common/shn_fifo.v
 ../rtl/llc/shn_llc_shr.v
 ../rtl/llc/shn_llc_trk_ent.v

@@ -5,6 +5,7 @@ rtl/common/shn_rr_arb.v
 rtl/common/shn_link_credit.v
 rtl/common/shn_ram_1rw.v
 rtl/common/shn_ram_1r1w.v
+rtl/common/shn_ram_1r1w_lw.v
 rtl/common/shn_secded_enc.v
 rtl/common/shn_secded_dec.v
 rtl/llc/shn_llc_netport.v

@@ -88,7 +88,6 @@ module shn_llc_lbuf #(
 
   wire [CHUNKS-1:0] dpw_bank;
   genvar c;
-  genvar b;
   generate
     for (c = 0; c < CHUNKS; c = c + 1) begin : g_dpw_bank
       assign dpw_bank[c] = lb_dpw_valid && (lb_dpw_be[c*CHUNK_B+:CHUNK_B] != {CHUNK_B{1'b0}});
@@ -139,9 +138,8 @@ module shn_llc_lbuf #(
   // ---------------------------------------------------------------------------
   // Chunk banks
   // ---------------------------------------------------------------------------
-  // Each write is registered and lands one cycle after its grant. A read in
-  // that cycle misses it, so the written bytes are kept and merged into the
-  // read data in the next cycle.
+  // The RAM wrapper registers each write, which lands one cycle after its
+  // grant, and merges it byte by byte into a read of that cycle.
   generate
     for (c = 0; c < CHUNKS; c = c + 1) begin : g_bank
       reg               bank_we;
@@ -170,65 +168,21 @@ module shn_llc_lbuf #(
         end
       end
 
-      // write register
-      reg               we_q;
-      reg [CHUNK_B-1:0] be_q;
-      reg [CHUNK_W-1:0] wdata_q;
-      reg [  TRK_W-1:0] waddr_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          we_q    <= 1'b0;
-          be_q    <= {CHUNK_B{1'b0}};
-          wdata_q <= {CHUNK_W{1'b0}};
-          waddr_q <= {TRK_W{1'b0}};
-        end else begin
-          we_q <= bank_we;
-          if (bank_we) begin
-            be_q    <= bank_be;
-            wdata_q <= bank_wdata;
-            waddr_q <= bank_waddr;
-          end
-        end
-      end
-
-      wire [CHUNK_W-1:0] ram_rdata;
-
-      shn_ram_1r1w #(
+      shn_ram_1r1w_lw #(
           .DEPTH  (NUM_TRACKERS),
           .WIDTH  (CHUNK_W),
           .WMASK_W(CHUNK_B)
       ) u_bank (
           .clk  (clk),
+          .rst_n(rst_n),
           .re   (read_en_q),
           .raddr(read_trk_q),
-          .rdata(ram_rdata),
-          .we   (we_q),
-          .waddr(waddr_q),
-          .wdata(wdata_q),
-          .wmask(be_q)
+          .rdata(lb_rdata[c*CHUNK_W+:CHUNK_W]),
+          .we   (bank_we),
+          .waddr(bank_waddr),
+          .wdata(bank_wdata),
+          .wmask(bank_be)
       );
-
-      // late-write bypass
-      wire               byp_hit = we_q && (waddr_q == read_trk_q);
-      reg  [CHUNK_B-1:0] byp_be_q;
-      reg  [CHUNK_W-1:0] byp_data_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          byp_be_q   <= {CHUNK_B{1'b0}};
-          byp_data_q <= {CHUNK_W{1'b0}};
-        end else if (read_en_q) begin
-          byp_be_q <= byp_hit ? be_q : {CHUNK_B{1'b0}};
-          if (byp_hit) begin
-            byp_data_q <= wdata_q;
-          end
-        end
-      end
-
-      for (b = 0; b < CHUNK_B; b = b + 1) begin : g_byte
-        assign lb_rdata[c*CHUNK_W+b*8+:8] = byp_be_q[b] ? byp_data_q[b*8+:8] : ram_rdata[b*8+:8];
-      end
     end
   endgenerate
 
@@ -238,57 +192,20 @@ module shn_llc_lbuf #(
   // Atomic payloads are kept apart from the line so that a fill never has to
   // merge around the operand and compare words. The operand's poison is kept
   // with it, so it poisons only the atomic's own write.
-  reg               amo_we_q;
-  reg [CHUNK_W+3:0] amo_wdata_q;
-  reg [  TRK_W-1:0] amo_waddr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amo_we_q    <= 1'b0;
-      amo_wdata_q <= {(CHUNK_W + 4) {1'b0}};
-      amo_waddr_q <= {TRK_W{1'b0}};
-    end else begin
-      amo_we_q <= nw_take && lb_nw_amo;
-      if (nw_take && lb_nw_amo) begin
-        amo_wdata_q <= {lb_nw_poison, lb_nw_data};
-        amo_waddr_q <= lb_nw_trk;
-      end
-    end
-  end
-
-  wire [CHUNK_W+3:0] amo_ram_rdata;
-
-  shn_ram_1r1w #(
+  shn_ram_1r1w_lw #(
       .DEPTH  (NUM_TRACKERS),
       .WIDTH  (CHUNK_W + 4),
       .WMASK_W(1)
   ) u_amo_bank (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read_en_q),
       .raddr(read_trk_q),
-      .rdata(amo_ram_rdata),
-      .we   (amo_we_q),
-      .waddr(amo_waddr_q),
-      .wdata(amo_wdata_q),
+      .rdata({lb_amo_rpois, lb_amo_rdata}),
+      .we   (nw_take && lb_nw_amo),
+      .waddr(lb_nw_trk),
+      .wdata({lb_nw_poison, lb_nw_data}),
       .wmask(1'b1)
   );
-
-  wire               amo_byp_hit = amo_we_q && (amo_waddr_q == read_trk_q);
-  reg                amo_byp_hit_q;
-  reg  [CHUNK_W+3:0] amo_byp_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amo_byp_hit_q  <= 1'b0;
-      amo_byp_data_q <= {(CHUNK_W + 4) {1'b0}};
-    end else if (read_en_q) begin
-      amo_byp_hit_q <= amo_byp_hit;
-      if (amo_byp_hit) begin
-        amo_byp_data_q <= amo_wdata_q;
-      end
-    end
-  end
-
-  assign {lb_amo_rpois, lb_amo_rdata} = amo_byp_hit_q ? amo_byp_data_q : amo_ram_rdata;
 
 endmodule

@@ -72,80 +72,41 @@ module shn_llc_shr #(
     if (SHARERS_EN != 0) begin : g_shr
 
       // -----------------------------------------------------------------------
-      // Read and write registers
+      // Sharer RAM
       // -----------------------------------------------------------------------
-      // The read is presented in the issue cycle and the write in T3, and
-      // both are registered here so that every macro pin starts at a flop of
-      // this unit. The write therefore reaches the array one cycle late.
-      reg                 rd_en_q;
-      reg [    SET_W-1:0] rd_set_q;
-      reg                 wr_en_q;
-      reg [    SET_W-1:0] wr_set_q;
-      reg [SHR_ROW_W-1:0] wr_row_q;
+      // The read is presented in the issue cycle and the write in T3. The
+      // read is registered here and the write inside the RAM wrapper, so that
+      // every macro pin starts at a flop of this unit.
+      reg             rd_en_q;
+      reg [SET_W-1:0] rd_set_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rd_en_q  <= 1'b0;
           rd_set_q <= {SET_W{1'b0}};
-          wr_en_q  <= 1'b0;
-          wr_set_q <= {SET_W{1'b0}};
-          wr_row_q <= {SHR_ROW_W{1'b0}};
         end else begin
           rd_en_q <= sd_rd_en;
-          wr_en_q <= sd_wr_en;
           if (sd_rd_en) begin
             rd_set_q <= sd_rd_set;
-          end
-          if (sd_wr_en) begin
-            wr_set_q <= sd_wr_set;
-            wr_row_q <= sd_wr_row;
           end
         end
       end
 
-      // -----------------------------------------------------------------------
-      // Sharer RAM
-      // -----------------------------------------------------------------------
-      wire [SHR_ROW_W-1:0] ram_row;
-
-      shn_ram_1r1w #(
+      shn_ram_1r1w_lw #(
           .DEPTH  (NUM_SETS),
           .WIDTH  (SHR_ROW_W),
           .WMASK_W(1)
       ) u_shr_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .re   (rd_en_q),
           .raddr(rd_set_q),
-          .rdata(ram_row),
-          .we   (wr_en_q),
-          .waddr(wr_set_q),
-          .wdata(wr_row_q),
+          .rdata(sd_rd_row),
+          .we   (sd_wr_en),
+          .waddr(sd_wr_set),
+          .wdata(sd_wr_row),
           .wmask(1'b1)
       );
-
-      // -----------------------------------------------------------------------
-      // Late-write bypass
-      // -----------------------------------------------------------------------
-      // A read in the cycle that the registered write lands misses it, so
-      // the written row is kept and returned in its place. Like the RAM
-      // output, the result holds while no read is made.
-      wire                 byp_hit = wr_en_q && (wr_set_q == rd_set_q);
-      reg                  byp_hit_q;
-      reg  [SHR_ROW_W-1:0] byp_row_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          byp_hit_q <= 1'b0;
-          byp_row_q <= {SHR_ROW_W{1'b0}};
-        end else if (rd_en_q) begin
-          byp_hit_q <= byp_hit;
-          if (byp_hit) begin
-            byp_row_q <= wr_row_q;
-          end
-        end
-      end
-
-      assign sd_rd_row = byp_hit_q ? byp_row_q : ram_row;
 
       // -----------------------------------------------------------------------
       // Inv fan-out, one Inv per cycle

@@ -9,6 +9,7 @@ JOBS      ?= $(shell nproc)
 SEED      ?= 1
 
 SRCS      := $(ROOT)/rtl/common/shn_ram_1r1w.v \
+             $(ROOT)/rtl/common/shn_ram_1r1w_lw.v \
              $(ROOT)/rtl/llc/shn_llc_lbuf.v \
              $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv
 # the simulations are short, so the C++ is built without optimization
