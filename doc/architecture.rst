@@ -591,6 +591,12 @@ below.
        byte enables after the bank arbitration.
      - In shn_llc_lbuf, byte by byte, for a read in the cycle a write of the
        same tracker lands
+   * - Victim buffers
+     - Writes registered with their word mask. The W beat read is not
+       registered, and its enable still follows the W ready input of the
+       same cycle.
+     - In shn_llc_vbuf, word by word, for a W beat read in the cycle after a
+       write of the same buffer
 
 Port B is read ahead while it presents a request and in the cycle after a
 grant, when the next request may already be waiting. A request that first

@@ -11,7 +11,7 @@ timeout 900
 abc bmc3
 
 [script]
-read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_vbuf_prop shn_ram_1r1w.v shn_llc_vbuf.v shn_llc_vbuf_prop.sv
+read_slang -D FORMAL -I. --blackboxed-module shn_ram_1r1w --top shn_llc_vbuf_prop shn_ram_1r1w.v shn_ram_1r1w_lw.v shn_llc_vbuf.v shn_llc_vbuf_prop.sv
 prep -top shn_llc_vbuf_prop
 flatten
 techmap
@@ -21,5 +21,6 @@ setundef -anyseq
 [files]
 ../rtl/include/shn_msg.vh
 ../rtl/common/shn_ram_1r1w.v
+../rtl/common/shn_ram_1r1w_lw.v
 ../rtl/llc/shn_llc_vbuf.v
 shn_llc_vbuf_prop.sv

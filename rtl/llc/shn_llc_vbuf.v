@@ -201,18 +201,21 @@ module shn_llc_vbuf #(
   // Buffer data
   // ---------------------------------------------------------------------------
   // One RAM holds every chunk, so that a 128-byte line store maps to macros
-  // as a whole. The word mask selects the chunks a write touches.
+  // as a whole. The word mask selects the chunks a write touches. The write
+  // is registered in the RAM wrapper, whose bypass still gives a W beat read
+  // in the next cycle the written words.
 
   wire [CHUNKS*AXI_DATA_W-1:0] ms_vb_rdata;
   reg  [      CHUNK_IDX_W-1:0] ms_wrd_chunk_q;
   reg  [       AXI_USER_W-1:0] ms_wrd_poison_q;
 
-  shn_ram_1r1w #(
+  shn_ram_1r1w_lw #(
       .DEPTH  (NUM_VBUFS),
       .WIDTH  (CHUNKS * AXI_DATA_W),
       .WMASK_W(CHUNKS * CHUNK_WORDS)
   ) u_data (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ms_wrd_valid),
       .raddr(ms_wrd_id),
       .rdata(ms_vb_rdata),

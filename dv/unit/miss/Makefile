@@ -9,6 +9,7 @@ JOBS      ?= $(shell nproc)
 
 RTL := $(ROOT)/rtl/common/shn_fifo.v \
        $(ROOT)/rtl/common/shn_ram_1r1w.v \
+       $(ROOT)/rtl/common/shn_ram_1r1w_lw.v \
        $(ROOT)/rtl/llc/shn_llc_axi_rd.v \
        $(ROOT)/rtl/llc/shn_llc_axi_wr.v \
        $(ROOT)/rtl/llc/shn_llc_vbuf.v \
