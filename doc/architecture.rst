@@ -645,8 +645,11 @@ out one by one without a path from a unit input to a macro pin. A write is
 registered in that unit and reaches the RAM one cycle after it is
 presented. A read that falls in that cycle misses it and
 gets the written value through a bypass of the same unit. Seen from its
-ports, each unit therefore behaves as if the write had landed at once. The
-registers and bypasses are listed below.
+ports, each unit therefore behaves as if the write had landed at once. Apart
+from the tag pipeline, the write register and the bypass are those of one
+wrapper, shn_ram_1r1w_lw, which merges the registered write into the read
+data lane by lane under its write mask. The registers and bypasses are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -674,6 +677,12 @@ registers and bypasses are listed below.
        byte enables after the bank arbitration.
      - In shn_llc_lbuf, byte by byte, for a read in the cycle a write of the
        same tracker lands
+   * - Victim buffers
+     - Writes registered with their word mask. The W beat read is not
+       registered, and its enable still follows the W ready input of the
+       same cycle.
+     - In shn_llc_vbuf, word by word, for a W beat read in the cycle after a
+       write of the same buffer
 
 Port B is read ahead while it presents a request and in the cycle after a
 grant, when the next request may already be waiting. A request that first
