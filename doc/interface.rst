@@ -1925,9 +1925,14 @@ presented. The constants and latencies of the bound are listed below.
        release) to the end of that pass's response, unloaded
      - 12
    * - T_PASS_L
-     - The same under load. Passes of the same set are spaced by one cycle
-       and every tracker may have one queued.
-     - 12 + 2 x NUM_TRACKERS
+     - The same under load. Every other tracker may have one pass queued
+       ahead of it, passes of the same set are spaced by one cycle, and a
+       running maintenance command may force its passes ahead of all others.
+     - 12 + 2 x (NUM_TRACKERS + F_MNT)
+   * - F_MNT
+     - Forced maintenance cycles that can fall within one T_PASS_L wait.
+       It is 0 while no maintenance command runs.
+     - (2 x NUM_TRACKERS + MAINT_STARVE) / (MAINT_STARVE - 1), rounded down
    * - N
      - Network latency, from a flit presented at one end to its arrival at the
        other, credit stalls included
@@ -1942,6 +1947,14 @@ presented. The constants and latencies of the bound are listed below.
    * - W
      - Memory write time, AW handshake to the B response
      - testbench
+
+A pass that is ready to issue loses at most two enabled cycles to each pass
+that issues ahead of it (a higher issue class, or older in its own class) and
+to each forced maintenance cycle, and at most one further cycle to the set
+spacing of a pass issued just before it became ready. Forced cycles are at
+least MAINT_STARVE + 1 cycles apart (section 10.5.4), so a wait of W cycles
+holds at most W / (MAINT_STARVE + 1) of them, rounded up, which gives F_MNT.
+With 48 trackers F_MNT is 7 and T_PASS_L is 122 cycles.
 
 A request that meets no older request completes within
 

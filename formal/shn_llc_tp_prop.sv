@@ -51,7 +51,9 @@ module shn_llc_tp_prop #(
     oe_room,
     ms_vb_free,
     ms_vb_free_id,
-    tk_txn_all
+    tk_txn_all,
+    mark,
+    wb_release
 );
 
   `include "shn_msg.vh"
@@ -112,6 +114,8 @@ module shn_llc_tp_prop #(
   input wire ms_vb_free;
   input wire [VB_W-1:0] ms_vb_free_id;
   input wire [NT*8-1:0] tk_txn_all;
+  input wire mark;
+  input wire wb_release;
 
   // ---------------------------------------------------------------------------
   // Tag pipeline and sharer RAM
@@ -205,12 +209,14 @@ module shn_llc_tp_prop #(
   // Reset and issue
   // ---------------------------------------------------------------------------
   // Passes are issued only after the tag walk, and never to the set of the
-  // pass issued in the cycle before (S3, proved on the issue logic). The
-  // fields of every pass are free. This covers commit and install passes
-  // with any recorded fields, except the commit pass of a ReqWB, whose
-  // restored owned words rely on the hold that keeps a ReqS off the line
-  // meanwhile.
+  // pass issued in the cycle before (S3, proved on the issue logic). A line
+  // operation carries OP_MAINT and the whole line, and only a line operation
+  // looks up by set and way. Other fields of a pass are free.
 
+  wire                   t1_valid = u_dut.t1_valid_q;
+  wire [      TRK_W-1:0] t1_trk = u_dut.t1_trk;
+  wire [     PASS_W-1:0] t1_pass = u_dut.t1_pass;
+  wire [            2:0] t1_op = u_dut.t1_op;
   reg                    started_q = 1'b0;
   reg                    iss_last_q;
   reg  [      SET_W-1:0] iss_set_q;
@@ -234,7 +240,135 @@ module shn_llc_tp_prop #(
     assume (!tk_iss_valid || init_done);
     assume (!tk_iss_valid || !iss_last_q || tk_iss_laddr[SET_W-1:0] != iss_set_q);
     assume (tk_iss_pass != 2'd3);
-    assume (tk_iss_pass != PASS_COMMIT || tk_iss_op != REQ_WB);
+    if (t1_valid) begin
+      assume (tk_iss_mnt == (t1_op == OP_MAINT));
+      assume (!tk_iss_mnt || tk_iss_wmask == {WORDS{1'b1}});
+      assume (!tk_iss_msw || tk_iss_mnt);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Followed ReqWB
+  // ---------------------------------------------------------------------------
+  // One ReqWB pass that clears owned words, picked by mark, is followed
+  // until its commit pass has passed T3 or its hold is released. A tracker
+  // has one pass in flight, the followed tracker issues only its commit
+  // pass, and that pass carries the line and way of its first pass and
+  // restores only words that pass cleared. No other ReqWB takes a commit
+  // pass. While the hold is live, the T2 lookup of every other pass counts
+  // it, as the hold lookup proof shows, and T3 sees it in tk_hold_vec. No
+  // ReqS or line operation of another tracker commits on the held line,
+  // because either would have held the whole line before the ReqWB pass.
+
+  reg                 wb_live_q;
+  reg                 wb_done_q;
+  reg                 wb_cpend_q;
+  reg [    TRK_W-1:0] wb_trk_q;
+  reg [  LADDR_W-1:0] wb_laddr_q;
+  reg [    WORDS-1:0] wb_words_q;
+  reg [    WAY_W-1:0] wb_way_q;
+
+  wire t3_valid = u_dut.u_t3.t3_valid;
+  wire [TRK_W-1:0] t3_trk = u_dut.u_t3.t3_trk;
+  wire wb_take = tp_up_valid && (u_dut.u_t3.t3_pass == PASS_REQ) && (u_dut.u_t3.t3_op == REQ_WB) &&
+                 (tp_up_next == NX_WAIT) && !tp_up_park_hold && (tp_up_hold_words != {WORDS{1'b0}});
+  wire iss_wb_trk = tk_iss_valid && (tk_iss_trk == wb_trk_q);
+  wire wb_rel = wb_live_q && wb_release && !wb_cpend_q && !iss_wb_trk;
+  wire wb_live = wb_live_q && !wb_rel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_live_q  <= 1'b0;
+      wb_done_q  <= 1'b0;
+      wb_cpend_q <= 1'b0;
+    end else if (!wb_live_q) begin
+      if (!wb_done_q && wb_take && mark) begin
+        wb_live_q <= 1'b1;
+        wb_done_q <= 1'b1;
+      end
+    end else if (wb_rel || (t3_valid && t3_trk == wb_trk_q)) begin
+      wb_live_q  <= 1'b0;
+      wb_cpend_q <= 1'b0;
+    end else if (iss_wb_trk) begin
+      wb_cpend_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!wb_live_q && wb_take) begin
+      wb_trk_q   <= t3_trk;
+      wb_laddr_q <= u_dut.u_t3.t3_laddr;
+      wb_words_q <= tp_up_hold_words;
+      wb_way_q   <= tp_up_way;
+    end
+  end
+
+  reg [NT-1:0] busy_q;
+  integer y;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {NT{1'b0}};
+    end else begin
+      for (y = 0; y < NT; y = y + 1) begin
+        if (tk_iss_valid && tk_iss_trk == y) begin
+          busy_q[y] <= 1'b1;
+        end else if (t3_valid && t3_trk == y) begin
+          busy_q[y] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire t1_wb_trk = t1_valid && (t1_trk == wb_trk_q);
+
+  always @(*) begin
+    assume (!tk_iss_valid || !busy_q[tk_iss_trk]);
+    if (tk_iss_valid && tk_iss_pass == PASS_COMMIT && tk_iss_op == REQ_WB) begin
+      assume (wb_live_q && iss_wb_trk && !wb_cpend_q);
+    end
+    if (wb_live_q && iss_wb_trk) begin
+      assume (!wb_cpend_q && tk_iss_pass == PASS_COMMIT && tk_iss_op == REQ_WB);
+      assume (tk_iss_laddr == wb_laddr_q);
+    end
+    if (wb_live_q && t1_wb_trk) begin
+      assume (!tk_iss_msw);
+      assume (tk_iss_way == wb_way_q);
+      assume ((tk_iss_wbmiss & ~wb_words_q) == {WORDS{1'b0}});
+    end
+    if (wb_live_q && t3_valid && t3_trk != wb_trk_q && u_dut.u_t3.t3_pass != PASS_REQ &&
+        u_dut.u_t3.t3_laddr[SET_W-1:0] == wb_laddr_q[SET_W-1:0]) begin
+      if (u_dut.u_t3.t3_laddr == wb_laddr_q) begin
+        assume (u_dut.u_t3.t3_op != REQ_S && u_dut.u_t3.t3_op != OP_MAINT);
+      end
+    end
+    if (wb_live) begin
+      assume (tk_hold_vec[wb_trk_q]);
+      if (tp_t2_valid && tp_t2_trk != wb_trk_q &&
+          tp_t2_laddr[SET_W-1:0] == wb_laddr_q[SET_W-1:0]) begin
+        assume (tk_t2_held_ways[wb_way_q]);
+        if (tp_t2_laddr == wb_laddr_q) begin
+          assume (tk_t2_dep_line[wb_trk_q] && tk_t2_wb_line);
+          assume ((tp_t2_wmask & wb_words_q) == {WORDS{1'b0}} || tk_t2_dep[wb_trk_q]);
+        end
+      end
+    end
+  end
+
+  // A commit or install pass finds its line where the pass that took its
+  // hold left it, which free passes would not keep: an install pass the
+  // fill-pending way of its miss, a commit pass its held line.
+  wire [TE_W-1:0] t3_ent = u_dut.u_t3.hit_ent;
+  wire t3_tag_ok = t3_ent[TAG_W-1:0] == u_dut.u_t3.t3_laddr[LADDR_W-1:SET_W];
+  wire [LS_W-1:0] t3_ent_st = t3_ent[TE_ST_LSB+:LS_W];
+
+  always @(*) begin
+    if (u_dut.u_t3.t3_valid && u_dut.u_t3.t3_pass == PASS_INSTALL) begin
+      assume (t3_tag_ok && t3_ent_st == LS_FILL);
+    end
+    if (u_dut.u_t3.t3_valid && u_dut.u_t3.t3_pass == PASS_COMMIT) begin
+      assume (t3_tag_ok && t3_ent_st != LS_I && t3_ent_st != LS_FILL);
+    end
   end
 
   // The sharer read is presented in the issue cycle and made in the next,
@@ -439,6 +573,9 @@ module shn_llc_tp_prop #(
   wire t3_blocked = t3_req && u_dut.u_t3.dep_any && !u_dut.u_t3.t3_perr;
   wire [WORDS-1:0] t3_owned = u_dut.u_t3.t3_hit ? u_dut.u_t3.hit_owned : {WORDS{1'b0}};
 
+  wire [WORDS-1:0] wb_cleared = (wb_live && t3_trk != wb_trk_q && u_dut.u_t3.t3_laddr == wb_laddr_q) ?
+                                wb_words_q : {WORDS{1'b0}};
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -456,6 +593,10 @@ module shn_llc_tp_prop #(
   a_owner_kept :
   assert property (@(posedge clk) !rst_n || !t3_req || !dp_cmd_valid ||
       (dp_cmd_own_mask & t3_owned) == {WORDS{1'b0}});
+
+  a_wb_kept :
+  assert property (@(posedge clk) !rst_n || !t3_req || !dp_cmd_valid ||
+      (dp_cmd_own_mask & wb_cleared) == {WORDS{1'b0}});
 
   // ---------------------------------------------------------------------------
   // Reachability
@@ -479,5 +620,13 @@ module shn_llc_tp_prop #(
 
   c_s_written :
   cover property (@(posedge clk) rst_n && row_write && s_written);
+
+  c_wb_restore :
+  cover property (@(posedge clk) rst_n && t3_valid && (u_dut.u_t3.t3_pass == PASS_COMMIT) &&
+      (u_dut.u_t3.t3_op == REQ_WB) && (u_dut.u_t3.t3_wbmiss != {WORDS{1'b0}}) && row_write);
+
+  c_wb_parks_reqs :
+  cover property (@(posedge clk) rst_n && wb_live && t3_blocked && (u_dut.u_t3.t3_op == REQ_S) &&
+      (u_dut.u_t3.t3_laddr == wb_laddr_q));
 
 endmodule

@@ -9,7 +9,7 @@ module shn_llc_trk_iss_prop #(
     parameter NUM_CLIENTS  = 2,
     parameter NUM_TRACKERS = 8,
     parameter PADDR_WIDTH  = 12,
-    parameter CHECK        = 4'b1111
+    parameter CHECK        = 6'b111111
 ) (
     clk,
     rst_n,
@@ -267,6 +267,61 @@ module shn_llc_trk_iss_prop #(
   end
 
   // ---------------------------------------------------------------------------
+  // Wait of a candidate
+  // ---------------------------------------------------------------------------
+  // The symbolic entry is followed for as long as it stays a candidate of
+  // its class, heading it or not. Each pass that issues ahead of it (a
+  // higher class, or older in its class) and each forced maintenance cycle
+  // earns it two enabled cycles of wait, and its first cycle is free, so
+  // the credit below never goes negative. Credit above 2 is never needed,
+  // because spacing never blocks it twice in a row.
+
+  wire waiting = picked_q && valid_q[pick_q] && (is_pass[pick_q] || is_replay[pick_q] || is_new[pick_q]);
+  wire forced_cyc = enable && u_dut.mnt_force;
+  wire [NT-1:0] ahead = is_pass[pick_q] ? (is_pass & older) :
+                        is_replay[pick_q] ? (is_pass | (is_replay & older)) :
+                        (is_pass | is_replay | (is_new & older));
+  wire ahead_iss = !forced_cyc && ((iss_sel & ahead) != {NT{1'b0}});
+
+  reg       waiting_q;
+  reg [1:0] credit_q;
+
+  wire [2:0] credit_in = (waiting_q ? {1'b0, credit_q} : 3'd1) + ((ahead_iss || forced_cyc) ? 3'd2 : 3'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+      credit_q  <= 2'd0;
+    end else begin
+      waiting_q <= waiting && !iss_sel[pick_q] && !release_vec[pick_q];
+      if (waiting && enable) begin
+        credit_q <= (credit_in >= 3'd3) ? 2'd2 : credit_in[1:0] - 2'd1;
+      end else if (waiting) begin
+        credit_q <= (credit_in >= 3'd2) ? 2'd2 : credit_in[1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forced pass gap
+  // ---------------------------------------------------------------------------
+
+  localparam GAP_W = MAINT_STARVE_W + 1;
+  localparam [GAP_W-1:0] GAP_FULL = MAINT_STARVE + 1;
+
+  reg [GAP_W-1:0] gap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= GAP_FULL;
+    end else if (u_dut.mnt_force) begin
+      gap_q <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+    end else if (gap_q != GAP_FULL) begin
+      gap_q <= gap_q + {{(GAP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -283,5 +338,12 @@ module shn_llc_trk_iss_prop #(
   a_set_spacing :
   assert property (@(posedge clk) !rst_n || !CHECK[3] || !tk_iss_valid || !t1_valid_q ||
       tk_iss_laddr[SET_W-1:0] != t1_set_q);
+
+  a_wait_bound :
+  assert property (@(posedge clk) !rst_n || !CHECK[4] || !waiting || !enable || iss_sel[pick_q] ||
+      ahead_iss || forced_cyc || (waiting_q ? credit_q : 2'd1) != 2'd0);
+
+  a_force_gap :
+  assert property (@(posedge clk) !rst_n || !CHECK[5] || !u_dut.mnt_force || gap_q == GAP_FULL);
 
 endmodule

@@ -10,7 +10,8 @@ module shn_llc_trk_iss_chk #(
     parameter TS_PARK      = 4'd5,
     parameter TS_COMMIT    = 4'd7,
     parameter PASS_BOUND   = 4,
-    parameter REQ_BOUND    = 4
+    parameter REQ_BOUND    = 4,
+    parameter STARVE       = 16
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -27,7 +28,10 @@ module shn_llc_trk_iss_chk #(
     input wire [     NUM_TRACKERS-1:0] older       [NUM_TRACKERS],
     input wire [     NUM_TRACKERS-1:0] iss_sel,
     input wire                         tk_iss_valid,
-    input wire [            SET_W-1:0] tk_iss_set
+    input wire [            SET_W-1:0] tk_iss_set,
+    input wire                         alloc,
+    input wire [$clog2(NUM_TRACKERS)-1:0] alloc_idx,
+    input wire                         mnt_force
 );
 
   localparam NT = NUM_TRACKERS;
@@ -91,11 +95,63 @@ module shn_llc_trk_iss_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) head_pass |-> wait_pass < PASS_BOUND)
       else $error("issue: pass of tracker %0d waited %0d enabled cycles", e, wait_pass);
 
+      // Each pass issued ahead of the entry and each forced maintenance
+      // cycle allows it two enabled cycles of wait, and its first cycle is
+      // free (the pass to its set in the cycle before it became a candidate).
+      wire waiting = is_pass[e] || is_replay[e] || is_new[e];
+      wire [NT-1:0] ahead = is_pass[e] ? (is_pass & older[e]) :
+                            is_replay[e] ? (is_pass | (is_replay & older[e])) :
+                            (is_pass | is_replay | (is_new & older[e]));
+      wire forced = enable && mnt_force;
+      wire earned = forced || ((iss_sel & ahead) != '0);
+      logic waiting_q;
+      int credit_q;
+      wire [31:0] credit_now = waiting_q ? credit_q : 1;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          waiting_q <= 1'b0;
+          credit_q  <= 0;
+        end else begin
+          waiting_q <= waiting && !iss_sel[e] && !(alloc && alloc_idx == e);
+          if (waiting && enable) begin
+            credit_q <= (credit_now + (earned ? 2 : 0) - 1 > 2) ? 2 : credit_now + (earned ? 2 : 0) - 1;
+          end else if (waiting) begin
+            credit_q <= credit_now;
+          end
+        end
+      end
+
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting && enable && !iss_sel[e] && !earned |-> credit_now != 0)
+      else $error("issue: tracker %0d lost more cycles than passes ahead and forced cycles allow", e);
+
       a_req_bound :
       assert property (@(posedge clk) disable iff (!rst_n) head_req |-> wait_req < REQ_BOUND)
       else $error("issue: request of tracker %0d waited %0d enabled cycles", e, wait_req);
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Forced maintenance gap
+  // ---------------------------------------------------------------------------
+
+  int since_force;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_force <= STARVE + 1;
+    end else if (mnt_force) begin
+      since_force <= 1;
+    end else if (since_force <= STARVE) begin
+      since_force <= since_force + 1;
+    end
+  end
+
+  a_force_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_force |-> since_force > STARVE)
+  else $error("issue: forced maintenance cycle %0d cycles after the last one", since_force);
 
   // ---------------------------------------------------------------------------
   // Set spacing
@@ -114,7 +170,8 @@ bind shn_llc_trk_iss shn_llc_trk_iss_chk #(
     .TS_W        (TS_W),
     .TS_NEW      (TS_NEW),
     .TS_PARK     (TS_PARK),
-    .TS_COMMIT   (TS_COMMIT)
+    .TS_COMMIT   (TS_COMMIT),
+    .STARVE      (MAINT_STARVE)
 ) u_trk_iss_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -131,5 +188,8 @@ bind shn_llc_trk_iss shn_llc_trk_iss_chk #(
     .older       (u_age.older_q),
     .iss_sel     (iss_sel),
     .tk_iss_valid(tk_iss_valid),
-    .tk_iss_set  (tk_iss_laddr[SET_W-1:0])
+    .tk_iss_set  (tk_iss_laddr[SET_W-1:0]),
+    .alloc       (alloc),
+    .alloc_idx   (alloc_idx),
+    .mnt_force   (mnt_force)
 );
