@@ -1948,13 +1948,14 @@ presented. The constants and latencies of the bound are listed below.
      - Memory write time, AW handshake to the B response
      - testbench
 
-A pass that is ready to issue loses at most two enabled cycles to each pass
-that issues ahead of it (a higher issue class, or older in its own class) and
-to each forced maintenance cycle, and at most one further cycle to the set
+A pass that is ready to issue loses at most two cycles to each pass that
+issues ahead of it (a higher issue class, or older in its own class) and to
+each forced maintenance cycle, and at most one further cycle to the set
 spacing of a pass issued just before it became ready. Forced cycles are at
-least MAINT_STARVE + 1 cycles apart (section 10.5.4), so a wait of W cycles
-holds at most W / (MAINT_STARVE + 1) of them, rounded up, which gives F_MNT.
-With 48 trackers F_MNT is 7 and T_PASS_L is 122 cycles.
+least MAINT_STARVE + 1 cycles apart (section 10.5.4), so a wait holds at most
+one of them in every MAINT_STARVE + 1 cycles, the last part counted whole.
+F_MNT is the largest count that fits into a wait of 2 x (NUM_TRACKERS +
+F_MNT) cycles. With 48 trackers F_MNT is 7 and T_PASS_L is 122 cycles.
 
 A request that meets no older request completes within
 
