@@ -37,7 +37,14 @@ module shn_gpu_tu_chk #(
     input wire [$clog2(MISS_ENTRIES)-1:0] merge_idx,
     input wire                            drain_go,
     input wire                            drain_marked,
-    input wire                            fn_rsp_go
+    input wire                            fn_rsp_go,
+
+    input wire                             pullq_empty,
+    input wire                             pl_next_valid,
+    input wire [$clog2(WRITE_ENTRIES)-1:0] pl_next_wr,
+    input wire [$clog2(WRITE_ENTRIES)-1:0] pl_wr,
+    input wire                             pl_next_written,
+    input wire                             pl_line_ok
 );
 
   localparam [2:0] OP_ACQUIRE = 3'd3;
@@ -101,6 +108,20 @@ module shn_gpu_tu_chk #(
   assert property (acc_take && l1_acc_op == 3'd0 && merge_hit |-> !ms_marked_q[merge_idx]);
   a_marked_no_install :
   assert property (drain_go && drain_marked |=> !l1_rsp_install);
+
+  // ---------------------------------------------------------------------------
+  // Payload line read ahead
+  // ---------------------------------------------------------------------------
+
+  // the line read in one cycle is the pull queue's head in the next
+  a_pl_next_head :
+  assert property (pl_next_valid |=> !pullq_empty && (pl_wr == $past(pl_next_wr)));
+  a_pl_next_none :
+  assert property (!pl_next_valid |=> pullq_empty);
+
+  // a new head waits for its line only after a write of its entry
+  a_pl_line_ahead :
+  assert property (pl_next_valid && !pl_next_written |=> pl_line_ok);
 
   // ---------------------------------------------------------------------------
   // Forwards

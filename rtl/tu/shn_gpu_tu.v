@@ -654,12 +654,14 @@ module shn_gpu_tu #(
   // ---------------------------------------------------------------------------
   // Write line RAM
   // ---------------------------------------------------------------------------
-  // The line of the pull queue's head is read every cycle, and a payload
-  // leaves only after that read has returned. This costs one cycle for each
-  // new head, and another after a write of the entry in its read cycle.
+  // The RAM is read with the head that the pull queue shows in the next cycle,
+  // so a new head finds its line already read. A write of that entry in the
+  // read cycle returns the old line, and the head then waits for a second read.
 
   wire pullq_full;
   wire [WR_W-1:0] pl_wr;
+  wire pl_next_valid;
+  wire [WR_W-1:0] pl_next_wr;
   wire pl_valid;
   wire [DAT_W-1:0] pl_flit;
   wire [TU_LINE_W-1:0] pl_line;
@@ -673,8 +675,8 @@ module shn_gpu_tu #(
       .WMASK_W(1)
   ) u_wr_line (
       .clk  (clk),
-      .re   (pl_valid),
-      .raddr(pl_wr),
+      .re   (pl_next_valid),
+      .raddr(pl_next_wr),
       .rdata({pl_line_be, pl_line}),
       .we   (wr_alloc),
       .waddr(wr_free_idx),
@@ -687,8 +689,8 @@ module shn_gpu_tu #(
       pl_rd_idx_q <= {WR_W{1'b0}};
       pl_rd_ok_q  <= 1'b0;
     end else begin
-      pl_rd_idx_q <= pl_wr;
-      pl_rd_ok_q  <= pl_valid && !(wr_alloc && (wr_free_idx == pl_wr));
+      pl_rd_idx_q <= pl_next_wr;
+      pl_rd_ok_q  <= pl_next_valid && !(wr_alloc && (wr_free_idx == pl_next_wr));
     end
   end
 
@@ -705,21 +707,23 @@ module shn_gpu_tu #(
       .PADDR_WIDTH(PADDR_WIDTH),
       .DEPTH      (WRITE_ENTRIES)
   ) u_pay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pull_valid(rsp_go && rsp_is_pull),
-      .pull_idx  (rsp_wr),
-      .pull_trk  (rsp_trk),
-      .pull_slice(rsp_slice),
-      .pull_full (pullq_full),
-      .pl_idx    (pl_wr),
-      .pl_mask   (wr_mask_q[pl_wr]),
-      .pl_line   (pl_line),
-      .pl_line_be(wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : pl_line_be),
-      .pl_poison ({TU_GRANULES{1'b0}}),
-      .pl_valid  (pl_valid),
-      .pl_send   (send_dat),
-      .pl_flit   (pl_flit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pull_valid   (rsp_go && rsp_is_pull),
+      .pull_idx     (rsp_wr),
+      .pull_trk     (rsp_trk),
+      .pull_slice   (rsp_slice),
+      .pull_full    (pullq_full),
+      .pl_idx       (pl_wr),
+      .pl_next_valid(pl_next_valid),
+      .pl_next_idx  (pl_next_wr),
+      .pl_mask      (wr_mask_q[pl_wr]),
+      .pl_line      (pl_line),
+      .pl_line_be   (wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : pl_line_be),
+      .pl_poison    ({TU_GRANULES{1'b0}}),
+      .pl_valid     (pl_valid),
+      .pl_send      (send_dat),
+      .pl_flit      (pl_flit)
   );
 
   assign send_dat = gtu_up && pl_valid && pl_line_ok && tx_nonzero[2];

@@ -489,6 +489,8 @@ module shn_mesi_tu #(
 
   wire pullq_full;
   wire [WBI_W-1:0] pl_wb;
+  wire pl_next_valid_unused;
+  wire [WBI_W-1:0] pl_next_wb_unused;
   wire pl_valid;
   wire send_pl;
   wire [DAT_W-1:0] pl_flit;
@@ -499,21 +501,23 @@ module shn_mesi_tu #(
       .PADDR_WIDTH(PADDR_WIDTH),
       .DEPTH      (WB_DEPTH)
   ) u_pay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pull_valid(rsp_go && rsp_is_pull),
-      .pull_idx  (rsp_wb),
-      .pull_trk  (rsp_trk),
-      .pull_slice(rsp_slice),
-      .pull_full (pullq_full),
-      .pl_idx    (pl_wb),
-      .pl_mask   (ALL_WORDS),
-      .pl_line   (wb_data_q[pl_wb]),
-      .pl_line_be({LINE_BYTES{1'b1}}),
-      .pl_poison (wb_poison_q[pl_wb]),
-      .pl_valid  (pl_valid),
-      .pl_send   (send_pl),
-      .pl_flit   (pl_flit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pull_valid   (rsp_go && rsp_is_pull),
+      .pull_idx     (rsp_wb),
+      .pull_trk     (rsp_trk),
+      .pull_slice   (rsp_slice),
+      .pull_full    (pullq_full),
+      .pl_idx       (pl_wb),
+      .pl_next_valid(pl_next_valid_unused),
+      .pl_next_idx  (pl_next_wb_unused),
+      .pl_mask      (ALL_WORDS),
+      .pl_line      (wb_data_q[pl_wb]),
+      .pl_line_be   ({LINE_BYTES{1'b1}}),
+      .pl_poison    (wb_poison_q[pl_wb]),
+      .pl_valid     (pl_valid),
+      .pl_send      (send_pl),
+      .pl_flit      (pl_flit)
   );
 
   // ---------------------------------------------------------------------------

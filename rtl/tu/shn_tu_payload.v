@@ -16,6 +16,8 @@ module shn_tu_payload #(
     pull_slice,
     pull_full,
     pl_idx,
+    pl_next_valid,
+    pl_next_idx,
     pl_mask,
     pl_line,
     pl_line_be,
@@ -47,6 +49,8 @@ module shn_tu_payload #(
 
   // entry being sent, read by the parent
   output wire [IDX_W-1:0] pl_idx;
+  output wire pl_next_valid;
+  output wire [IDX_W-1:0] pl_next_idx;
   input wire [TU_WORDS-1:0] pl_mask;
   input wire [TU_LINE_W-1:0] pl_line;
   input wire [LINE_BYTES-1:0] pl_line_be;
@@ -68,32 +72,65 @@ module shn_tu_payload #(
   // Pull queue
   // ---------------------------------------------------------------------------
   // Payloads leave in DataPull order, one chunk per flit, only the chunks
-  // that hold words of the entry.
+  // that hold words of the entry. The head is held in a register in front of
+  // the queue, so the head of the next cycle is known one cycle ahead and a
+  // parent can read its line early.
 
-  wire [PULL_W-1:0] pullq_head;
-  wire pullq_empty;
-  wire [$clog2(DEPTH+1)-1:0] pullq_count_unused;
+  localparam QUEUE_DEPTH = (DEPTH > 1) ? DEPTH - 1 : 1;
+  localparam ONE_SLOT = (DEPTH == 1);
+
+  wire [PULL_W-1:0] pull_entry = {pull_idx, pull_trk, pull_slice};
+  wire [PULL_W-1:0] pullq_first;
+  wire pullq_none;
+  wire pullq_full;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] pullq_count_unused;
+  reg pl_head_valid_q;
+  reg [PULL_W-1:0] pl_head_q;
   wire pull_pop;
 
+  wire pullq_empty = !pl_head_valid_q;
+  wire pull_take = pull_valid && !pull_full;
+  wire head_load = !pl_head_valid_q || pull_pop;
+  wire head_from_queue = head_load && !pullq_none;
+  wire head_from_pull = head_load && pullq_none && pull_take;
+
+  assign pull_full = pl_head_valid_q && (pullq_full || ONE_SLOT);
+
   shn_fifo #(
-      .DEPTH(DEPTH),
+      .DEPTH(QUEUE_DEPTH),
       .WIDTH(PULL_W)
   ) u_pullq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (pull_valid && !pull_full),
-      .push_data({pull_idx, pull_trk, pull_slice}),
-      .pop      (pull_pop),
-      .pop_data (pullq_head),
-      .full     (pull_full),
-      .empty    (pullq_empty),
+      .push     (pull_take && !head_from_pull),
+      .push_data(pull_entry),
+      .pop      (head_from_queue),
+      .pop_data (pullq_first),
+      .full     (pullq_full),
+      .empty    (pullq_none),
       .count    (pullq_count_unused)
   );
 
-  wire [  MSG_TRK_W-1:0] pl_trk = pullq_head[MSG_SLICE_W+:MSG_TRK_W];
-  wire [MSG_SLICE_W-1:0] pl_slice = pullq_head[0+:MSG_SLICE_W];
+  // head of the next cycle
+  wire [PULL_W-1:0] pl_next = !head_load ? pl_head_q : head_from_queue ? pullq_first : pull_entry;
 
-  assign pl_idx = pullq_head[MSG_TRK_W+MSG_SLICE_W+:IDX_W];
+  assign pl_next_valid = !head_load || head_from_queue || head_from_pull;
+  assign pl_next_idx   = pl_next[MSG_TRK_W+MSG_SLICE_W+:IDX_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_head_valid_q <= 1'b0;
+      pl_head_q       <= {PULL_W{1'b0}};
+    end else if (head_load) begin
+      pl_head_valid_q <= head_from_queue || head_from_pull;
+      pl_head_q       <= pl_next;
+    end
+  end
+
+  wire [  MSG_TRK_W-1:0] pl_trk = pl_head_q[MSG_SLICE_W+:MSG_TRK_W];
+  wire [MSG_SLICE_W-1:0] pl_slice = pl_head_q[0+:MSG_SLICE_W];
+
+  assign pl_idx = pl_head_q[MSG_TRK_W+MSG_SLICE_W+:IDX_W];
 
   // ---------------------------------------------------------------------------
   // Chunk choice
