@@ -73,7 +73,7 @@ The units of a slice and their files are listed below.
      - shn_llc_miss
      - Fills, victim buffers, write-pending table, the AXI4 master
    * - Register block
-     - shn_llc_regs
+     - shn_llc_regs, shn_llc_regs_log
      - APB slave, registers, counters, first-error capture, interrupt
 
 The tracker and the tag pipeline are each split into the modules below. The
@@ -435,9 +435,10 @@ table until the B response. The AW carries the buffer index as its ID.
 9 Registers and maintenance
 ===========================
 
-shn_llc_regs holds the global registers, the per-slice counters and capture
-registers and the interrupt. Slices report events as one-cycle pulses and
-errors with their capture fields.
+shn_llc_regs holds the global registers, the maintenance command and the
+interrupt. The per-slice counters and capture registers, with their read
+data, sit in its submodule shn_llc_regs_log. Slices report events as
+one-cycle pulses and errors with their capture fields.
 
 9.1 Command fan-out
 -------------------

@@ -34,6 +34,7 @@ rtl/llc/shn_llc_axi_rd.v
 rtl/llc/shn_llc_axi_wr.v
 rtl/llc/shn_llc_maint.v
 rtl/llc/shn_llc_regs.v
+rtl/llc/shn_llc_regs_log.v
 rtl/llc/shn_llc_slice.v
 rtl/shn_llc.v
 rtl/tu/shn_gpu_tu.v

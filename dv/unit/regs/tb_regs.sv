@@ -527,7 +527,7 @@ module tb_regs;
     check(slice_reg(0, O_CNT_HIT), 32'h1, "counter cleared with an event in the same cycle");
 
     // saturation, from a value placed just below the limit
-    dut.g_slice[0].g_cnt[1].count_q = 32'hFFFF_FFFD;
+    dut.u_log.g_slice[0].g_cnt[1].count_q = 32'hFFFF_FFFD;
     for (int i = 0; i < 5; i++) pulse(0, EV_MISS);
     check(slice_reg(0, O_CNT_MISS), 32'hFFFF_FFFF, "saturated counter");
     pulse(0, EV_MISS);
