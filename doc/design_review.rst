@@ -164,7 +164,7 @@ The findings of the first review are listed below.
      - A same-client request waits only for the older one's issue, so one
        atomic per word can complete every 2 cycles. The bound for a MESI
        client that re-reads the word in S between atomics is stated.
-     - test_r14_hot_atomic_one_client, passes with 3.86 cycles per atomic
+     - test_r14_hot_atomic_one_client, passes with 3.74 cycles per atomic
 
 Two minor findings were also taken into the plan. The line buffer is banked by
 chunk, so an install moves a whole line in one cycle and an AXI beat and a DAT
