@@ -121,7 +121,7 @@ for the bandwidth figure.
 | Accepted requests per cycle per slice, uniform random hit mix, the seven request types in equal shares | >= 0.85 | 1.000 on main and acc (top level) and in the slice testbench with and without sharers; every type within 0.1% of its share (1/7, or 1/6 without ReqS in the accelerator-only build) | `make test` (test_target_throughput on main and acc, and the perf and perf_accel runs of `dv/unit/slice`) |
 | Read hit to an unowned word, acceptance to first data flit, unloaded | <= 16 cycles | 12 cycles | `make test` (test_target_latency) |
 | Revocations for disjoint-word ReqO by two accelerators | 0 | 0 | `make test` (test_target_norvk) |
-| Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.86 cycles (one GPU unit) | `make test` (test_target_amo) |
+| Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.74 cycles (one GPU unit) | `make test` (test_target_amo) |
 | Fill bandwidth at 120-cycle latency, 47 misses in flight | >= 23.5 bytes/cycle | 23.59 bytes/cycle | `make test` (test_target_membw) |
 
 Other results:
@@ -132,8 +132,8 @@ Other results:
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | every line passes, and the known-failures list is empty | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,039 of 3,060 (99.3%), branches 983 of 992 (99.1%), cover points 60 of 60, over 128 test list lines and 53 unit runs; toggle not collected | `make coverage` |
-| Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing and progress, tag pipeline line state and owner-ID protection, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 30 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; about 5 minutes with two jobs on a shared machine | `make formal` |
-| Planted faults, 39 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block; row 22 left the table when its line of the GPU unit was removed) | 37 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
+| Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
+| Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; row 22 left the table when its line of the GPU unit was removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants) | passes; 46 minutes (2,776 s) on 6 cores (taskset) shared with the two-core run below, a synthesis and a layout: lint to coverage 32.5 minutes, formal 4.3, planted faults 9.5. Limited to two cores (taskset, JOBS=2), on the revision before the last maintenance fix and the GPU unit's write-line RAM, which add no list line, it passes in 74 minutes (4,418 s) while the other cores ran the same jobs: lint to coverage 52 minutes, formal 6, planted faults 20 | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical port traces and commit order for test_random seeds 2 to 5 and test_maint_walk_random seed 20, compared run by run with `+port_trace` and `+verbose` on the instrumented builds of the CI run of this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 40 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 240 of 240 pass on the RTL of this revision (earlier, seeds 1 to 60 on the RTL before the registered RAM inputs: 360 of 360) | loop below |
@@ -184,13 +184,16 @@ found by a probe, with its reason.
   shn_llc_shr used to stop at the buffer limit. Output delays are still
   counted from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
-  The tag pipeline proof is bounded at depth 20 and leaves out the ReqWB
-  commit pass. The tracker entry states after the answer wait (commit and
+  The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
+  pass per trace. The tracker entry states after the answer wait (commit and
   install passes, response handshakes), the word effects of FwdData and
   NotOwner answers and the owner engine's victim buffer writes are checked by
   simulation assertions only, and the sharer directory proof has no
-  forwards. The completion bound of section 6.6 of the specification may not
-  count forced maintenance passes.
+  forwards. The completion bound of section 6.6 of the specification now
+  counts forced maintenance cycles (its wait bound is proved), but it still
+  assumes at most one queued pass of every other tracker ahead of a waiting
+  pass, which no proof shows. The testbench's cycle watchdog keeps the
+  earlier, stricter bound.
 - Two flop stores pass 4,096 bits at the largest corner of the parameter
   range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
   enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
@@ -200,11 +203,10 @@ found by a probe, with its reason.
   flops because the unit merges the last fill chunk with the stored line in
   the cycle it arrives, so a RAM read would add a cycle to every fill
   response. Neither store passes the limit in the shipped builds.
-- At 128-byte lines the victim buffer of the miss unit maps to macros whose
-  write pins are reached from unit inputs through logic only, as the
-  sharer directory, line buffer and tag pipeline were before their RAM
-  inputs were registered. The shipped builds use 64-byte lines, where it is
-  flops.
+- At 128-byte lines the victim buffer of the miss unit maps to macros. Its
+  write pins now start at flops, but its read enable still comes from the AXI
+  W-channel ready through logic, a path from a unit input to a macro pin. The
+  shipped builds use 64-byte lines, where it is flops.
 - While LOST_INFO is valid, a normal race of a ReqWB that crossed an
   eviction's RvkO is also logged in PROTO_INFO when its client, set and words
   match the log, because the address of the dropped line is not known.
@@ -222,18 +224,6 @@ found by a probe, with its reason.
   measured on its own. A line operation parked on the write-pending table
   wakes on the release of any entry, so it can replay more than once under
   heavy write traffic.
-- With its write entry lines in a RAM, the GPU unit sends the first payload
-  flit of each DataPull one cycle later, and one GPU unit's hot-word atomics
-  went from 1 per 3.74 cycles to 1 per 3.86 (target 4). Reading the next head
-  of the payload queue one cycle ahead would win the cycle back.
-- No test reaches a forwarded word that no answer carried (FwdData that
-  lacks a named word), so the tracker's path from such a word to a commit
-  pass is not covered, and none reaches a miss parked for lack of sharer or
-  owner-engine room for its victim's Inv or RvkO. Both show as uncovered
-  lines in `make coverage`. For such a word the tracker takes the word as
-  given up, as for NotOwner, while section 8.3 of the specification says
-  ownership changes as for the expected answer. The two must be made to
-  agree.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
