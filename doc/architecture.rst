@@ -392,8 +392,9 @@ per granule, within DP_LATENCY + 1 cycles when unloaded.
 Results are put back in command order by a result buffer of DP_ROB_DEPTH
 slots. Each bank writes its chunk results, 256 data bits with their poison,
 owner, match and error information, into a one-read one-write RAM of its own
-(shn_ram_1r1w), one row per slot. At 32 clients a row has 320 bits and the
-four RAMs hold 20,480 bits, so they map to macros. Each RAM reads the slot
+(shn_ram_1r1w), one row per slot. A row has 320 bits at every client count,
+because it keeps the whole five-bit voted owner ID of each word. The four
+RAMs hold 20,480 bits and map to macros. Each RAM reads the slot
 after the head in every cycle, with the address taken from a register, so a
 slot has its data in the cycle it becomes head and a head that retires every
 cycle keeps one result per cycle. A chunk written in the cycle of that read
@@ -459,6 +460,13 @@ second, so consecutive operations go to different sets and do not meet the
 S3 spacing. The tracker returns one completion per cycle with its error bit,
 and the slice is done when nothing is left to offer and every operation has
 completed.
+
+A way dropped with a failing tag entry is logged from the data read of the
+pass that rewrites it. The sequencer queues each drop and pairs it with the
+next DK_LOST result, because data results leave in command order. The client
+vector is decoded from dp_res_vote, which keeps all five bits of each voted
+owner ID, so a word whose ID is NUM_CLIENTS or more names no client. The
+CLIENT_W-bit dp_res_owner would wrap such an ID onto a low client.
 
 9.3 Line operations in the tracker
 ----------------------------------
@@ -529,8 +537,8 @@ flops. The RAMs of one slice are listed below.
      - Shape
    * - Tag
      - 1R1W
-     - NUM_SETS rows of NUM_WAYS entries (tag, state, dirty, owned mask,
-       parity)
+     - NUM_SETS rows of NUM_WAYS entries, each holding from bit 0 the tag,
+       the owned mask (bit w for word w), the state, dirty and parity
    * - Sharer (full build)
      - 1R1W
      - NUM_SETS rows of NUM_WAYS x NUM_CLIENTS bits
@@ -542,7 +550,7 @@ flops. The RAMs of one slice are listed below.
      - NUM_SETS x NUM_WAYS x LINE_BYTES / 128 rows of 288 bits per bank
    * - Result buffer
      - 4 x 1R1W
-     - DP_ROB_DEPTH rows of 280 + 8 x log2(NUM_CLIENTS) bits per bank
+     - DP_ROB_DEPTH rows of 320 bits per bank
    * - Line buffers
      - 1R1W per chunk
      - NUM_TRACKERS lines, one bank per chunk
@@ -741,7 +749,11 @@ DOP_READ, DOP_WRITE and DOP_AMO are in shn_data.vh.
        granules
    * - dp_res_owner, dp_res_own_match
      - out
-     - Voted owner ID per word, words written under own_check
+     - Voted owner ID per word cut to CLIENT_W bits, words written under
+       own_check
+   * - dp_res_vote
+     - out
+     - Voted owner ID per word, all five bits
    * - dp_res_ce, dp_res_ue, dp_res_err_granule, dp_res_syndrome
      - out
      - Error report for the log

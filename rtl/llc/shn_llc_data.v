@@ -35,6 +35,7 @@ module shn_llc_data #(
     output wire [                    LINE_BYTES*8-1:0] dp_res_data,
     output wire [                    LINE_BYTES/8-1:0] dp_res_poison,
     output wire [LINE_BYTES/4*$clog2(NUM_CLIENTS)-1:0] dp_res_owner,
+    output wire [                  LINE_BYTES/4*5-1:0] dp_res_vote,
     output wire [                    LINE_BYTES/4-1:0] dp_res_own_match,
     output wire                                        dp_res_ce,
     output wire                                        dp_res_ue,
@@ -44,6 +45,7 @@ module shn_llc_data #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "shn_data.vh"
+  `include "shn_state.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
@@ -63,7 +65,7 @@ module shn_llc_data #(
   localparam ROB_DEPTH = DP_ROB_DEPTH;
   localparam SLOT_W = $clog2(ROB_DEPTH);
   localparam ROB_COUNT_W = $clog2(ROB_DEPTH + 1);
-  localparam CHUNK_OWNER_W = DP_CHUNK_WORDS * CLIENT_W;
+  localparam CHUNK_VOTE_W = DP_CHUNK_WORDS * OWNID_W;
   localparam INDEX_W = SLOT_W + CHUNK_IDX_W;
 
   // ---------------------------------------------------------------------------
@@ -117,23 +119,23 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  reg  [       SLOT_W-1:0] rob_head_q;
-  reg  [       SLOT_W-1:0] rob_tail_q;
-  reg  [  ROB_COUNT_W-1:0] rob_count_q;
-  reg                      rob_room_q;
+  reg  [      SLOT_W-1:0] rob_head_q;
+  reg  [      SLOT_W-1:0] rob_tail_q;
+  reg  [ ROB_COUNT_W-1:0] rob_count_q;
+  reg                     rob_room_q;
 
-  wire [    NUM_BANKS-1:0] bank_room;
-  wire [    NUM_BANKS-1:0] res_valid;
-  wire [       SLOT_W-1:0] res_slot       [0:NUM_BANKS-1];
-  wire [              1:0] res_chunk      [0:NUM_BANKS-1];
-  wire [            255:0] res_data       [0:NUM_BANKS-1];
-  wire [              3:0] res_poison     [0:NUM_BANKS-1];
-  wire [CHUNK_OWNER_W-1:0] res_owner      [0:NUM_BANKS-1];
-  wire [              7:0] res_own_match  [0:NUM_BANKS-1];
-  wire [    NUM_BANKS-1:0] res_ce;
-  wire [    NUM_BANKS-1:0] res_ue;
-  wire [              1:0] res_err_granule[0:NUM_BANKS-1];
-  wire [              7:0] res_syndrome   [0:NUM_BANKS-1];
+  wire [   NUM_BANKS-1:0] bank_room;
+  wire [   NUM_BANKS-1:0] res_valid;
+  wire [      SLOT_W-1:0] res_slot       [0:NUM_BANKS-1];
+  wire [             1:0] res_chunk      [0:NUM_BANKS-1];
+  wire [           255:0] res_data       [0:NUM_BANKS-1];
+  wire [             3:0] res_poison     [0:NUM_BANKS-1];
+  wire [CHUNK_VOTE_W-1:0] res_vote       [0:NUM_BANKS-1];
+  wire [             7:0] res_own_match  [0:NUM_BANKS-1];
+  wire [   NUM_BANKS-1:0] res_ce;
+  wire [   NUM_BANKS-1:0] res_ue;
+  wire [             1:0] res_err_granule[0:NUM_BANKS-1];
+  wire [             7:0] res_syndrome   [0:NUM_BANKS-1];
 
   genvar bank_gen;
   generate
@@ -168,7 +170,7 @@ module shn_llc_data #(
           .bk_res_chunk      (res_chunk[bank_gen]),
           .bk_res_data       (res_data[bank_gen]),
           .bk_res_poison     (res_poison[bank_gen]),
-          .bk_res_owner      (res_owner[bank_gen]),
+          .bk_res_vote       (res_vote[bank_gen]),
           .bk_res_own_match  (res_own_match[bank_gen]),
           .bk_res_ce         (res_ce[bank_gen]),
           .bk_res_ue         (res_ue[bank_gen]),
@@ -186,7 +188,7 @@ module shn_llc_data #(
   // One entry per command in command order. Each bank writes its chunks into a
   // RAM of its own, indexed by slot, when the operation leaves S2. The head
   // retires once every chunk it named has arrived.
-  localparam INFO_W = 4 + CHUNK_OWNER_W + 8 + 1 + 1 + 2 + 8;
+  localparam INFO_W = 4 + CHUNK_VOTE_W + 8 + 1 + 1 + 2 + 8;
   localparam STORE_W = 256 + INFO_W;
 
   reg     [          CHUNKS-1:0] rob_pending_q  [0:ROB_DEPTH-1];
@@ -238,7 +240,7 @@ module shn_llc_data #(
       reg [STORE_W-1:0] hold_entry_q;
       wire [INFO_W-1:0] res_info = {
         res_poison[bank_gen],
-        res_owner[bank_gen],
+        res_vote[bank_gen],
         res_own_match[bank_gen],
         res_ce[bank_gen],
         res_ue[bank_gen],
@@ -294,24 +296,24 @@ module shn_llc_data #(
   // Head entry
   // ---------------------------------------------------------------------------
   // A chunk the head command did not touch reports no poison, match or error.
-  reg     [        LINE_W-1:0] head_data;
-  reg     [      GRANULES-1:0] head_poison;
-  reg     [WORDS*CLIENT_W-1:0] head_owner;
-  reg     [         WORDS-1:0] head_match;
-  reg     [        CHUNKS-1:0] head_ce;
-  reg     [        CHUNKS-1:0] head_ue;
-  reg     [      2*CHUNKS-1:0] head_errg;
-  reg     [      8*CHUNKS-1:0] head_syn;
-  reg     [        CHUNKS-1:0] head_arrive;
-  reg     [    GRAN_IDX_W-1:0] head_err_granule;
-  reg     [               7:0] head_err_syndrome;
-  reg     [               1:0] head_bank;
-  reg     [        INFO_W-1:0] head_info;
-  reg                          head_need;
-  wire    [               1:0] head_rotate = rob_rotate_q[rob_head_q];
-  wire                         retire;
-  integer                      head_chunk;
-  integer                      error_chunk;
+  reg     [       LINE_W-1:0] head_data;
+  reg     [     GRANULES-1:0] head_poison;
+  reg     [WORDS*OWNID_W-1:0] head_vote;
+  reg     [        WORDS-1:0] head_match;
+  reg     [       CHUNKS-1:0] head_ce;
+  reg     [       CHUNKS-1:0] head_ue;
+  reg     [     2*CHUNKS-1:0] head_errg;
+  reg     [     8*CHUNKS-1:0] head_syn;
+  reg     [       CHUNKS-1:0] head_arrive;
+  reg     [   GRAN_IDX_W-1:0] head_err_granule;
+  reg     [              7:0] head_err_syndrome;
+  reg     [              1:0] head_bank;
+  reg     [       INFO_W-1:0] head_info;
+  reg                         head_need;
+  wire    [              1:0] head_rotate = rob_rotate_q[rob_head_q];
+  wire                        retire;
+  integer                     head_chunk;
+  integer                     error_chunk;
 
   always @(*) begin
     for (head_chunk = 0; head_chunk < CHUNKS; head_chunk = head_chunk + 1) begin
@@ -324,7 +326,7 @@ module shn_llc_data #(
       head_info = bank_head_info[head_bank];
       head_arrive[head_chunk] = arrive[{rob_head_q, head_chunk[CHUNK_IDX_W-1:0]}];
       head_data[256*head_chunk+:256] = bank_head_data[head_bank];
-      {head_poison[4*head_chunk+:4], head_owner[CHUNK_OWNER_W*head_chunk+:CHUNK_OWNER_W],
+      {head_poison[4*head_chunk+:4], head_vote[CHUNK_VOTE_W*head_chunk+:CHUNK_VOTE_W],
        head_match[8*head_chunk+:8], head_ce[head_chunk], head_ue[head_chunk],
        head_errg[2*head_chunk+:2], head_syn[8*head_chunk+:8]} = head_info;
       if (!head_need) begin
@@ -397,16 +399,16 @@ module shn_llc_data #(
   // ---------------------------------------------------------------------------
   // Result register
   // ---------------------------------------------------------------------------
-  reg                      res_valid_q;
-  reg [      DP_TAG_W-1:0] res_tag_q;
-  reg [        LINE_W-1:0] res_data_q;
-  reg [      GRANULES-1:0] res_poison_q;
-  reg [WORDS*CLIENT_W-1:0] res_owner_q;
-  reg [         WORDS-1:0] res_match_q;
-  reg                      res_ce_q;
-  reg                      res_ue_q;
-  reg [    GRAN_IDX_W-1:0] res_err_granule_q;
-  reg [               7:0] res_syndrome_q;
+  reg                     res_valid_q;
+  reg [     DP_TAG_W-1:0] res_tag_q;
+  reg [       LINE_W-1:0] res_data_q;
+  reg [     GRANULES-1:0] res_poison_q;
+  reg [WORDS*OWNID_W-1:0] res_vote_q;
+  reg [        WORDS-1:0] res_match_q;
+  reg                     res_ce_q;
+  reg                     res_ue_q;
+  reg [   GRAN_IDX_W-1:0] res_err_granule_q;
+  reg [              7:0] res_syndrome_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,7 +423,7 @@ module shn_llc_data #(
       res_tag_q         <= rob_tag_q[rob_head_q];
       res_data_q        <= head_data;
       res_poison_q      <= head_poison;
-      res_owner_q       <= head_owner;
+      res_vote_q        <= head_vote;
       res_match_q       <= head_match;
       res_ce_q          <= |head_ce;
       res_ue_q          <= |head_ue;
@@ -434,11 +436,20 @@ module shn_llc_data #(
   assign dp_res_tag         = res_tag_q;
   assign dp_res_data        = res_data_q;
   assign dp_res_poison      = res_poison_q;
-  assign dp_res_owner       = res_owner_q;
+  assign dp_res_vote        = res_vote_q;
   assign dp_res_own_match   = res_match_q;
   assign dp_res_ce          = res_ce_q;
   assign dp_res_ue          = res_ue_q;
   assign dp_res_err_granule = res_err_granule_q;
   assign dp_res_syndrome    = res_syndrome_q;
+
+  // dp_res_owner cuts each voted ID to a client ID. dp_res_vote keeps the whole
+  // field, because a cut ID of 2**CLIENT_W or more wraps onto a low client.
+  genvar owner_word;
+  generate
+    for (owner_word = 0; owner_word < WORDS; owner_word = owner_word + 1) begin : g_owner
+      assign dp_res_owner[CLIENT_W*owner_word+:CLIENT_W] = res_vote_q[OWNID_W*owner_word+:CLIENT_W];
+    end
+  endgenerate
 
 endmodule

@@ -29,17 +29,17 @@ module shn_llc_data_bank #(
     output reg                     bk_room,
 
     // chunk result
-    output wire                  bk_res_valid,
-    output wire [    SLOT_W-1:0] bk_res_slot,
-    output wire [           1:0] bk_res_chunk,
-    output wire [         255:0] bk_res_data,
-    output wire [           3:0] bk_res_poison,
-    output wire [8*CLIENT_W-1:0] bk_res_owner,
-    output wire [           7:0] bk_res_own_match,
-    output wire                  bk_res_ce,
-    output wire                  bk_res_ue,
-    output reg  [           1:0] bk_res_err_granule,
-    output reg  [           7:0] bk_res_syndrome
+    output wire              bk_res_valid,
+    output wire [SLOT_W-1:0] bk_res_slot,
+    output wire [       1:0] bk_res_chunk,
+    output wire [     255:0] bk_res_data,
+    output wire [       3:0] bk_res_poison,
+    output wire [      39:0] bk_res_vote,
+    output wire [       7:0] bk_res_own_match,
+    output wire              bk_res_ce,
+    output wire              bk_res_ue,
+    output reg  [       1:0] bk_res_err_granule,
+    output reg  [       7:0] bk_res_syndrome
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -254,7 +254,7 @@ module shn_llc_data_bank #(
       .mrg_new_poison(new_poison),
       .mrg_own_match (bk_res_own_match),
       .mrg_whole     (word_whole),
-      .mrg_vote      (bk_res_owner)
+      .mrg_vote      (bk_res_vote)
   );
 
   always @(posedge clk) begin

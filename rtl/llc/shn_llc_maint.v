@@ -36,7 +36,7 @@ module shn_llc_maint #(
     tp_lost_dirty,
     dp_res_valid,
     dp_res_kind,
-    dp_res_owner,
+    dp_res_vote,
     cm_valid_t3,
     cm_trk_t3,
     cm_src_t3,
@@ -61,6 +61,7 @@ module shn_llc_maint #(
 
   `include "shn_msg.vh"
   `include "shn_core.vh"
+  `include "shn_state.vh"
 
   localparam LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
   localparam LADDR_W = PADDR_WIDTH - LINE_SHIFT;
@@ -81,6 +82,7 @@ module shn_llc_maint #(
   localparam [SET_W-1:0] SET_LAST = SET_LAST_I[SET_W-1:0];
   localparam [WAY_W-1:0] WAY_LAST = WAY_LAST_I[WAY_W-1:0];
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = MAINT_INFLIGHT;
+  localparam [OWNID_W:0] CLIENT_END = NUM_CLIENTS[OWNID_W:0];
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -115,7 +117,7 @@ module shn_llc_maint #(
   input wire tp_lost_dirty;
   input wire dp_res_valid;
   input wire [DK_W-1:0] dp_res_kind;
-  input wire [WORDS*CLIENT_W-1:0] dp_res_owner;
+  input wire [WORDS*OWNID_W-1:0] dp_res_vote;
 
   input wire cm_valid_t3;
   input wire [TRK_W-1:0] cm_trk_t3;
@@ -261,7 +263,7 @@ module shn_llc_maint #(
   reg [WAY_W-1:0] lost_rd_way_q;
   reg [WORDS-1:0] lost_rd_words_q;
   reg lost_rd_dirty_q;
-  reg [WORDS*CLIENT_W-1:0] lost_rd_owner_q;
+  reg [WORDS*OWNID_W-1:0] lost_rd_vote_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,24 +272,24 @@ module shn_llc_maint #(
       lost_rd_way_q   <= {WAY_W{1'b0}};
       lost_rd_words_q <= {WORDS{1'b0}};
       lost_rd_dirty_q <= 1'b0;
-      lost_rd_owner_q <= {(WORDS * CLIENT_W) {1'b0}};
+      lost_rd_vote_q  <= {(WORDS * OWNID_W) {1'b0}};
     end else begin
       lost_rd_valid_q <= lost_pop;
       if (lost_pop) begin
         {lost_rd_set_q, lost_rd_way_q, lost_rd_words_q, lost_rd_dirty_q} <= lost_head;
-        lost_rd_owner_q <= dp_res_owner;
+        lost_rd_vote_q <= dp_res_vote;
       end
     end
   end
 
-  // client vector
+  // client vector, without IDs of NUM_CLIENTS or more
   reg [NUM_CLIENTS-1:0] lost_owners;
   integer w;
   always @(*) begin
     lost_owners = {NUM_CLIENTS{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      if (lost_rd_words_q[w]) begin
-        lost_owners = lost_owners | client_bit(lost_rd_owner_q[w*CLIENT_W+:CLIENT_W]);
+      if (lost_rd_words_q[w] && ({1'b0, lost_rd_vote_q[w*OWNID_W+:OWNID_W]} < CLIENT_END)) begin
+        lost_owners = lost_owners | client_bit(lost_rd_vote_q[w*OWNID_W+:CLIENT_W]);
       end
     end
   end

@@ -19,11 +19,11 @@ module shn_llc_merge #(
     input wire                mrg_amo_size,
     input wire [         3:0] mrg_wpoison,
 
-    output reg  [         255:0] mrg_new,
-    output reg  [           3:0] mrg_new_poison,
-    output reg  [           7:0] mrg_own_match,
-    output wire [           7:0] mrg_whole,
-    output wire [8*CLIENT_W-1:0] mrg_vote
+    output reg  [255:0] mrg_new,
+    output reg  [  3:0] mrg_new_poison,
+    output reg  [  7:0] mrg_own_match,
+    output wire [  7:0] mrg_whole,
+    output wire [ 39:0] mrg_vote
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -57,12 +57,7 @@ module shn_llc_merge #(
     end
   end
 
-  genvar vote_word;
-  generate
-    for (vote_word = 0; vote_word < CHUNK_WORDS; vote_word = vote_word + 1) begin : g_vote
-      assign mrg_vote[CLIENT_W*vote_word+:CLIENT_W] = vote_full[OWNID_W*vote_word+:CLIENT_W];
-    end
-  endgenerate
+  assign mrg_vote = vote_full;
 
   // ---------------------------------------------------------------------------
   // Atomic operands

@@ -122,6 +122,7 @@ module shn_llc_slice #(
   `include "shn_msg.vh"
   `include "shn_cfg.vh"
   `include "shn_core.vh"
+  `include "shn_state.vh"
 
   localparam NT = NUM_TRACKERS;
   localparam MAINT_INFLIGHT = (NUM_TRACKERS < 16) ? 2 : 4;
@@ -518,6 +519,7 @@ module shn_llc_slice #(
   wire [LINE_W-1:0] dp_res_data;
   wire [GRANULES-1:0] dp_res_poison;
   wire [WORDS*CLIENT_W-1:0] dp_res_owner;
+  wire [WORDS*OWNID_W-1:0] dp_res_vote;
   wire [WORDS-1:0] dp_res_own_match;
   wire dp_res_ce;
   wire dp_res_ue;
@@ -726,7 +728,7 @@ module shn_llc_slice #(
       .tp_lost_dirty    (tp_lost_dirty),
       .dp_res_valid     (dp_res_valid),
       .dp_res_kind      (dp_res_kind),
-      .dp_res_owner     (dp_res_owner),
+      .dp_res_vote      (dp_res_vote),
       .cm_valid_t3      (cm_valid_t3),
       .cm_trk_t3        (cm_trk_t3),
       .cm_src_t3        (cm_src_t3),
@@ -1384,6 +1386,7 @@ module shn_llc_slice #(
       .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
       .dp_res_owner      (dp_res_owner),
+      .dp_res_vote       (dp_res_vote),
       .dp_res_own_match  (dp_res_own_match),
       .dp_res_ce         (dp_res_ce),
       .dp_res_ue         (dp_res_ue),

@@ -64,6 +64,7 @@ module tb_data #(
   logic [  LINE_BYTES*8-1:0] dp_res_data;
   logic [         GRANS-1:0] dp_res_poison;
   logic [WORDS*CLIENT_W-1:0] dp_res_owner;
+  logic [       WORDS*5-1:0] dp_res_vote;
   logic [         WORDS-1:0] dp_res_own_match;
   logic                      dp_res_ce;
   logic                      dp_res_ue;
@@ -99,6 +100,7 @@ module tb_data #(
       .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
       .dp_res_owner      (dp_res_owner),
+      .dp_res_vote       (dp_res_vote),
       .dp_res_own_match  (dp_res_own_match),
       .dp_res_ce         (dp_res_ce),
       .dp_res_ue         (dp_res_ue),
@@ -318,7 +320,7 @@ module tb_data #(
 
     for (int w = 0; w < WORDS; w++) begin
       e.data[32*w+:32] = old_word[w];
-      e.owner[5*w+:5]  = ref_vote(old_word[w]) & 5'((1 << CLIENT_W) - 1);
+      e.owner[5*w+:5]  = ref_vote(old_word[w]);
     end
     e.dmask = named;
 
@@ -529,6 +531,7 @@ module tb_data #(
   longint lat_min = 1000;
   longint lat_max = 0;
   longint last_result_cycle = 0;
+  longint votes_beyond = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -572,6 +575,15 @@ module tb_data #(
                      w,
                      dp_res_owner[CLIENT_W*w+:CLIENT_W],
                      e.owner[5*w+:CLIENT_W]
+                     ));
+              if (e.owner[5*w+:5] >= NUM_CLIENTS) votes_beyond++;
+              if (dp_res_vote[5*w+:5] !== e.owner[5*w+:5])
+                fail($sformatf(
+                     "tag %0h word %0d voted ID %0d, expected %0d",
+                     e.tag,
+                     w,
+                     dp_res_vote[5*w+:5],
+                     e.owner[5*w+:5]
                      ));
             end
           end
@@ -1206,6 +1218,8 @@ module tb_data #(
     $display("results %0d, latency min %0d max %0d cycles, unloaded %0d cycles", results, lat_min,
              lat_max, unloaded);
     $display("hot word atomics: one per %0.2f cycles", hot_rate);
+    $display("voted IDs of NUM_CLIENTS or more: %0d", votes_beyond);
+    if (NUM_CLIENTS < 32 && votes_beyond == 0) fail("no voted ID of NUM_CLIENTS or more was checked");
     $display("request mix: %0.3f commands per cycle accepted", mix_rate);
     if (hot_rate > 2.1) fail($sformatf("hot word atomics one per %0.2f cycles", hot_rate));
     if (mix_rate < 0.85) fail($sformatf("request mix %0.3f commands per cycle", mix_rate));
