@@ -184,6 +184,44 @@
       expect_old_memory("MESI line", b, lm, old);
     end
 `endif
+
+    // A flipped owned bit adds a word holding 0xFFFF_FFFF, which votes to
+    // owner ID 31. An ID of NUM_CLIENTS or more names no client. The tag
+    // entry holds the tag from bit 0 and the owned mask above it.
+    begin
+      int set3 = 29 % NUM_SETS;
+      int added = 6;
+      int tag_w = PADDR_WIDTH - LINE_SHIFT - SET_W;
+      bit [45:0] lx = line_at(0, set3, 0);
+      bit [31:0] mx = wbit(2) | wbit(3);
+      bit [31:0] owners = 32'd1 << a;
+      if (NC > 31) owners |= 32'd1 << 31;
+      wr(b, lx, all_words());
+      wait_idle();
+      find_way(lx, way);
+      if (way < 0) return;
+      cmd_maker::put_word(b, lx, added, 32'hFFFF_FFFF);
+      wait_idle();
+      ownd(a, lx, mx);
+      fence(a);
+      lwr(a, lx, mx);
+      wait_idle();
+
+      lost_arm(0);
+      tpar_set[tpar_key(0, set3)] = 1;
+      tag_flip(0, set3, way, tag_w + added);
+      rd(b, line_at(0, set3, 1), wbit(0));
+      wait_idle();
+      expect_reg("refused request: TPAR_CNT", sreg(0, SREG_TPAR_CNT), 1);
+      maint_run("invalidate of the way with an added owned word", MAINT_INV, SCOPE_SETWAY, 0, set3, way, 1, 1);
+      tpar_set.delete(tpar_key(0, set3));
+      drop_line(lx);
+      expect_lost("added word voting ID 31", 0, set3, way, 1, mx | wbit(added), owners);
+
+      wb(a, lx, mx);
+      wait_idle();
+      expect_owner("after the writeback of the added-word line", lx, mx, -1);
+    end
   endtask
 
   `SHN_TB_TEST("test_lost_owner_setway", test_lost_owner_setway)
