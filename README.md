@@ -224,6 +224,26 @@ found by a probe, with its reason.
   measured on its own. A line operation parked on the write-pending table
   wakes on the release of any entry, so it can replay more than once under
   heavy write traffic.
+- A word that a FwdData leaves out, or that a wrong-kind answer stands for,
+  is taken as answered (section 8.3 of the specification), and its data is
+  whatever the tracker's line buffer still holds there: a word of an earlier
+  request on that tracker, possibly of another line, or the RAM's power-up
+  contents. After a forwarded ReqV it goes only into the response. After a
+  ReqO+data, a ReqS or the RvkO of a line-granular owner before a write, the
+  commit pass also writes it into the array. It is not poisoned, except in a
+  maintenance line operation (section 10.5.1). Only a client that breaks the
+  protocol can cause it.
+- The owner engine forwards to the owner ID cut to CLIENT_W bits. An owned
+  word whose five ID copies vote to an ID of NUM_CLIENTS or more, which needs
+  more upsets than the vote is specified to survive, is forwarded to a wrong
+  client, or with a NUM_CLIENTS that is not a power of two to no client. The
+  lost-ownership log reads the full vote and names no client for such an ID.
+- Planted fault 45 (the DAT queue's read pointer) is caught only by an
+  assertion in the slice testbench's throughput run, because that testbench
+  returns network credits at once and never holds back the DAT channel.
+- The slice testbench's AXI memory does not return a victim's WUSER poison as
+  RUSER when the line is read back, so its case for a victim word that no
+  answer carried only prints whether the poison came back.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
