@@ -387,8 +387,10 @@ the victim buffer for an eviction.
 An answer of the wrong kind counts as the expected one, and a named word that a
 FwdData leaves out counts as answered. Ownership then changes as for a full
 answer. The request uses the word that its line buffer still holds from an
-earlier request of the same tracker, and does not poison it. The revocations
-of a victim or a maintenance operation instead poison such a word, as they do
+earlier request of the same tracker, and does not poison it. An eviction
+likewise writes back the word that its victim buffer holds from the data array
+read, unpoisoned, and poisons only the words answered with NotOwner. The
+revocations of a maintenance operation instead poison such a word, as they do
 for NotOwner. Neither case is logged.
 
 A write or ReqO that names an owned word of a fully owned line holds the whole

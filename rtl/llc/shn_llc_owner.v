@@ -430,9 +430,9 @@ module shn_llc_owner #(
   // ---------------------------------------------------------------------------
   // An answer of the wrong kind is mapped onto an expected one. While a
   // tracker waits for Inv answers any answer counts as InvAck, and an InvAck
-  // or a FwdAck to a forward counts as FwdAck. A victim or maintenance
-  // revocation poisons the words that no answer carries, so there it counts as
-  // NotOwner. Answers for a tracker that waits for none are dropped.
+  // or a FwdAck to a forward counts as FwdAck. A maintenance revocation
+  // poisons the words that no answer carries, so there it counts as NotOwner.
+  // Answers for a tracker that waits for none are dropped.
 
   wire [3:0] ri_op = np_rspi_flit[RSP_OP_LSB+:RSP_OP_W];
   wire [TRK_W-1:0] ri_trk = np_rspi_flit[RSP_TRK_LSB+:TRK_W];
@@ -448,7 +448,7 @@ module shn_llc_owner #(
   always @(*) begin
     if (!ri_fmode) begin
       ri_kind = RSP_INVACK;
-    end else if ((ri_op == RSP_NOTOWNER) || ri_vic || ri_mnt) begin
+    end else if ((ri_op == RSP_NOTOWNER) || ri_mnt) begin
       ri_kind = RSP_NOTOWNER;
     end else begin
       ri_kind = RSP_FWDACK;

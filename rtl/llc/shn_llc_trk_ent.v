@@ -413,7 +413,7 @@ module shn_llc_trk_ent #(
       drsp_req[s] = (st_q[s] == TS_DRSP);
       vic_done[s] = vact_q[s] && !w_vdp_q[s] && !w_own_q[s] && !w_inv_q[s] &&
                     (cnt_q[s] == {CNT_W{1'b0}});
-      vmiss[s] = vowned_q[s] & ~rx_q[s];
+      vmiss[s] = mnt_vec[s] ? (vowned_q[s] & ~rx_q[s]) : {WORDS{1'b0}};
       vpz_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] != {WORDS{1'b0}});
       vdone_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] == {WORDS{1'b0}});
       main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&

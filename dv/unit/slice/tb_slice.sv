@@ -1310,7 +1310,8 @@ module tb_slice;
       end
     end
 
-    // 25: an owner's victim FwdData leaves out one of its words
+    // 25: an owner's victim FwdData leaves out one of its words, which counts
+    // as answered and is not poisoned
     begin
       logic [LADDR_W-1:0] lv = 'h30A;
       // only a set with every way owned evicts an owned line
@@ -1329,7 +1330,8 @@ module tb_slice;
       expect_word(2, lv, 0, 32'hA000_0000, "word carried by a short victim FwdData");
       do_req(2, REQ_V, lv, wbit(1), '0, '0, r);
       if (!r.is_dat || !r.got[1]) fail("short victim FwdData: no data for the missing word");
-      else $display("[%0d] info missing victim word read back with poison %0b", cycle, r.poison[0]);
+      else if (r.poison[0] !== 1'b0) fail("short victim FwdData: carried word's granule poisoned");
+      else $display("[%0d] ok   short victim FwdData leaves its granule unpoisoned", cycle);
     end
 
     // 26: corrected and uncorrectable data errors
