@@ -460,6 +460,8 @@ module shn_llc_owner #(
 
   // victim buffer writes: data result first, then poison for NotOwner, then
   // owner data
+  // The data result fills the owned words too, with their owner IDs, so an
+  // owned word that no answer carries is still whole when the line is written.
   wire vbw_res = dp_res_valid && res_vic;
   wire vbw_rsp = np_rspi_valid && ri_notowner && ri_vic && !vbw_res;
 
@@ -556,9 +558,9 @@ module shn_llc_owner #(
   always @(*) begin
     ms_vbw_valid  = 1'b0;
     ms_vbw_id     = tk_vb_id_all[dp_res_trk*VB_W+:VB_W];
-    ms_vbw_wmask  = ~tk_vic_owned_all[dp_res_trk*WORDS+:WORDS];
+    ms_vbw_wmask  = {WORDS{1'b1}};
     ms_vbw_data   = dp_res_data;
-    ms_vbw_poison = dp_res_poison;
+    ms_vbw_poison = dp_res_poison & word_gran(~tk_vic_owned_all[dp_res_trk*WORDS+:WORDS]);
     if (vbw_res) begin
       ms_vbw_valid = 1'b1;
     end else if (vbw_rsp) begin
