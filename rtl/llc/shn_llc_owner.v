@@ -430,9 +430,9 @@ module shn_llc_owner #(
   // ---------------------------------------------------------------------------
   // An answer of the wrong kind is mapped onto an expected one. While a
   // tracker waits for Inv answers any answer counts as InvAck, and an InvAck
-  // or a FwdAck to a forward counts as FwdAck. A victim or maintenance
-  // revocation poisons the words that no answer carries, so there it counts as
-  // NotOwner. Answers for a tracker that waits for none are dropped.
+  // or a FwdAck to a forward counts as FwdAck. A maintenance revocation
+  // poisons the words that no answer carries, so there it counts as NotOwner.
+  // Answers for a tracker that waits for none are dropped.
 
   wire [3:0] ri_op = np_rspi_flit[RSP_OP_LSB+:RSP_OP_W];
   wire [TRK_W-1:0] ri_trk = np_rspi_flit[RSP_TRK_LSB+:TRK_W];
@@ -448,7 +448,7 @@ module shn_llc_owner #(
   always @(*) begin
     if (!ri_fmode) begin
       ri_kind = RSP_INVACK;
-    end else if ((ri_op == RSP_NOTOWNER) || ri_vic || ri_mnt) begin
+    end else if ((ri_op == RSP_NOTOWNER) || ri_mnt) begin
       ri_kind = RSP_NOTOWNER;
     end else begin
       ri_kind = RSP_FWDACK;
@@ -460,6 +460,8 @@ module shn_llc_owner #(
 
   // victim buffer writes: data result first, then poison for NotOwner, then
   // owner data
+  // The data result fills the owned words too, with their owner IDs, so an
+  // owned word that no answer carries is still whole when the line is written.
   wire vbw_res = dp_res_valid && res_vic;
   wire vbw_rsp = np_rspi_valid && ri_notowner && ri_vic && !vbw_res;
 
@@ -556,9 +558,9 @@ module shn_llc_owner #(
   always @(*) begin
     ms_vbw_valid  = 1'b0;
     ms_vbw_id     = tk_vb_id_all[dp_res_trk*VB_W+:VB_W];
-    ms_vbw_wmask  = ~tk_vic_owned_all[dp_res_trk*WORDS+:WORDS];
+    ms_vbw_wmask  = {WORDS{1'b1}};
     ms_vbw_data   = dp_res_data;
-    ms_vbw_poison = dp_res_poison;
+    ms_vbw_poison = dp_res_poison & word_gran(~tk_vic_owned_all[dp_res_trk*WORDS+:WORDS]);
     if (vbw_res) begin
       ms_vbw_valid = 1'b1;
     end else if (vbw_rsp) begin
