@@ -1249,7 +1249,11 @@ package shn_tb_pkg;
       if (matched && trk_req.exists(tk)) o.rk = trk_req[tk];
 
       // eviction of another line of the same set by a miss
-      if (!matched && ((trk_req.exists(tk) && reqs.exists(trk_req[tk])) || trk_gone.exists(tk))) begin
+      // A tracker that finished its request can run a maintenance operation
+      // next, which the commit report does not show, so its last line only
+      // explains a forward that no running command can have sent.
+      if (!matched && ((trk_req.exists(tk) && reqs.exists(trk_req[tk])) ||
+                       (trk_gone.exists(tk) && !maint_in_scope(slice, la)))) begin
         bit [45:0] miss_la = (trk_req.exists(tk) && reqs.exists(trk_req[tk])) ? reqs[trk_req[tk]].laddr : trk_gone[tk];
         if (miss_la != la && set_of(miss_la) == set_of(la)) begin
           if (op == FWD_RVKO) begin
