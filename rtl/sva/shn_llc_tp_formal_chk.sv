@@ -12,25 +12,25 @@ module shn_llc_tp_formal_chk #(
     parameter NX_WAIT      = 3'd4,
     parameter REQ_WB       = 3'd6
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire              t3_valid,
-    input wire [PASS_W-1:0] t3_pass,
-    input wire              t3_hit,
-    input wire              t3_perr,
-    input wire              dep_any,
-    input wire              wr_en,
-    input wire [ WORDS-1:0] hit_owned,
-    input wire [ WORDS-1:0] tp_up_hold_words,
-    input wire              tp_up_park_hold,
-    input wire              dp_cmd_valid,
-    input wire [ WORDS-1:0] dp_cmd_own_mask,
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            t3_valid,
+    input wire [              PASS_W-1:0] t3_pass,
+    input wire                            t3_hit,
+    input wire                            t3_perr,
+    input wire                            dep_any,
+    input wire                            wr_en,
+    input wire [               WORDS-1:0] hit_owned,
+    input wire [               WORDS-1:0] tp_up_hold_words,
+    input wire                            tp_up_park_hold,
+    input wire                            dp_cmd_valid,
+    input wire [               WORDS-1:0] dp_cmd_own_mask,
     input wire [$clog2(NUM_TRACKERS)-1:0] t3_trk,
-    input wire [       2:0] t3_op,
-    input wire [LADDR_W-1:0] t3_laddr,
-    input wire              tp_up_valid,
-    input wire [  NX_W-1:0] tp_up_next,
-    input wire [NUM_TRACKERS-1:0] tk_hold_vec
+    input wire [                     2:0] t3_op,
+    input wire [             LADDR_W-1:0] t3_laddr,
+    input wire                            tp_up_valid,
+    input wire [                NX_W-1:0] tp_up_next,
+    input wire [        NUM_TRACKERS-1:0] tk_hold_vec
 );
 
   localparam NT = NUM_TRACKERS;
@@ -44,10 +44,10 @@ module shn_llc_tp_formal_chk #(
   // A ReqWB pass that clears owned words holds them until its commit pass or
   // the release from its data result, which clears its tk_hold_vec bit.
 
-  logic [NT-1:0]     wb_q;
+  logic [NT-1:0] wb_q;
   logic [LADDR_W-1:0] wb_laddr_q[NT];
-  logic [WORDS-1:0]   wb_words_q[NT];
-  logic [WORDS-1:0]   wb_cleared;
+  logic [WORDS-1:0] wb_words_q[NT];
+  logic [WORDS-1:0] wb_cleared;
 
   wire wb_take = tp_up_valid && t3_req && (t3_op == REQ_WB) && (tp_up_next == NX_WAIT) &&
                  !tp_up_park_hold && (tp_up_hold_words != '0);

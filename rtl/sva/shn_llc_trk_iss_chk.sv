@@ -13,25 +13,25 @@ module shn_llc_trk_iss_chk #(
     parameter REQ_BOUND    = 4,
     parameter STARVE       = 16
 ) (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         enable,
-    input wire                         rs_dat_room,
-    input wire                         tp_t1_valid,
-    input wire [            SET_W-1:0] tp_t1_set,
-    input wire [     NUM_TRACKERS-1:0] valid_vec,
-    input wire [     NUM_TRACKERS-1:0] inst_now,
-    input wire [     NUM_TRACKERS-1:0] replay_ok,
-    input wire [     NUM_TRACKERS-1:0] order_ok,
-    input wire [     NUM_TRACKERS-1:0] mnt_vec,
-    input wire [NUM_TRACKERS*TS_W-1:0] st_all,
-    input wire [     NUM_TRACKERS-1:0] older       [NUM_TRACKERS],
-    input wire [     NUM_TRACKERS-1:0] iss_sel,
-    input wire                         tk_iss_valid,
-    input wire [            SET_W-1:0] tk_iss_set,
-    input wire                         alloc,
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            enable,
+    input wire                            rs_dat_room,
+    input wire                            tp_t1_valid,
+    input wire [               SET_W-1:0] tp_t1_set,
+    input wire [        NUM_TRACKERS-1:0] valid_vec,
+    input wire [        NUM_TRACKERS-1:0] inst_now,
+    input wire [        NUM_TRACKERS-1:0] replay_ok,
+    input wire [        NUM_TRACKERS-1:0] order_ok,
+    input wire [        NUM_TRACKERS-1:0] mnt_vec,
+    input wire [   NUM_TRACKERS*TS_W-1:0] st_all,
+    input wire [        NUM_TRACKERS-1:0] older       [NUM_TRACKERS],
+    input wire [        NUM_TRACKERS-1:0] iss_sel,
+    input wire                            tk_iss_valid,
+    input wire [               SET_W-1:0] tk_iss_set,
+    input wire                            alloc,
     input wire [$clog2(NUM_TRACKERS)-1:0] alloc_idx,
-    input wire                         mnt_force
+    input wire                            mnt_force
 );
 
   localparam NT = NUM_TRACKERS;
@@ -125,7 +125,8 @@ module shn_llc_trk_iss_chk #(
       a_wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           waiting && enable && !iss_sel[e] && !earned |-> credit_now != 0)
-      else $error("issue: tracker %0d lost more cycles than passes ahead and forced cycles allow", e);
+      else
+        $error("issue: tracker %0d lost more cycles than passes ahead and forced cycles allow", e);
 
       a_req_bound :
       assert property (@(posedge clk) disable iff (!rst_n) head_req |-> wait_req < REQ_BOUND)
