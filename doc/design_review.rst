@@ -524,3 +524,43 @@ in which they were fixed.
        parks on a write-pending entry of its line whether the line is
        present or not.
      - test_maint_wp_park (main and acc), passes
+   * - C21
+     - A FwdData that lacks a named word, or a FwdAck or InvAck to a
+       forward, was taken as giving the word up: the word and its granule
+       were poisoned, a forwarded ReqV took a commit pass and the owner lost
+       the word, against section 8.3 of the specification.
+     - major
+     - Such an answer counts as the expected one. Ownership and sharers
+       change as for it, nothing is logged, and only a maintenance line
+       operation poisons the words no answer carried (10.5.1). A victim's
+       data-array read fills its owned words too, so the line written to
+       memory is whole.
+     - test_fwd_data_short (main and acc), slice testbench cases 25 and 46,
+       pass
+   * - C22
+     - LOST_OWNERS named a client for a voted owner ID of 2^CLIENT_W or more,
+       because the vote was cut to CLIENT_W bits before the maintenance
+       sequencer read it.
+     - minor
+     - The result store keeps the full five-bit vote, and the sequencer sets
+       no bit for an ID of NUM_CLIENTS or more. The result buffer keeps its
+       seven macros per bank.
+     - test_lost_owner_setway (main and acc), data unit testbench, pass
+   * - C23
+     - The completion bound of section 6.6 did not count the cycles a
+       running maintenance command forces, so a ready pass could wait longer
+       than T_PASS_L.
+     - minor
+     - The specification counts them (F_MNT), and the issue stage's wait
+       bound and the spacing of forced cycles are proved.
+     - make formal (shn_llc_trk_iss, task wait), passes
+   * - C24
+     - The registered RAM write with its late-write bypass was written three
+       times (sharer directory, line buffer chunk banks and atomic operand
+       bank), and the victim buffer's RAM write pins were fed from unit
+       inputs through logic.
+     - minor
+     - One wrapper, shn_ram_1r1w_lw, with a lane mask serves all four
+       stores.
+     - dv/unit/lbuf, dv/unit/miss, the shadow-array checkers in every
+       top-level test, make formal (shn_llc_shr, shn_llc_vbuf), pass
