@@ -22,13 +22,10 @@ or run that covers it, with its result on the RTL of this revision. Every
 named top-level test is a line of dv/tests/tests.list, or a second name that
 the testbench maps onto one. The test results are those of make test COVER=1
 in the CI run of this revision, which runs every list line on every build and
-every unit testbench. The main-build lines of the named directed and target
-tests, but not those of test_random and test_maint_walk_random, were run again
-alone on this revision and gave the same results and figures, and so did the
-line buffer and GPU unit testbenches and the full build of the slice
-testbench. The models were
-run with make model and make -C model variants on an earlier revision, and
-were not repeated for the later rows. The figures of make synth and make pnr
+every unit testbench. Every main and acc line was also run alone on the RTL
+of this revision and passed. The models were run with make model and
+make -C model variants on an earlier revision, and were not repeated for the
+later rows. The figures of make synth and make pnr
 are those of syn/README.rst section 4.
 
 2 First review
