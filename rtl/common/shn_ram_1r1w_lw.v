@@ -25,11 +25,15 @@ module shn_ram_1r1w_lw #(
   // Write register
   // ---------------------------------------------------------------------------
   // The write is registered so that every write pin of the RAM starts at a
-  // flop, and it reaches the array one cycle after it is presented.
-  reg               we_q;
-  reg [WMASK_W-1:0] wmask_q;
-  reg [ ADDR_W-1:0] waddr_q;
-  reg [  WIDTH-1:0] wdata_q;
+  // flop, and it reaches the array one cycle after it is presented. A write
+  // with no lane set is dropped here. A one-lane store then needs no mask
+  // register, which would otherwise drive every mask pin of its macros.
+  wire               we_any = we && (wmask != {WMASK_W{1'b0}});
+  wire [WMASK_W-1:0] ram_wmask;
+  reg                we_q;
+  reg  [WMASK_W-1:0] wmask_q;
+  reg  [ ADDR_W-1:0] waddr_q;
+  reg  [  WIDTH-1:0] wdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -38,14 +42,16 @@ module shn_ram_1r1w_lw #(
       waddr_q <= {ADDR_W{1'b0}};
       wdata_q <= {WIDTH{1'b0}};
     end else begin
-      we_q <= we;
-      if (we) begin
+      we_q <= we_any;
+      if (we_any) begin
         wmask_q <= wmask;
         waddr_q <= waddr;
         wdata_q <= wdata;
       end
     end
   end
+
+  assign ram_wmask = (WMASK_W == 1) ? {WMASK_W{1'b1}} : wmask_q;
 
   // ---------------------------------------------------------------------------
   // Storage array
@@ -64,7 +70,7 @@ module shn_ram_1r1w_lw #(
       .we   (we_q),
       .waddr(waddr_q),
       .wdata(wdata_q),
-      .wmask(wmask_q)
+      .wmask(ram_wmask)
   );
 
   // ---------------------------------------------------------------------------
@@ -82,7 +88,7 @@ module shn_ram_1r1w_lw #(
       byp_mask_q <= {WMASK_W{1'b0}};
       byp_data_q <= {WIDTH{1'b0}};
     end else if (re) begin
-      byp_mask_q <= byp_hit ? wmask_q : {WMASK_W{1'b0}};
+      byp_mask_q <= byp_hit ? ram_wmask : {WMASK_W{1'b0}};
       if (byp_hit) begin
         byp_data_q <= wdata_q;
       end
