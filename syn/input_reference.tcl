@@ -45,6 +45,12 @@ proc shn_reference_inputs {} {
   set skew       [shn_sdc_value clock_skew_budget]
   set delay_max  [expr {[shn_sdc_value input_delay_max] + $skew}]
   set delay_min  [expr {[shn_sdc_value clock_to_output_min] - $skew}]
+  # A unit without registers keeps its input delays on the clock edge, as
+  # constraints.sdc sets them, because no sink of its own can be a reference.
+  if {[llength [all_registers -clock_pins]] == 0} {
+    puts "Input delays -min $delay_min -max $delay_max stay on the clock edge: no clock sinks"
+    return none
+  }
   set reference  [lindex [shn_clock_arrivals BC] 3]
 
   set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]

@@ -21,7 +21,9 @@ puts $fh "clock_skew_budget [shn_sdc_value clock_skew_budget]"
 puts $fh "input_reference $reference"
 puts $fh "input_delay_min [expr {[shn_sdc_value clock_to_output_min] - [shn_sdc_value clock_skew_budget]}]"
 puts $fh "input_delay_max [expr {[shn_sdc_value input_delay_max] + [shn_sdc_value clock_skew_budget]}]"
-foreach corner $::env(CORNERS) {
+set sink_count [llength [all_registers -clock_pins]]
+puts $fh "clock_sinks $sink_count"
+foreach corner [expr {$sink_count > 0 ? $::env(CORNERS) : {}}] {
   lassign [shn_clock_arrivals $corner] early early_pin late late_pin
   puts $fh "clock_early_$corner $early"
   puts $fh "clock_early_pin_$corner $early_pin"

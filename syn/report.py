@@ -209,7 +209,12 @@ def pnr_report(build, tops):
     for top in tops:
         values = read_keys(build / top / "reports" / "asap7" / top / "base" / "signoff.txt")
         budget = float(values.get("clock_skew_budget", "-1"))
-        spreads = [float(values.get(f"clock_spread_{corner}", "inf")) for corner in ("WC", "BC")]
+        # a unit without registers has no sinks of its own to spread
+        if values.get("clock_sinks") == "0":
+            values.update({"clock_spread_WC": "none", "clock_spread_BC": "none"})
+            spreads = [0.0, 0.0]
+        else:
+            spreads = [float(values.get(f"clock_spread_{corner}", "inf")) for corner in ("WC", "BC")]
         passed = bool(values) and values.get("unrouted_nets") == "0" \
             and values.get("drc_violations") == "0" \
             and all(float(values.get(key, "-1")) >= 0 for key in keys[4:8]) \
