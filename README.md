@@ -141,9 +141,9 @@ Other results:
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,153,276 cells, 571,020 flops, 2,192 macros, 641,852 um2 cell area; one slice 640,277 cells, 70,784 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +116.7 ps with none of 137,346 endpoints failing; top level and register block +580.5 ps | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,182,799 cells, 579,500 flops, 2,192 macros, 647,087 um2 cell area; one slice 643,967 cells, 71,844 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +150.0 ps with none of 139,466 endpoints failing; top level and register block +573.6 ps | `make synth` |
 | Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress (1,806 cells) routed with no DRC violation, setup +879.6 ps and hold +17.6 ps at worst, own sink spread 18.2 ps; the other units are not laid out under these constraints (known issues) | `make pnr` |
-| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (239,953 cells, 52 macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
+| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (244,887 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`. The sweep of this revision ran the same loop on the instrumented builds of its CI run.
 
