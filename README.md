@@ -131,7 +131,7 @@ Other results:
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | every line passes, and the known-failures list is empty | `make test COVER=1` |
-| Coverage over the unit runs and every test list line | lines 3,039 of 3,060 (99.3%), branches 983 of 992 (99.1%), cover points 60 of 60, over 128 test list lines and 53 unit runs; toggle not collected | `make coverage` |
+| Coverage over the unit runs and every test list line | lines 3,009 of 3,034 (99.2%), branches 971 of 982 (98.9%), cover points 60 of 60, over 131 test list lines and 53 unit runs; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; row 22 left the table when its line of the GPU unit was removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants) | passes; 46 minutes (2,776 s) on 6 cores (taskset) shared with the two-core run below, a synthesis and a layout: lint to coverage 32.5 minutes, formal 4.3, planted faults 9.5. Limited to two cores (taskset, JOBS=2), on the revision before the last maintenance fix and the GPU unit's write-line RAM, which add no list line, it passes in 74 minutes (4,418 s) while the other cores ran the same jobs: lint to coverage 52 minutes, formal 6, planted faults 20 | `.ci/run` |
@@ -142,7 +142,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,182,799 cells, 579,500 flops, 2,192 macros, 647,087 um2 cell area; one slice 643,967 cells, 71,844 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +150.0 ps with none of 139,466 endpoints failing; top level and register block +573.6 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress (1,806 cells) routed with no DRC violation, setup +879.6 ps and hold +17.6 ps at worst, own sink spread 18.2 ps; the other units are not laid out under these constraints (known issues) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed with no DRC violation and positive slack but an own sink spread of 57.4 ps; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (244,887 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`. The sweep of this revision ran the same loop on the instrumented builds of its CI run.
