@@ -168,21 +168,22 @@ found by a probe, with its reason.
   hierarchical block for shn_llc_slice saved nothing, because the commit
   monitor, RAM doors and cover points bound into the slice call the testbench
   package, and the block would hold its own copy of that package.
-- `make pnr` has laid out only shn_llc_ingress under the present constraints
-  (input delays against a 50 ps skew budget between every clock sink of the
-  slice), and it passes. The budget itself is a requirement on slice
-  assembly that no slice clock tree has yet been built to check. Layouts of
-  shn_llc_owner (29,917 cells at 8% utilization, because of its 12,406
-  ports) and of shn_llc_data_bank were started and stopped unfinished, the
-  first at the end of clock tree synthesis and the second in the first
-  detailed routing pass (796 violations at 90% of it, 9.9 GB).
-  shn_llc_shr, shn_llc_lbuf, shn_llc_maint, shn_llc_regs, shn_llc_merge,
-  shn_llc_netport, shn_llc_resp, shn_llc_miss, shn_llc_tp and
-  shn_llc_trk have not been laid out under them. With their RAM inputs
-  registered, shn_llc_shr and shn_llc_lbuf passed clock tree synthesis under
-  the earlier constraints (977 and 971 hold buffers, hold +20.0 ps), where
-  shn_llc_shr used to stop at the buffer limit. Output delays are still
-  counted from the ideal clock edge.
+- `make pnr` has not laid out every slice unit. shn_llc_ingress,
+  shn_llc_maint and shn_llc_merge pass. shn_llc_shr is routed with no
+  violation and positive slack at both corners, but its own sinks spread
+  57.4 ps at the slow corner against the 50 ps budget, because its macro
+  clock pins arrive late, and it was run before the last change to its RAM
+  wrapper. The data bank and the network port were stopped in detailed
+  routing for the second time (2,881 and 5,512 routing violations, positive
+  slack after global routing). The response builder was stopped in detailed
+  routing, the owner engine after clock tree synthesis (8% utilization for
+  its 12,406 ports), and the register block in placement when memory ran
+  out. The tracker and the line buffer runs were still routing at the time
+  of this revision, and the tag pipeline and the miss unit were not started.
+  Every run shared the machine with up to seven others. The skew budget
+  itself is a requirement on slice assembly that no slice clock tree has yet
+  been built to check, and output delays are still counted from the ideal
+  clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
@@ -238,6 +239,10 @@ found by a probe, with its reason.
   more upsets than the vote is specified to survive, is forwarded to a wrong
   client, or with a NUM_CLIENTS that is not a power of two to no client. The
   lost-ownership log reads the full vote and names no client for such an ID.
+- No test reaches a maintenance invalidate whose RvkO answer leaves out a
+  word (the victim-buffer poison path of the owner engine and tracker), or a
+  maintenance operation parked for lack of sharer or owner-engine room. Both
+  show as uncovered lines in `make coverage`.
 - Planted fault 45 (the DAT queue's read pointer) is caught only by an
   assertion in the slice testbench's throughput run, because that testbench
   returns network credits at once and never holds back the DAT channel.
