@@ -177,8 +177,7 @@ found by a probe, with its reason.
   routing for the second time (2,881 and 5,512 routing violations, positive
   slack after global routing). The response builder was stopped in detailed
   routing, the owner engine after clock tree synthesis (8% utilization for
-  its 12,406 ports), and the register block in placement when memory ran
-  out. The tracker and the line buffer runs were still routing at the time
+  its 12,406 ports), and the register block in placement to free memory. The tracker and the line buffer runs were still routing at the time
   of this revision, and the tag pipeline and the miss unit were not started.
   Every run shared the machine with up to seven others. The skew budget
   itself is a requirement on slice assembly that no slice clock tree has yet
