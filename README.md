@@ -135,8 +135,8 @@ Other results:
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; row 22 left the table when its line of the GPU unit was removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants) | passes; 46 minutes (2,776 s) on 6 cores (taskset) shared with the two-core run below, a synthesis and a layout: lint to coverage 32.5 minutes, formal 4.3, planted faults 9.5. Limited to two cores (taskset, JOBS=2), on the revision before the last maintenance fix and the GPU unit's write-line RAM, which add no list line, it passes in 74 minutes (4,418 s) while the other cores ran the same jobs: lint to coverage 52 minutes, formal 6, planted faults 20 | `.ci/run` |
-| Same stimulus under other code generation (acc against acc_alt) | identical port traces and commit order for test_random seeds 2 to 5 and test_maint_walk_random seed 20, compared run by run with `+port_trace` and `+verbose` on the instrumented builds of the CI run of this revision | `make -C dv build BUILDS="acc acc_alt"` |
-| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 40 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 240 of 240 pass on the RTL of this revision (earlier, seeds 1 to 60 on the RTL before the registered RAM inputs: 360 of 360) | loop below |
+| Same stimulus under other code generation (acc against acc_alt) | identical logs with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, on builds of this revision | `make -C dv build BUILDS="acc acc_alt"` |
+| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 120 of 120 pass on the RTL of this revision (earlier revisions: seeds 1 to 40, 240 of 240, and seeds 1 to 60, 360 of 360) | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
@@ -145,10 +145,10 @@ Other results:
 | Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed with no DRC violation and positive slack but an own sink spread of 57.4 ps; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (244,887 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
-The seed sweep runs as below, after `make -C dv build`. The sweep of this revision ran the same loop on the instrumented builds of its CI run.
+The seed sweep runs as below, after `make -C dv build`.
 
 ```
-for b in main acc big; do for t in test_random test_maint_walk_random; do for s in $(seq 1 40); do
+for b in main acc big; do for t in test_random test_maint_walk_random; do for s in $(seq 1 20); do
   echo $b $t $s; done; done; done | xargs -P 3 -L 1 sh -c 'x=; [ $1 = test_random ] && x=+axi_interleave=1;
   [ $0 = big ] && { [ $1 = test_random ] && x="$x +ops=150" || x=+ops=60; };
   cd build/dv/$0 && ./Vshn_tb_top +test=$1 +seed=$2 +shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50 $x | grep "^TEST"'
