@@ -134,7 +134,7 @@ Other results:
 | Coverage over the unit runs and every test list line | lines 3,009 of 3,034 (99.2%), branches 971 of 982 (98.9%), cover points 60 of 60, over 131 test list lines and 53 unit runs; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; row 22 left the table when its line of the GPU unit was removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants) | passes; 46 minutes (2,776 s) on 6 cores (taskset) shared with the two-core run below, a synthesis and a layout: lint to coverage 32.5 minutes, formal 4.3, planted faults 9.5. Limited to two cores (taskset, JOBS=2), on the revision before the last maintenance fix and the GPU unit's write-line RAM, which add no list line, it passes in 74 minutes (4,418 s) while the other cores ran the same jobs: lint to coverage 52 minutes, formal 6, planted faults 20 | `.ci/run` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran layouts, a synthesis and test builds | 68 minutes (4,098 s) in two parts on one clone: lint to coverage 2,550 s, where every list line and unit run passed and make coverage stopped on an exclusion that still named a moved line; then, with the exclusion moved, formal 286 s and planted faults 1,262 s, both passing. The coverage figures above are the summary of that run's data with the moved exclusion | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, on builds of this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 120 of 120 pass on the RTL of this revision (earlier revisions: seeds 1 to 40, 240 of 240, and seeds 1 to 60, 360 of 360) | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
@@ -159,11 +159,11 @@ for b in main acc big; do for t in test_random test_maint_walk_random; do for s 
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- `.ci/run` limited to two cores misses the aim of 30 minutes. It passed in
-  74 minutes on a machine whose other six cores were busy with a second CI
-  run, a synthesis and a layout (the run before measured 71). Instrumented
-  test builds are most of it, the 16-slice build alone about 18 CPU-minutes,
-  and the 39 planted faults take about 20 minutes on two cores.
+- `.ci/run` limited to two cores misses the aim of 30 minutes. It took
+  68 minutes on a machine whose other six cores ran layouts, a synthesis and
+  test builds (the runs before measured 71 and 74). Instrumented test builds
+  are most of it, the 16-slice build alone about 18 CPU-minutes, and the 44
+  planted faults take 21 minutes on two cores.
 - The 16-slice build still compiles the slice code once per slice. A Verilator
   hierarchical block for shn_llc_slice saved nothing, because the commit
   monitor, RAM doors and cover points bound into the slice call the testbench
