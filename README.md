@@ -177,12 +177,14 @@ found by a probe, with its reason.
   routing for the second time (2,881 and 5,512 routing violations, positive
   slack after global routing). The response builder was stopped in detailed
   routing, the owner engine after clock tree synthesis (8% utilization for
-  its 12,406 ports), and the register block in placement to free memory. The tracker and the line buffer runs were still routing at the time
-  of this revision, and the tag pipeline and the miss unit were not started.
-  Every run shared the machine with up to seven others. The skew budget
-  itself is a requirement on slice assembly that no slice clock tree has yet
-  been built to check, and output delays are still counted from the ideal
-  clock edge.
+  its 12,406 ports), and the register block in placement to free memory.
+  The tracker and the line buffer were still in detailed routing at the
+  time of this revision (5,486 and 3,698 routing violations, the tracker
+  with +0.5 ps setup slack after global routing), and the tag pipeline and
+  the miss unit were not started. Every run shared the machine with up to
+  seven others. The skew budget itself is a requirement on slice assembly
+  that no slice clock tree has yet been built to check, and output delays
+  are still counted from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
