@@ -38,4 +38,7 @@ rtl/llc/shn_llc_regs.v
 rtl/llc/shn_llc_regs_log.v
 rtl/llc/shn_llc_slice.v
 rtl/shn_llc.v
+rtl/tu/shn_tu_link.v
+rtl/tu/shn_tu_payload.v
+rtl/tu/shn_gpu_tu_req.v
 rtl/tu/shn_gpu_tu.v
