@@ -35,6 +35,10 @@
 #define SHN_LLC_MAINT_ADDR_HI_RESET 0x00000000u
 #define SHN_LLC_MAINT_SETWAY_RESET  0x00000000u
 
+/* S_CAPABLE resets to the S_CAPABLE_RESET parameter, shown at its default.
+ * Bits at and above NUM_CLIENTS read zero. */
+#define SHN_LLC_S_CAPABLE_RESET     0xFFFFFFFFu
+
 /* ----------------------------------------------------------------------------
  * Per-slice registers
  * ----------------------------------------------------------------------------
@@ -69,6 +73,14 @@
 #define SHN_LLC_LOST_CNT            0x64u
 
 #define SHN_LLC_CNT_MAX             0xFFFFFFFFu
+
+/* reset values of the read-write slice registers */
+#define SHN_LLC_ECC_CE_INFO_RESET   0x00000000u
+#define SHN_LLC_ECC_UE_INFO_RESET   0x00000000u
+#define SHN_LLC_TPAR_INFO_RESET     0x00000000u
+#define SHN_LLC_AXI_ERR_INFO_RESET  0x00000000u
+#define SHN_LLC_PROTO_INFO_RESET    0x00000000u
+#define SHN_LLC_LOST_INFO_RESET     0x00000000u
 
 /* ----------------------------------------------------------------------------
  * Configuration and status fields
