@@ -55,11 +55,12 @@ The units of a slice and their files are listed below.
        decision, tag parity, the commit report
    * - Sharer directory
      - shn_llc_shr
-     - Sharer vectors, Inv fan-out, ack counting (full build only)
+     - Sharer RAM and Inv fan-out, one Inv per cycle (full build only)
    * - Owner engine
      - shn_llc_owner
-     - Forwards and RvkO grouped by owner, owner-answer handling, the
-       ReqWB and ReqS owner-ID checks
+     - Forwards and RvkO grouped by owner, the FWD output shared with the
+       Inv fan-out, decode of client RSP and DAT flits (answers and
+       payloads), the ReqWB and ReqS owner-ID checks
    * - Line buffers
      - shn_llc_lbuf
      - One line per tracker, banked by chunk
@@ -140,6 +141,9 @@ translation units.
    * - shn_ram_1rw, shn_ram_1r1w
      - RAM wrappers, with the ASAP7 tilers shn_ram_1rw_asap7 and
        shn_ram_1r1w_asap7 (section 10)
+   * - shn_ram_1r1w_lw
+     - shn_ram_1r1w with a registered write and a late-write bypass per
+       write lane (section 10.1)
    * - shn_rst_sync
      - Reset synchronizer, asynchronous assertion and synchronous release
 
@@ -380,9 +384,9 @@ LLC").
 
 Owner IDs come from the data array, so a forwarding request reads its line in
 the data pipeline (result kind DK_OWN or DK_LBUF). The owner engine groups the
-named owned words by owner and sends one FWD per distinct owner per cycle. The
-tracker counts the answers and merges their data into its line buffer, or into
-the victim buffer for an eviction.
+named owned words by owner and sends one FWD per distinct owner per cycle. It
+writes the data of the answers into the tracker's line buffer, or into the
+victim buffer for an eviction, and the tracker counts the answers.
 
 An answer of the wrong kind counts as the expected one, and a named word that a
 FwdData leaves out counts as answered. Ownership then changes as for a full
@@ -407,12 +411,15 @@ eviction is resolved by holds. The eviction holds the line, so the ReqO parks,
 replays after the eviction and misses.
 
 The sharer directory (full build only) holds a NUM_CLIENTS-bit vector per way.
-It adds sharers on ReqS, and on a write to an S line, an eviction or a
-maintenance operation it sends Inv to every sharer except the requester and
-counts the InvAcks. The line stays held until the last ack. A ReqWT,
-ReqWT+data or ReqO to an S line writes the array in its T3 pass, because
-the held line cannot be read by anyone else before the acks arrive, and its
-response waits for the last ack.
+It adds sharers on ReqS. On a write to an S line, an eviction or a maintenance
+operation T3 hands it a job with the sharers to invalidate, the requester left
+out, and it sends one Inv per cycle. The owner engine takes the InvAcks with
+the other answers, and the tracker counts them. The line stays held until the
+last ack. Inv and forwards share the FWD output, which the owner engine gives
+to each in turn while both wait. A flit that waits for a FWD credit keeps the
+output until it is taken. A ReqWT, ReqWT+data or ReqO to an S line writes the
+array in its T3 pass, because the held line cannot be read by anyone else
+before the acks arrive, and its response waits for the last ack.
 
 7 Data unit
 ===========
@@ -659,8 +666,9 @@ gets the written value through a bypass of the same unit. Seen from its
 ports, each unit therefore behaves as if the write had landed at once. Apart
 from the tag pipeline, the write register and the bypass are those of one
 wrapper, shn_ram_1r1w_lw, which merges the registered write into the read
-data lane by lane under its write mask. The registers and bypasses are listed
-below.
+data lane by lane under its write mask. The wrapper drops a write with no
+lane set at its register, so a store with one lane ties its mask pins and no
+flop drives them all. The registers and bypasses are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -677,7 +685,7 @@ below.
      - Read presented by the tag pipeline in the issue cycle (sd_rd_en,
        sd_rd_set) and registered in shn_llc_shr. Write presented in T3
        (sd_wr_en, sd_wr_set, sd_wr_row) and registered there.
-     - In shn_llc_shr. The row of a write that lands in the cycle of a read
+     - In the wrapper. The row of a write that lands in the cycle of a read
        of its set replaces the RAM row in the next cycle. B1 still covers a
        read in the cycle the write is presented.
    * - Line buffers, atomic operand bank
@@ -686,13 +694,13 @@ below.
        granted only when that tracker was read in the cycle before, so its
        data still follows the grant by one cycle. Writes registered with their
        byte enables after the bank arbitration.
-     - In shn_llc_lbuf, byte by byte, for a read in the cycle a write of the
+     - In the wrappers, byte by byte, for a read in the cycle a write of the
        same tracker lands
    * - Victim buffers
      - Writes registered with their word mask. The W beat read is not
        registered, and its enable still follows the W ready input of the
        same cycle.
-     - In shn_llc_vbuf, word by word, for a W beat read in the cycle after a
+     - In the wrapper, word by word, for a W beat read in the cycle after a
        write of the same buffer
 
 Port B is read ahead while it presents a request and in the cycle after a
@@ -1029,7 +1037,9 @@ listed below.
        three in the GPU unit, which does not)
    * - shn_tu_payload
      - A queue of DataPulls, one entry per outstanding write, answered in
-       arrival order with one Payload flit per chunk that holds a named word
+       arrival order with one Payload flit per chunk that holds a named word.
+       The head sits in a register in front of the queue, so the head of the
+       next cycle is known a cycle ahead.
 
 A response finds its entry without a search. The top bit of txn
 (TU_TXN_POOL) selects the pool of entries and the low bits
@@ -1065,8 +1075,11 @@ RAMs map to macros under the same rule as those of a slice.
    * - Write entry lines
      - 1R1W
      - WRITE_ENTRIES rows of LINE_BYTES + LINE_BYTES x 8 bits (byte enables
-       and data), written at allocation and read for the payload of the
-       entry at the head of the DataPull queue
+       and data), written at allocation. The row of the entry that the
+       DataPull queue will hold at its head in the next cycle is read one
+       cycle ahead, so a new head finds its line read. A write of that entry
+       in the read cycle returns the old row, and the head then waits for a
+       second read.
 
 With the default eight entries the miss lines hold 4,096 bits at 64-byte
 lines, which stay in flops, and 8,192 bits at 128-byte lines. The write
