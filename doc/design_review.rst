@@ -25,8 +25,8 @@ in the CI run of this revision, which runs every list line on every build and
 every unit testbench. Every main and acc line was also run alone on the RTL
 of this revision and passed. The models were run with make model and
 make -C model variants on an earlier revision, and were not repeated for the
-later rows. The figures of make synth and make pnr
-are those of syn/README.rst section 4.
+later rows. The figures of make synth and make pnr are those of the
+implementation notes (Schilthorn LLC implementation, section 4).
 
 2 First review
 ==============
@@ -158,7 +158,7 @@ The findings of the first review are listed below.
      - The hold lookup moves to T2, and S3 replaces the bypass into T2 with a
        one-cycle gap between passes to one set.
      - make synth, the whole slice with paths between units at 400 MHz,
-       meets before placement with +116.7 ps and none of 137,346 endpoints
+       meets before placement with +150.0 ps and none of 139,466 endpoints
        failing
    * - R14
      - The GPU unit sends every atomic under one client ID, and the
@@ -314,8 +314,9 @@ way.
 5 Code review
 =============
 
-The findings below came from code review, seed sweeps and model runs after
-the RTL was written, and each changed the RTL. They are listed in the order
+The findings below came from code review, seed sweeps, model runs and
+synthesis and layout runs after the RTL was written, and each changed the
+RTL. They are listed in the order
 in which they were fixed.
 
 .. list-table::
@@ -498,7 +499,9 @@ in which they were fixed.
      - Every sink of the slice is held to a 50 ps skew budget, the delays
        are widened by it and counted from the latest sink, and pnr_check.tcl
        fails a unit whose own spread exceeds the budget.
-     - make pnr (syn/README.rst section 4.2)
+     - make pnr (implementation notes, section 4.2). pnr_check.tcl passes
+       shn_llc_ingress (18.2 ps spread), shn_llc_maint (22.7 ps) and
+       shn_llc_merge, and fails shn_llc_shr on its 57.4 ps spread at the slow corner.
    * - C19
      - Unit inputs of the sharer directory, the line buffer and the tag
        pipeline reached RAM macro pins through logic only, so the unit
@@ -507,9 +510,11 @@ in which they were fixed.
      - Each unit registers its RAM inputs, and a read in the cycle a write
        lands takes the written value from a bypass.
      - Shadow-array checkers of the three units in every top-level test
-       and the line buffer testbench, pass. shn_llc_shr and shn_llc_lbuf
-       passed clock tree synthesis in make pnr under the constraints before
-       the 50 ps skew budget and have not been laid out under it.
+       and the line buffer testbench, pass. In make pnr shn_llc_shr is
+       routed with no violation and positive setup and hold slack at both
+       corners, but its clock spread of 57.4 ps exceeds the 50 ps budget.
+       That run used the RTL before C25. The shn_llc_lbuf run was stopped
+       in detailed routing.
    * - C20
      - A clean or invalidate by address of a line that a miss is evicting is
        done before the miss completes, even before the victim write leaves
@@ -561,3 +566,14 @@ in which they were fixed.
        stores.
      - dv/unit/lbuf, dv/unit/miss, the shadow-array checkers in every
        top-level test, make formal (shn_llc_shr, shn_llc_vbuf), pass
+   * - C25
+     - After C24 the wrapper also registered the write mask of a store with
+       one lane, and that one flop drove every mask pin of the sharer and
+       atomic operand macros. make synth failed with -83,088.4 ps on 2,309
+       endpoints.
+     - major
+     - A write with no lane set is dropped at the register, and a store
+       with one lane ties its mask pins.
+     - make synth, the slice meets 400 MHz with +150.0 ps (R13).
+       dv/unit/lbuf and the shadow-array checkers in every top-level test,
+       pass
