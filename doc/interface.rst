@@ -728,7 +728,7 @@ The L1-side ports of shn_gpu_tu are listed below.
    * - gtu_proto_err
      - out
      - 1
-     - Sticky, set when a forward or Inv reaches the unit
+     - Sticky, set when a forward or Inv reaches the unit or a flit is dropped
 
 The MESI unit maps GetS to ReqS, GetM and upgrades to ReqO+data for the whole
 line and PutM to ReqWB for the whole line. It never grants E and keeps one
@@ -811,7 +811,11 @@ atomic, then invalidates every valid line of the L1. A ReqV outstanding when
 the acquire is taken serves its loads without being installed, and so does a
 ReqV outstanding when a store or atomic to its line is taken. The GPU L1 has no O state and
 never becomes a sharer, so the unit answers any forward or RvkO with NotOwner
-and any Inv with InvAck, and raises gtu_proto_err.
+and any Inv with InvAck, and raises gtu_proto_err. An RSP flit that names no
+outstanding request of the unit or that was routed to another unit, a DAT
+flit of the wrong kind or out of range for its request, and a
+DataPull that finds the payload queue full are dropped and also set
+gtu_proto_err.
 
 The GPU unit sets l1_rsp_poison on a load or acquire response when any DAT
 flit of the RspV that serves it had a poison bit set, and on an atomic

@@ -1372,6 +1372,8 @@ package shn_tb_pkg;
       note($sformatf("answer c%0d -> s%0d trk%0d rsp op%0d L%0h", client, slice, trk, op, o.laddr));
       case (op)
         RSP_INVACK: begin
+          if (f[RSP_WMASK_LSB+:32] != 32'd0)
+            fail($sformatf("client %0d sent InvAck with a non-zero wmask", client));
           if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].inv_wait > 0) begin
             reqs[o.rk].inv_wait--;
             try_perform(o.rk);

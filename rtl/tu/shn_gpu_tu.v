@@ -751,7 +751,7 @@ module shn_gpu_tu #(
     fwd_ans[RSP_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
     fwd_ans[RSP_SLICE_LSB+:MSG_SLICE_W] = fwd_slice;
     fwd_ans[RSP_TRK_LSB+:MSG_TRK_W] = fwd_trk;
-    fwd_ans[RSP_WMASK_LSB+:MSG_WMASK_W] = fwd_wmask;
+    fwd_ans[RSP_WMASK_LSB+:MSG_WMASK_W] = (fwd_op == FWD_INV) ? {MSG_WMASK_W{1'b0}} : fwd_wmask;
   end
 
   always @(posedge clk or negedge rst_n) begin

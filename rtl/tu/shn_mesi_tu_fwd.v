@@ -462,7 +462,7 @@ module shn_mesi_tu_fwd #(
     fe_rsp_flit[RSP_CLIENT_LSB+:MSG_CLIENT_W] = CLIENT;
     fe_rsp_flit[RSP_SLICE_LSB+:MSG_SLICE_W] = fwd_slice;
     fe_rsp_flit[RSP_TRK_LSB+:MSG_TRK_W] = fwd_trk;
-    fe_rsp_flit[RSP_WMASK_LSB+:MSG_WMASK_W] = fwd_wmask;
+    fe_rsp_flit[RSP_WMASK_LSB+:MSG_WMASK_W] = (ans_op_q == RSP_INVACK) ? {MSG_WMASK_W{1'b0}} : fwd_wmask;
   end
 
 endmodule

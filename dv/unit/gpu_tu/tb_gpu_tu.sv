@@ -534,6 +534,7 @@ module tb_gpu_tu #(
     if (r[RSP_TRK_LSB+:6] != fwd_trk_exp[0]) fail("forward answer with the wrong tracker");
     if (op != ((fwd_op_exp[0] == FWD_INV) ? RSP_INVACK : RSP_NOTOWNER)) fail("forward answered with the wrong op");
     if (r[RSP_CLIENT_LSB+:5] != 5'(CLIENT_ID)) fail("forward answer with the wrong client");
+    if (op == RSP_INVACK && r[RSP_WMASK_LSB+:32] != 32'd0) fail("InvAck with a non-zero wmask");
     void'(fwd_trk_exp.pop_front());
     void'(fwd_op_exp.pop_front());
     events[EV_FWD]++;

@@ -673,6 +673,7 @@ module tb_mesi_tu #(
           fail($sformatf("line %0d: unexpected InvAck", i));
           return;
         end
+        if (r[RSP_WMASK_LSB+:32] != 32'd0) fail("InvAck with a non-zero wmask");
         sharer[i] = 0;
         hs[i] = H_IDLE;
         ph_done_cnt[i]++;
