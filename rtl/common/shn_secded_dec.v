@@ -12,9 +12,7 @@ module shn_secded_dec (
     output wire [ 7:0] dec_syndrome
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "shn_data.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Syndrome

@@ -8,9 +8,7 @@ module shn_secded_enc (
     output wire [ 7:0] enc_check
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "shn_data.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg     [ECC_CHECK_W-1:0] parity;
   integer                   bit_idx;

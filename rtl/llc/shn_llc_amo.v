@@ -11,9 +11,7 @@ module shn_llc_amo (
     output reg  [63:0] amo_new
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "shn_msg.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Compare and add

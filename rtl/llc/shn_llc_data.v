@@ -43,10 +43,8 @@ module shn_llc_data #(
     output wire [                                 7:0] dp_res_syndrome
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "shn_data.vh"
   `include "shn_state.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Derived sizes

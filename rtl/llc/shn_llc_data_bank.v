@@ -42,9 +42,7 @@ module shn_llc_data_bank #(
     output reg  [       7:0] bk_res_syndrome
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "shn_data.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROW_AW = $clog2(ROWS);
   localparam PTR_W = $clog2(QUEUE_DEPTH);

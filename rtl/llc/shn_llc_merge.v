@@ -26,11 +26,9 @@ module shn_llc_merge #(
     output wire [ 39:0] mrg_vote
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "shn_data.vh"
   `include "shn_msg.vh"
   `include "shn_state.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam CHUNK_WORDS = DP_CHUNK_WORDS;
   localparam CHUNK_GRAN = DP_CHUNK_GRAN;
