@@ -1,5 +1,5 @@
 // ============================================================================
-// shn_tb_tests_fwd.svh : short forward answers and misses parked for room
+// shn_tb_tests_fwd.svh : short forward answers and passes parked for room
 // ============================================================================
 
   // ---------------------------------------------------------------------------
@@ -202,8 +202,7 @@
     if (rk < 0) fail($sformatf("%s: no request of client %0d to line %0h in flight", what, c, la));
     else if (reqs[rk].t_acc < 0) fail($sformatf("%s: %s not taken by the slice", what, rname(rk)));
     else if (reqs[rk].committed)
-      fail($sformatf("%s: %s was reported while the FWD link was stopped, so it never parked for room", what,
-                     rname(rk)));
+      fail($sformatf("%s: %s was reported while the FWD link was stopped, so it never parked", what, rname(rk)));
     else $display("  %s: %s taken at cycle %0d, not reported at cycle %0d", what, rname(rk), reqs[rk].t_acc, cycle);
   endfunction
 
@@ -219,6 +218,38 @@
     checks++;
     if (!client_idle(c)) fail($sformatf("%s: a read hit of client %0d did not complete in 200 cycles", what, c));
   endtask
+
+  // jobs lines of slice 0, spread over eight sets from first
+  function automatic void filler_lines(int first, int jobs, output bit [45:0] q [$]);
+    q = {};
+    for (int k = 0; k < jobs; k++) q.push_back(line_at(0, (first + k % 8) % NUM_SETS, k / 8));
+  endfunction
+
+  // With the FWD link of slice 0 stopped, reads of c to words owned elsewhere
+  // fill the owner engine, or writes of c to shared lines the Inv fan-out.
+  task automatic fwd_flood(int c, bit [45:0] q [$], bit inv);
+    fwd_credits(0);
+    foreach (q[k]) begin
+      if (inv) wr(c, q[k], wbit(3));
+      else rd(c, q[k], wbit(1));
+    end
+    cycles(300);
+  endtask
+
+  // lines of the set that client m still shares, each checked against the
+  // client's belief
+  function automatic int shared_left(int set, int m);
+    int left = 0;
+    for (int n = 0; n < NUM_WAYS; n++) begin
+      bit [45:0] la = line_at(0, set, n);
+      bit held = bel_s.exists(longint'(la)) && bel_s[longint'(la)][m];
+      if (shr_get(la)[m]) left++;
+      checks++;
+      if (held != shr_get(la)[m])
+        fail($sformatf("line %0h: client %0d holds S %0d, the model's sharer bit is %0d", la, m, held, shr_get(la)[m]));
+    end
+    return left;
+  endfunction
 
   task automatic test_miss_victim_park();
     int a = acc_id(0), b = acc_id(1), c = acc_id(2), d = acc_id(3);
@@ -237,7 +268,7 @@
 
     // every way of one set holds a word owned by a
     for (int n = 0; n < NUM_WAYS; n++) ownd(a, line_at(0, own_set, n), wbit(0));
-    for (int k = 0; k < jobs; k++) filler.push_back(line_at(0, 40 + k % 8, k / 8));
+    filler_lines(40, jobs, filler);
     foreach (filler[k]) ownd(b, filler[k], wbit(1));
     fence(a);
     fence(b);
@@ -246,9 +277,7 @@
 
     // forwarded ReqVs fill the owner engine, then two misses to the set
     knob_fwd_delay[b] = 200;
-    fwd_credits(0);
-    foreach (filler[k]) rd(c, filler[k], wbit(1));
-    cycles(300);
+    fwd_flood(c, filler, 0);
     ownd(d, line_at(0, own_set, NUM_WAYS), wbit(4) | wbit(5));
     rd(c, line_at(0, own_set, NUM_WAYS + 1), all_words());
     cycles(300);
@@ -267,9 +296,8 @@
     foreach (filler[k]) owners_expect("filler after the forwarded ReqV", filler[k], wbit(1), b);
 
     // every way of another set is shared by m0
-    filler = {};
     for (int n = 0; n < NUM_WAYS; n++) rd(m0, line_at(0, shr_set, n), wbit(0));
-    for (int k = 0; k < jobs; k++) filler.push_back(line_at(0, 50 + k % 8, k / 8));
+    filler_lines(50, jobs, filler);
     foreach (filler[k]) begin
       rd(m0, filler[k], wbit(0));
       rd(m1, filler[k], wbit(1));
@@ -277,9 +305,7 @@
     wait_idle();
 
     // writes to shared lines fill the Inv fan-out, then two misses to the set
-    fwd_credits(0);
-    foreach (filler[k]) wr(c, filler[k], wbit(3));
-    cycles(300);
+    fwd_flood(c, filler, 1);
     wr(d, line_at(0, shr_set, NUM_WAYS), wbit(2));
     rd(b, line_at(0, shr_set, NUM_WAYS + 1), wbit(1) | wbit(6));
     cycles(300);
@@ -289,18 +315,141 @@
     fwd_credits(1);
     wait_idle();
 
-    left = 0;
-    for (int n = 0; n < NUM_WAYS; n++) begin
-      bit [45:0] la = line_at(0, shr_set, n);
-      bit held = bel_s.exists(longint'(la)) && bel_s[longint'(la)][m0];
-      if (shr_get(la)[m0]) left++;
-      checks++;
-      if (held != shr_get(la)[m0])
-        fail($sformatf("line %0h: client %0d holds S %0d, the model's sharer bit is %0d", la, m0, held, shr_get(la)[m0]));
-    end
+    left = shared_left(shr_set, m0);
     checks++;
     if (left != NUM_WAYS - 2) fail($sformatf("%0d lines of the shared set kept their sharer, %0d expected", left, NUM_WAYS - 2));
     knob_max_out[c] = 16;
   endtask
 
   `SHN_TB_TEST("test_miss_victim_park", test_miss_victim_park)
+
+  // ---------------------------------------------------------------------------
+  // test_maint_room_park
+  // ---------------------------------------------------------------------------
+  // A command is started while the owner engine or the Inv fan-out of slice 0
+  // is full and the FWD link is stopped. It must stay busy, write none of the
+  // lines and leave a read hit of client c free, then complete once the
+  // credits return. With read_line a later read of its line by c must wait.
+  task automatic room_command(string what, int action, int scope, bit [45:0] la, int set, int way,
+                              bit [45:0] lines [$], int c, bit [45:0] lh, bit read_line);
+    logic [31:0] st;
+    int w0 = 0, w1 = 0;
+    foreach (lines[i]) w0 += wr_count(lines[i]);
+    maint_go(action, scope, la, set, way);
+    cycles(300);
+    apb_rd(REG_MAINT_STATUS, st);
+    checks++;
+    if (!st[MST_BUSY]) fail($sformatf("%s: done (MAINT_STATUS %08h) while the FWD link was stopped", what, st));
+    foreach (lines[i]) w1 += wr_count(lines[i]);
+    checks++;
+    if (w1 != w0) fail($sformatf("%s: %0d lines written while the FWD link was stopped", what, w1 - w0));
+    expect_hit_done(what, c, lh, 2);
+    if (read_line) begin
+      rd(c, la, wbit(3));
+      cycles(100);
+      expect_parked({what, ", read of its line"}, c, la);
+    end
+    fwd_credits(1);
+    maint_wait(what, 1, st);
+    checks++;
+    if (st[MST_ERROR] || st[MST_REFUSED]) fail($sformatf("%s: MAINT_STATUS %08h at done", what, st));
+    wait_idle();
+  endtask
+
+  task automatic test_maint_room_park();
+    int a = acc_id(0), b = acc_id(1), c = acc_id(2);
+    int m0 = mesi_id(0), m1 = mesi_id(1);
+    int shr_set = 24 % NUM_SETS, way = 5 % NUM_WAYS;
+    int jobs = 28;
+    int w0;
+    bit [45:0] lm = line_at(0, 21 % NUM_SETS, 0);
+    bit [45:0] lh = line_at(0, 22 % NUM_SETS, 0);
+    bit [45:0] filler [$];
+    bit [45:0] owned_lines [$];
+    bit [45:0] set_lines [$];
+    bit [31:0] shr_before [$];
+    int wr_before [$];
+    int dropped, left;
+    if (NUM_ACC < 2) begin
+      fail("test needs two accelerators");
+      return;
+    end
+    knob_max_out[a] = 40;
+    wr(b, lh, wbit(0));
+    wr(b, lm, all_words());
+    wait_idle();
+
+    // clean by address of a line owned by a, parked for owner-engine room,
+    // with a read of the line parked behind it
+    filler_lines(40, jobs, filler);
+    foreach (filler[k]) ownd(b, filler[k], wbit(1));
+    ownd(a, lm, wbit(0) | wbit(6));
+    fence(a);
+    fence(b);
+    lwr(a, lm, wbit(0) | wbit(6));
+    wait_idle();
+    counters_mark();
+    owned_lines.push_back(lm);
+    w0 = wr_count(lm);
+    fwd_flood(a, filler, 0);
+    room_command("clean behind forwarded ReqVs", MAINT_CLEAN, SCOPE_ADDR, lm, 0, 0, owned_lines, b, lh, 1);
+    check_line("clean behind forwarded ReqVs", MAINT_CLEAN, lm, 0, w0, 1);
+    expect_resident("clean behind forwarded ReqVs", b, lm, 1);
+    foreach (filler[k]) owners_expect("filler after the forwarded ReqV", filler[k], wbit(1), b);
+    counters_check("clean behind forwarded ReqVs");
+    knob_max_out[a] = 16;
+    if (!SHARERS_EN) return;
+    if (NUM_ACC < 3 || NUM_MESI < 2) begin
+      fail("test needs three accelerators and two MESI clients with the sharer directory");
+      return;
+    end
+
+    // invalidate by set and way of a dirty line with two MESI sharers, parked
+    // for Inv fan-out room
+    knob_max_out[c] = 40;
+    for (int n = 0; n < NUM_WAYS; n++) begin
+      set_lines.push_back(line_at(0, shr_set, n));
+      wr(b, set_lines[n], wbit(2));
+    end
+    wait_idle();
+    foreach (set_lines[n]) begin
+      rd(m0, set_lines[n], wbit(0));
+      rd(m1, set_lines[n], wbit(1));
+    end
+    filler_lines(50, jobs, filler);
+    foreach (filler[k]) begin
+      rd(m0, filler[k], wbit(0));
+      rd(m1, filler[k], wbit(1));
+    end
+    wait_idle();
+    foreach (set_lines[n]) begin
+      shr_before.push_back(shr_get(set_lines[n]));
+      wr_before.push_back(wr_count(set_lines[n]));
+    end
+    counters_mark();
+    fwd_flood(c, filler, 1);
+    room_command("invalidate behind Inv fan-outs", MAINT_INV, SCOPE_SETWAY, 0, shr_set, way, set_lines, b, lh, 0);
+    counters_check("invalidate behind Inv fan-outs");
+    left = shared_left(shr_set, m0);
+    checks++;
+    if (left != NUM_WAYS - 1)
+      fail($sformatf("%0d lines of the shared set kept their sharer, %0d expected", left, NUM_WAYS - 1));
+    dropped = -1;
+    foreach (set_lines[n]) begin
+      if (shr_get(set_lines[n]) == 0) begin
+        dropped = n;
+        check_line("invalidate behind Inv fan-outs", MAINT_INV, set_lines[n], shr_before[n], wr_before[n], 1);
+        expect_resident("invalidate behind Inv fan-outs", b, set_lines[n], 0);
+      end else begin
+        checks++;
+        if (shr_get(set_lines[n]) != shr_before[n] || wr_count(set_lines[n]) != wr_before[n])
+          fail($sformatf("line %0h the invalidate left: sharers %0h, %0h before, written %0d times", set_lines[n],
+                         shr_get(set_lines[n]), shr_before[n], wr_count(set_lines[n]) - wr_before[n]));
+      end
+    end
+    checks++;
+    if (dropped < 0) fail("the invalidate dropped no line of the shared set");
+    knob_max_out[c] = 16;
+  endtask
+
+  `SHN_TB_TEST("test_maint_room_park", test_maint_room_park)
