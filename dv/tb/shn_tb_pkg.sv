@@ -476,6 +476,7 @@ package shn_tb_pkg;
     bit [31:0] seen;
     bit [15:0] pois;
     longint    t;
+    bit        mnt;
   } fout_t;
   fout_t fout [32][$];
 
@@ -1233,6 +1234,7 @@ package shn_tb_pkg;
         inv_lines[longint'(la)] = inv_lines.exists(longint'(la)) ? inv_lines[longint'(la)] + 1 : 1;
       end
       o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0; o.pois = 0;
+      o.mnt = 0;
       o.t = longint'(cycle);
 
       if (trk_req.exists(tk) && fexp.exists(trk_req[tk])) begin
@@ -1273,6 +1275,7 @@ package shn_tb_pkg;
       if (!matched && maint_fwd_ok(slice, op, dst, la, mask)) begin
         matched = 3;
         n_maint_fwd++;
+        o.mnt = 1;
         maint_lines[longint'(la)] = maint_lines.exists(longint'(la)) ? maint_lines[longint'(la)] + 1 : 1;
       end
 
@@ -1457,7 +1460,9 @@ package shn_tb_pkg;
             answer_word(client, o, w, 0, 0, 0, 0);
             if (short_word) begin
               note($sformatf("answer c%0d -> s%0d trk%0d left out L%0h word %0d", client, slice, trk, o.laddr, w));
-              if (o.op != FWD_REQV) sh_unknown[key] = 1;
+              // a maintenance line operation poisons the word, as for NotOwner
+              if (o.mnt) pois_gran[wkey(o.laddr, w / 2)] = 1;
+              else if (o.op != FWD_REQV) sh_unknown[key] = 1;
               if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) reqs[o.rk].cap_unspec[w] = 1'b1;
             end
           end

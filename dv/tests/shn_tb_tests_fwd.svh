@@ -324,6 +324,87 @@
   `SHN_TB_TEST("test_miss_victim_park", test_miss_victim_park)
 
   // ---------------------------------------------------------------------------
+  // test_maint_short_answer
+  // ---------------------------------------------------------------------------
+  // memory holds granule g of the words in m with its WUSER bit
+  function automatic void expect_wuser(string what, bit [45:0] la, bit [31:0] m);
+    for (int w = 0; w < WORDS; w++) begin
+      if (m[w]) begin
+        longint beat = (longint'(la) << beat_shift()) | longint'(w / 8);
+        checks++;
+        if (!axi_pois.exists(beat) || !axi_pois[beat][(w / 2) % 4])
+          fail($sformatf("%s: memory line %0h granule %0d written without WUSER", what, la, w / 2));
+      end
+    end
+  endfunction
+
+  // The owner answers the RvkO of a command by address with FwdData that
+  // lacks words 5 and 9. Words 4 and 12 are carried, and words 8 and 13 come
+  // from the array. A clean stores the two granules poisoned, so its
+  // writeback read finds them uncorrectable. An invalidate merges the answer
+  // in a victim buffer and reads no poison from the array.
+  task automatic maint_short(int action, bit [45:0] la);
+    int a = acc_id(0), b = acc_id(1);
+    bit [31:0] owned = wbit(4) | wbit(5) | wbit(9) | wbit(12);
+    bit [31:0] left = wbit(5) | wbit(9);
+    bit clean = action == MAINT_CLEAN;
+    string what = $sformatf("%s of line %0h with words 5 and 9 left out", act_name(action), la);
+    int w0;
+
+    wr(b, la, all_words());
+    wait_idle();
+    ownd(a, la, owned);
+    fence(a);
+    lwr(a, la, owned);
+    wait_idle();
+    proto_clear();
+    ecc_arm(0);
+    counters_mark();
+    short_arm(la, left);
+    w0 = wr_count(la);
+    maint_run(what, action, SCOPE_ADDR, la, 0, 0, 1, clean);
+    wait_idle();
+
+    // ownership, memory and logs
+    short_used(what, la, left);
+    check_line(what, action, la, 0, w0, 1);
+    expect_wuser(what, la, left);
+    counters_check(what);
+    proto_expect_none(what);
+    if (clean) expect_capture({what, ": ECC_UE"}, 0, 1, la, -1, 2, 'h7F);
+    else expect_reg({what, ": ECC_UE_CNT"}, sreg(0, SREG_ECC_UE_CNT), 0);
+
+    // a clean line with stored poison needs no second write
+    if (clean) begin
+      w0 = wr_count(la);
+      maint_run({what, ", cleaned again"}, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0, 1, 0);
+      checks++;
+      if (wr_count(la) != w0) fail($sformatf("%s: a second clean wrote the clean line", what));
+    end
+
+    // the next reader gets both granules poisoned, from the array after a
+    // clean and from memory after an invalidate, until each is written whole
+    expect_resident(what, b, la, clean);
+    rd(b, la, all_words());
+    wait_idle();
+    wr(b, la, wbit(4) | wbit(5) | wbit(8) | wbit(9));
+    wait_idle();
+    rd(a, la, all_words());
+    wait_idle();
+  endtask
+
+  task automatic test_maint_short_answer();
+    if (NUM_ACC < 2) begin
+      fail("test needs two accelerators");
+      return;
+    end
+    maint_short(MAINT_INV, line_at(0, 17 % NUM_SETS, 0));
+    maint_short(MAINT_CLEAN, line_at(0, 18 % NUM_SETS, 0));
+  endtask
+
+  `SHN_TB_TEST("test_maint_short_answer", test_maint_short_answer)
+
+  // ---------------------------------------------------------------------------
   // test_maint_room_park
   // ---------------------------------------------------------------------------
   // A command is started while the owner engine or the Inv fan-out of slice 0
