@@ -1067,7 +1067,7 @@
   // A forward or Inv waiting at a FWD output or in a unit may therefore be
   // overtaken by messages of the other kind from younger requests only as
   // far as a queue allows: at the home output by at most NUM_TRACKERS (every
-  // tracker queued once, as T_PASS_L assumes), in shn_mesi_tu by at most its
+  // tracker queued once), in shn_mesi_tu by at most its
   // FWD_DEPTH of 4 and in shn_gpu_tu by at most its FWD_DEPTH of 2.
 
   typedef struct {
