@@ -343,12 +343,36 @@ module tb_slice;
   end
 
   // ---------------------------------------------------------------------------
-  // Link: flits out of the slice, credits returned at once
+  // Link: flits out of the slice, credits returned with random stalls
   // ---------------------------------------------------------------------------
+  // A case sets the chance in percent that a stall of 1 to STALL_MAX cycles
+  // starts in a cycle, per channel. Credits owed meanwhile are returned one
+  // per cycle after the stall.
+  localparam STALL_MAX = 40;
+  int   stall_pct_fwd = 0;
+  int   stall_pct_rsp = 0;
+  int   stall_pct_dat = 0;
+  int   stall_fwd = 0;
+  int   stall_rsp = 0;
+  int   stall_dat = 0;
+  int   dato_credits = 0;
+  int   dato_starved = 0;
   int   ret_fwd = 0;
   int   ret_rsp = 0;
   int   ret_dat = 0;
   logic link_was_up = 1'b0;
+
+  function automatic int next_stall(input int left, input int pct);
+    if (left > 0) return left - 1;
+    if (pct > 0 && $urandom_range(99) < pct) return $urandom_range(STALL_MAX, 1);
+    return 0;
+  endfunction
+
+  task automatic set_stalls(input int pct_fwd, input int pct_rsp, input int pct_dat);
+    stall_pct_fwd = pct_fwd;
+    stall_pct_rsp = pct_rsp;
+    stall_pct_dat = pct_dat;
+  endtask
 
   always @(posedge clk) begin
     link_was_up <= lnk_rdy_o && lnk_rdy_i;
@@ -359,19 +383,27 @@ module tb_slice;
     end
     if (lnk_fwd_valid) ret_fwd++;
     if (lnk_rspo_valid) ret_rsp++;
-    if (lnk_dato_valid) ret_dat++;
+    if (lnk_dato_valid) begin
+      ret_dat++;
+      dato_credits--;
+    end
+    if (lnk_dato_crd) dato_credits++;
+    if (dato_credits == 0) dato_starved++;
+    stall_fwd = next_stall(stall_fwd, stall_pct_fwd);
+    stall_rsp = next_stall(stall_rsp, stall_pct_rsp);
+    stall_dat = next_stall(stall_dat, stall_pct_dat);
     lnk_fwd_crd  <= 1'b0;
     lnk_rspo_crd <= 1'b0;
     lnk_dato_crd <= 1'b0;
-    if (link_was_up && ret_fwd > 0) begin
+    if (link_was_up && ret_fwd > 0 && stall_fwd == 0) begin
       ret_fwd--;
       lnk_fwd_crd <= 1'b1;
     end
-    if (link_was_up && ret_rsp > 0) begin
+    if (link_was_up && ret_rsp > 0 && stall_rsp == 0) begin
       ret_rsp--;
       lnk_rspo_crd <= 1'b1;
     end
-    if (link_was_up && ret_dat > 0) begin
+    if (link_was_up && ret_dat > 0 && stall_dat == 0) begin
       ret_dat--;
       lnk_dato_crd <= 1'b1;
     end
@@ -399,6 +431,7 @@ module tb_slice;
   } payload_t;
 
   result_t results[int];
+  bit open_txn[int];
   payload_t payloads[int];
   int accept_cycle[int];
   int first_dat_cycle[int];
@@ -430,6 +463,9 @@ module tb_slice;
     f[REQ_TXN_LSB+:8] = 8'(txn);
     f[REQ_AMO_LSB+:3] = amo_op;
     f[REQ_AMOSZ_LSB] = amo_size;
+    if (open_txn.exists(key(client, txn)))
+      fail($sformatf("client %0d txn %0d reused while open", client, txn));
+    open_txn[key(client, txn)] = 1'b1;
     results.delete(key(client, txn));
     first_dat_cycle.delete(key(client, txn));
     payloads[key(client, txn)] = '{data: data, be: be, wmask: wmask, op: op};
@@ -473,6 +509,11 @@ module tb_slice;
       automatic int t = int'(lnk_rspo_flit[RSP_TXN_LSB+:8]);
       automatic int k = key(c, t);
       automatic logic [3:0] op = lnk_rspo_flit[RSP_OP_LSB+:4];
+      if (!open_txn.exists(k)) begin
+        fail($sformatf("RSP op %0d to client %0d txn %0d, which has no open request", op, c, t));
+      end else if (op != RSP_PULL) begin
+        open_txn.delete(k);
+      end
       if (op == RSP_PULL) begin
         automatic payload_t p = payloads[k];
         automatic logic [5:0] trk = lnk_rspo_flit[RSP_TRK_LSB+:6];
@@ -513,6 +554,11 @@ module tb_slice;
       automatic int k = key(c, t);
       automatic int ch = int'(lnk_dato_flit[DAT_CHUNK_LSB+:2]);
       automatic result_t r;
+      if (!open_txn.exists(k)) begin
+        fail($sformatf("DAT chunk %0d to client %0d txn %0d, which has no open request", ch, c, t));
+      end else if (lnk_dato_flit[DAT_LAST_LSB]) begin
+        open_txn.delete(k);
+      end
       if (results.exists(k)) r = results[k];
       else r = '{default: '0};
       r.is_dat = 1'b1;
@@ -674,6 +720,7 @@ module tb_slice;
   // AXI memory
   // ---------------------------------------------------------------------------
   line_t mem[logic [LADDR_W-1:0]];
+  logic [GRANULES-1:0] mem_poison[logic [LADDR_W-1:0]];
   typedef struct {
     int ready_at;
     logic [5:0] id;
@@ -689,6 +736,7 @@ module tb_slice;
   logic [LADDR_W-1:0] err_line = '1;
   logic [1:0] err_resp = AXI_RESP_SLVERR;
   line_t w_line;
+  logic [GRANULES-1:0] w_poison;
   int w_beat = 0;
 
   function automatic line_t mem_line(input logic [LADDR_W-1:0] la);
@@ -696,6 +744,11 @@ module tb_slice;
     if (mem.exists(la)) return mem[la];
     for (int w = 0; w < WORDS; w++) l[w*32+:32] = {16'(la), 8'hA0, 8'(w)};
     return l;
+  endfunction
+
+  // WUSER marks as written by the last write of the line
+  function automatic logic [GRANULES-1:0] mem_granule_poison(input logic [LADDR_W-1:0] la);
+    return mem_poison.exists(la) ? mem_poison[la] : '0;
   endfunction
 
   always @(posedge clk) begin
@@ -722,6 +775,7 @@ module tb_slice;
       axi_rid <= rd_q[0].id;
       axi_rdata <= l[r_beat*256+:256];
       axi_rlast <= (r_beat == CHUNKS - 1);
+      axi_ruser <= mem_granule_poison(rd_q[0].la) [r_beat*4+:4];
       axi_rresp <= (rd_q[0].la == err_line && r_beat == CHUNKS - 1) ? err_resp : AXI_RESP_OKAY;
     end
 
@@ -731,15 +785,18 @@ module tb_slice;
     end
     if (axi_wvalid && axi_wuser != 4'd0) poison_beats++;
     if (axi_wvalid) begin
+      if (axi_wstrb != '1) fail($sformatf("AXI write beat with wstrb %h", axi_wstrb));
       for (int b = 0; b < 32; b++) begin
         if (axi_wstrb[b]) w_line[w_beat*256+b*8+:8] = axi_wdata[b*8+:8];
       end
+      w_poison[w_beat*4+:4] = axi_wuser;
       w_beat++;
       if (axi_wlast) begin
         automatic logic [LADDR_W-1:0] la = aw_q.pop_front();
         automatic line_t old = mem_line(la);
         for (int b = 0; b < LINE_BYTES; b++) old[b*8+:8] = w_line[b*8+:8];
         mem[la] = old;
+        mem_poison[la] = w_poison;
         written_lines.push_back(la);
         b_q.push_back(awid_q.pop_front());
         w_beat = 0;
@@ -1117,24 +1174,45 @@ module tb_slice;
       expect_word(3, lf, 5, 32'h1234_AA78, "ReqWB racing ReqWT");
     end
 
-    // 15: back-to-back atomics to one word
+    // 15: back-to-back atomics to one word, then again with DAT credits
+    // stalled, so that responses wait in the DAT queue
     begin
       logic [LADDR_W-1:0] lg = 'h107;
       int tx[20];
       int first_done;
-      expect_word(0, lg, 0, mem_line(lg) [31:0], "atomic line fill");
-      for (int k = 0; k < 20; k++) begin
-        line_t d = '0;
-        d[31:0] = 32'd1;
-        send_req(k % 3, REQ_WTDATA, lg, wbit(0), d, '0, AMO_ADD, AMO_SIZE_32, tx[k]);
+      int starved0;
+      int offset;
+      bit seen[int];
+      logic [31:0] base;
+      base = mem_line(lg) [31:0];
+      expect_word(0, lg, 0, base, "atomic line fill");
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          set_stalls(0, 0, 20);
+          starved0 = dato_starved;
+        end
+        for (int k = 0; k < 20; k++) begin
+          line_t d = '0;
+          d[31:0] = 32'd1;
+          send_req(k % 3, REQ_WTDATA, lg, wbit(0), d, '0, AMO_ADD, AMO_SIZE_32, tx[k]);
+        end
+        for (int k = 0; k < 20; k++) begin
+          wait_result(k % 3, tx[k], r);
+          if (k == 0) first_done = cycle;
+          if (!r.is_dat || r.dat_op != DAT_RSPWTDATA) fail("atomic burst: no RspWT+data");
+          offset = int'(word_of(r.data, 0) - base);
+          seen[offset] = 1'b1;
+        end
+        $display("[%0d] info 20 atomics, %0d cycles from first to last response", cycle,
+                 cycle - first_done);
       end
-      for (int k = 0; k < 20; k++) begin
-        wait_result(k % 3, tx[k], r);
-        if (k == 0) first_done = cycle;
+      set_stalls(0, 0, 0);
+      $display("[%0d] info atomic burst with DAT stalls: %0d cycles without a DAT credit", cycle,
+               dato_starved - starved0);
+      for (int k = 0; k < 40; k++) begin
+        if (!seen.exists(k)) fail($sformatf("atomic burst: no add returned old value +%0d", k));
       end
-      $display("[%0d] info 20 atomics, %0d cycles from first to last response", cycle,
-               cycle - first_done);
-      expect_word(0, lg, 0, mem_line(lg) [31:0] + 32'd20, "20 atomic adds");
+      expect_word(0, lg, 0, base + 32'd40, "40 atomic adds");
     end
 
     // 18: upgrade of a shared line with ReqO+data for the whole line
@@ -1283,7 +1361,7 @@ module tb_slice;
       else $display("[%0d] ok   miss parked on the write-pending table", cycle);
     end
 
-    // 24: a miss waits for a free victim buffer
+    // 24: a miss waits for a free victim buffer, with credits stalled
     begin
       int tv[3];
       int parks0;
@@ -1292,6 +1370,7 @@ module tb_slice;
         take_owner(1, LADDR_W'('h30B + k * 'h10), 0, 32'hB000_0000 + k);
       end
       hold_answers = 1'b1;
+      set_stalls(10, 10, 20);
       for (int k = 0; k < 3; k++) begin
         send_req(0, REQ_V, LADDR_W'('h34B + k * 'h10), wbit(2), '0, '0, 3'd0, 1'b0, tv[k]);
       end
@@ -1303,6 +1382,7 @@ module tb_slice;
         if (word_of(r.data, 2) !== mem_line(LADDR_W'('h34B + k * 'h10)) [2*32+:32])
           fail($sformatf("victim buffers: miss %0d read %08h", k, word_of(r.data, 2)));
       end
+      set_stalls(0, 0, 0);
       for (int k = 0; k < NUM_WAYS; k++) begin
         if (!owns(1, LADDR_W'('h30B + k * 'h10), 0)) begin
           expect_word(2, LADDR_W'('h30B + k * 'h10), 0, 32'hB000_0000 + k, "revoked victim word");
@@ -1311,9 +1391,11 @@ module tb_slice;
     end
 
     // 25: an owner's victim FwdData leaves out one of its words, which counts
-    // as answered and is not poisoned
+    // as answered and is not poisoned, so its granule is written without
+    // WUSER and fills back without RUSER
     begin
       logic [LADDR_W-1:0] lv = 'h30A;
+      int reads1;
       // only a set with every way owned evicts an owned line
       take_owner(1, lv, 0, 32'hA000_0000);
       take_owner(1, lv, 1, 32'hA000_0001);
@@ -1327,7 +1409,10 @@ module tb_slice;
       end
       fwd_drop_word = -1;
       if (owns(1, lv, 0)) fail("short victim FwdData: line not evicted");
+      if (writes_of(lv) == 0) fail("short victim FwdData: victim not written");
+      reads1 = axi_reads;
       expect_word(2, lv, 0, 32'hA000_0000, "word carried by a short victim FwdData");
+      if (axi_reads != reads1 + 1) fail("short victim FwdData: line not filled from memory");
       do_req(2, REQ_V, lv, wbit(1), '0, '0, r);
       if (!r.is_dat || !r.got[1]) fail("short victim FwdData: no data for the missing word");
       else if (r.poison[0] !== 1'b0) fail("short victim FwdData: carried word's granule poisoned");
@@ -1671,6 +1756,35 @@ module tb_slice;
       if (ue_laddr_seen !== le) fail("double error on a clean: wrong address captured");
       if (poison_beats == pz0) fail("double error on a clean: written without poison");
       else $display("[%0d] ok   double error on a clean is logged and written poisoned", cycle);
+      if (mem_granule_poison(le) !== GRANULES'(1) << 1)
+        fail($sformatf("double error on a clean: WUSER granules %b", mem_granule_poison(le)));
+
+      // the clean line is dropped unread, and the fill brings the poison back
+      maint(M_INV, M_ADDR, le, 0, 0, err, took);
+      if (line_state(le) != 3'd0) fail("double error: invalidate left the line present");
+      reads0 = axi_reads;
+      do_req(0, REQ_V, le, wbit(0) | wbit(3) | wbit(4) | wbit(6) | wbit(9), '0, '0, r);
+      if (axi_reads != reads0 + 1) fail("double error: invalidated line not filled from memory");
+      if (!r.is_dat || r.poison !== GRANULES'(1) << 1)
+        fail($sformatf("double error: refilled line poison %b, expected granule 1", r.poison));
+      else $display("[%0d] ok   victim poison returns on RUSER for its granule only", cycle);
+
+      // a write of every byte of the granule clears it, in the array and in memory
+      begin
+        line_t d = '0;
+        d[2*32+:32] = 32'h5EC0_0E02;
+        d[3*32+:32] = 32'h5EC0_0E03;
+        do_req(1, REQ_WT, le, wbit(2) | wbit(3), d, word_bytes(wbit(2) | wbit(3)), r);
+        if (r.rsp_op !== RSP_RSPWT) fail("double error: granule rewrite not acknowledged");
+      end
+      do_req(0, REQ_V, le, wbit(3), '0, '0, r);
+      v = word_of(r.data, 3);
+      if (r.poison[1] !== 1'b0 || v !== 32'h5EC0_0E03)
+        fail($sformatf("double error: rewritten word %08h, poison %b", v, r.poison[1]));
+      maint(M_CLEAN, M_ADDR, le, 0, 0, err, took);
+      if (err || mem_granule_poison(le) !== '0)
+        fail($sformatf("double error: rewritten line has WUSER %b", mem_granule_poison(le)));
+      else $display("[%0d] ok   rewritten granule written back without poison", cycle);
     end
 
     // 39: walk of every set and way, then set-and-way invalidate
@@ -1965,6 +2079,16 @@ module tb_slice;
       if (r.poison[3] !== 1'b1) fail("short FwdData to a clean: word left out not poisoned");
       if (r.poison[4] !== 1'b1) fail("FwdAck to a clean: word not poisoned");
 
+      // the cleaned line's poison comes back from memory
+      maint(M_INV, M_ADDR, lz, 0, 0, err, took);
+      if (line_state(lz) != 3'd0) fail("clean poison: invalidate left the line present");
+      reads0 = axi_reads;
+      do_req(0, REQ_V, lz, wbit(5) | wbit(6) | wbit(9), '0, '0, r);
+      if (axi_reads != reads0 + 1) fail("clean poison: invalidated line not filled from memory");
+      v = word_of(r.data, 5);
+      if (!r.is_dat || r.poison !== GRANULES'('b0001_1000) || v !== 32'h7F81_0005)
+        fail($sformatf("clean poison: refill poison %b, word 5 %08h", r.poison, v));
+
       if (proto_logs != p0) fail($sformatf("short FwdData: %0d protocol logs", proto_logs - p0));
       else if (errors == e0)
         $display("[%0d] ok   short FwdData and FwdAck to ReqV count as answers", cycle);
@@ -1972,6 +2096,52 @@ module tb_slice;
       owned_data[1][lx].delete(5);
       owned_data[2][ly].delete(2);
       owned_data[2][ly].delete(3);
+    end
+
+    // 47: reads of two chunks from three clients while every home-to-client
+    // channel stalls its credits, so whole responses queue in the DAT queue
+    begin
+      int tq[3][8];
+      int starved0;
+      int e0;
+      e0 = errors;
+      for (int k = 0; k < 4; k++) take_owner(3, LADDR_W'('h800 + k), 1, 32'h8000_0001 + k * 'h100);
+      starved0 = dato_starved;
+      set_stalls(10, 10, 20);
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = 0; k < 8; k++) begin
+          for (int c = 0; c < 3; c++) begin
+            automatic int w = (c * 3 + k) % 8;
+            send_req(c, REQ_V, LADDR_W'('h800 + k), wbit(w) | wbit(w + 8), '0, '0, 3'd0, 1'b0,
+                     tq[c][k]);
+          end
+        end
+        for (int k = 0; k < 8; k++) begin
+          for (int c = 0; c < 3; c++) begin
+            int w;
+            logic [LADDR_W-1:0] la;
+            line_t exp_data;
+            logic [63:0] exp_pair;
+            logic [63:0] got_pair;
+            w = (c * 3 + k) % 8;
+            la = LADDR_W'('h800 + k);
+            exp_data = mem_line(la);
+            if (owns(3, la, w)) exp_data[w*32+:32] = owned_data[3][la][w];
+            exp_pair = {word_of(exp_data, w + 8), word_of(exp_data, w)};
+            wait_result(c, tq[c][k], r);
+            got_pair = {word_of(r.data, w + 8), word_of(r.data, w)};
+            if (!r.is_dat || r.dat_op != DAT_RSPV || r.got !== (wbit(w) | wbit(w + 8)))
+              fail($sformatf("stalled reads: client %0d line %0h, words %h", c, la, r.got));
+            else if (got_pair !== exp_pair)
+              fail($sformatf("stalled reads: client %0d line %0h, %h for %h", c, la, got_pair,
+                             exp_pair));
+          end
+        end
+      end
+      set_stalls(0, 0, 0);
+      if (errors == e0)
+        $display("[%0d] ok   stalled reads, %0d cycles without a DAT credit", cycle,
+                 dato_starved - starved0);
     end
 
     // every commit report counts once as a hit or a miss
