@@ -903,8 +903,8 @@ module tb_slice;
   localparam TE_W = LADDR_W - SET_W + WORDS + 3 + 2;
 
   task automatic maint(input logic [1:0] action, input logic [1:0] scope,
-                       input logic [LADDR_W-1:0] la, input int set, input int way,
-                       output bit err, output int took);
+                       input logic [LADDR_W-1:0] la, input int set, input int way, output bit err,
+                       output int took);
     int t = 0;
     @(posedge clk);
     mt_start  <= 1'b1;
@@ -1601,10 +1601,13 @@ module tb_slice;
       wait_result(3, t_s, rs);
       if (!ro.is_dat || ro.dat_op != DAT_RSPODATA || word_of(ro.data, 0) !== 32'hE0E0_0000)
         fail($sformatf("ReqS behind a word hold: RspO+data %08h", word_of(ro.data, 0)));
-      if (!rs.is_dat || rs.dat_op != DAT_RSPS || word_of(rs.data, 0) !== 32'hE2E2_0000 ||
-          word_of(rs.data, 1) !== 32'hE1E1_0001)
-        fail($sformatf("ReqS behind a word hold: RspS %08h %08h", word_of(rs.data, 0),
-                       word_of(rs.data, 1)));
+      if (!rs.is_dat || rs.dat_op != DAT_RSPS || word_of(
+              rs.data, 0
+          ) !== 32'hE2E2_0000 || word_of(
+              rs.data, 1
+          ) !== 32'hE1E1_0001)
+        fail($sformatf(
+             "ReqS behind a word hold: RspS %08h %08h", word_of(rs.data, 0), word_of(rs.data, 1)));
       else if (proto_logs != logs0) fail("ReqS behind a word hold: unexpected owner answer");
       else $display("[%0d] ok   ReqS waits for a word hold on its line", cycle);
     end
@@ -1633,7 +1636,10 @@ module tb_slice;
       if (r.rsp_op !== RSP_RSPWB) fail("ReqWB of a word owned elsewhere: no RspWB");
       if (!line_dirty(lw)) fail("ReqWB of a word owned elsewhere left the line clean");
       else if (line_state(lw) != 3'd3) fail("ReqWB of a word owned elsewhere: line not O");
-      else $display("[%0d] ok   ReqWB of a word owned elsewhere keeps the owner and sets dirty", cycle);
+      else
+        $display(
+            "[%0d] ok   ReqWB of a word owned elsewhere keeps the owner and sets dirty", cycle
+        );
       expect_word(2, lw, 4, 32'hB0B0_2004, "ReqWB dirty: word kept by its owner");
 
       // the owner gives the word back
@@ -1654,8 +1660,10 @@ module tb_slice;
       maint(M_CLEAN, M_ADDR, lc, 0, 0, err, took);
       if (err) fail("clean of a dirty line reported an error");
       if (writes_of(lc) != 1 || mem_line(lc) [1*32+:32] !== 32'hC1EA_0001)
-        fail($sformatf("clean of a dirty line: %0d writes, memory %08h", writes_of(lc),
-                       mem_line(lc) [1*32+:32]));
+        fail(
+            $sformatf(
+            "clean of a dirty line: %0d writes, memory %08h", writes_of(lc), mem_line(lc) [1*32+:32]
+            ));
       if (line_dirty(lc) || line_state(lc) != 3'd1) fail("clean left the line dirty or not V");
       maint(M_CLEAN, M_ADDR, lc, 0, 0, err, took);
       if (writes_of(lc) != 1) fail("clean of a clean line wrote it");
@@ -1699,8 +1707,11 @@ module tb_slice;
       maint(M_CLEAN, M_ADDR, lo, 0, 0, err, took);
       if (err) fail("clean of an owned line reported an error");
       if (fwd_count[FWD_RVKO] != rvk0 + 2 || rvk_events != cnt0 + 2)
-        fail($sformatf("clean of an owned line sent %0d RvkO, counted %0d",
-                       fwd_count[FWD_RVKO] - rvk0, rvk_events - cnt0));
+        fail($sformatf(
+             "clean of an owned line sent %0d RvkO, counted %0d",
+             fwd_count[FWD_RVKO] - rvk0,
+             rvk_events - cnt0
+             ));
       if (mem_line(lo) [6*32+:32] !== 32'h0E0E_0006 || mem_line(lo) [7*32+:32] !== 32'h0E0E_0007)
         fail("clean of an owned line: revoked words not in memory");
       if (line_state(lo) != 3'd1 || line_dirty(lo)) fail("clean of an owned line: not V clean");
@@ -1795,8 +1806,8 @@ module tb_slice;
       foreach (lines[i]) write_word(i % NUM_CLIENTS, lines[i], i, 32'hA110_0000 + i, 4'hF);
       maint(M_CLEAN, M_ALL, '0, 0, 0, err, took);
       foreach (lines[i]) begin
-        if (writes_of(lines[i]) != 1) fail($sformatf("all clean: line %0h written %0d times",
-                                                     lines[i], writes_of(lines[i])));
+        if (writes_of(lines[i]) != 1)
+          fail($sformatf("all clean: line %0h written %0d times", lines[i], writes_of(lines[i])));
         if (line_dirty(lines[i])) fail($sformatf("all clean: line %0h still dirty", lines[i]));
       end
       maint(M_CLEAN, M_ALL, '0, 0, 0, err, took);
@@ -1831,7 +1842,7 @@ module tb_slice;
     begin
       bit err;
       int took;
-      int txns[8];
+      int txns [8];
       fork
         maint(M_CLEAN, M_ALL, '0, 0, 0, err, took);
         for (int k = 0; k < 8; k++) begin
@@ -1839,8 +1850,8 @@ module tb_slice;
         end
       join
       for (int k = 0; k < 8; k++)
-        expect_word((k + 1) % NUM_CLIENTS, LADDR_W'('h600 + k * 17), k, 32'h7AF0_0000 + k,
-                    "write during a walk");
+      expect_word((k + 1) % NUM_CLIENTS, LADDR_W'('h600 + k * 17), k, 32'h7AF0_0000 + k,
+                  "write during a walk");
     end
 
     // 42: a miss parks on the park hold of an older request to another word
@@ -1930,17 +1941,23 @@ module tb_slice;
           end
         join
         wait_result(0, t_inv, r);
-        if (r.rsp_op !== RSP_RSPO) fail($sformatf("FWD turn round %0d: ReqO op %0d", off, r.rsp_op));
+        if (r.rsp_op !== RSP_RSPO)
+          fail($sformatf("FWD turn round %0d: ReqO op %0d", off, r.rsp_op));
         wait_result(2, t_fwd, r);
         if (!r.is_dat || word_of(r.data, 0) !== 32'h7A10_0000)
-          fail($sformatf("FWD turn round %0d: forwarded ReqV returned %08h", off, word_of(r.data, 0)));
+          fail($sformatf("FWD turn round %0d: forwarded ReqV returned %08h", off, word_of(r.data, 0)
+               ));
         d[32+:32] = 32'h7A30_0000 + off;
         do_req(0, REQ_WB, ls2, wbit(1), d, word_bytes(wbit(1)), r);
-        if (r.rsp_op !== RSP_RSPWB) fail($sformatf("FWD turn round %0d: ReqWB op %0d", off, r.rsp_op));
+        if (r.rsp_op !== RSP_RSPWB)
+          fail($sformatf("FWD turn round %0d: ReqWB op %0d", off, r.rsp_op));
       end
       expect_word(2, ls2, 1, 32'h7A30_0008, "FWD turn: written back word");
       if (fwd_meet == meet0) fail("FWD turn: a forward and an Inv never met at the FWD output");
-      else $display("[%0d] ok   forward and Inv met %0d times at the FWD output", cycle, fwd_meet - meet0);
+      else
+        $display(
+            "[%0d] ok   forward and Inv met %0d times at the FWD output", cycle, fwd_meet - meet0
+        );
     end
 
     // 45: set-and-way invalidate of a bad way with owned words logs them,
@@ -1972,8 +1989,14 @@ module tb_slice;
       if (lost_logs != l0 + 1) fail($sformatf("lost log: %0d log pulses", lost_logs - l0));
       else if (lost_set_seen !== set || lost_way_seen !== WAY_W'(way) || lost_dirty_seen !== 1'b1 ||
                lost_words_seen !== exp_words || lost_owners_seen !== exp_owners)
-        fail($sformatf("lost log: set %0h way %0d dirty %0d words %h owners %h", lost_set_seen,
-                       lost_way_seen, lost_dirty_seen, lost_words_seen, lost_owners_seen));
+        fail($sformatf(
+             "lost log: set %0h way %0d dirty %0d words %h owners %h",
+             lost_set_seen,
+             lost_way_seen,
+             lost_dirty_seen,
+             lost_words_seen,
+             lost_owners_seen
+             ));
       else $display("[%0d] ok   dropped way logged with its owners", cycle);
 
       rg_lost_valid  <= 1'b1;
@@ -2133,22 +2156,27 @@ module tb_slice;
             if (!r.is_dat || r.dat_op != DAT_RSPV || r.got !== (wbit(w) | wbit(w + 8)))
               fail($sformatf("stalled reads: client %0d line %0h, words %h", c, la, r.got));
             else if (got_pair !== exp_pair)
-              fail($sformatf("stalled reads: client %0d line %0h, %h for %h", c, la, got_pair,
-                             exp_pair));
+              fail($sformatf(
+                   "stalled reads: client %0d line %0h, %h for %h", c, la, got_pair, exp_pair));
           end
         end
       end
       set_stalls(0, 0, 0);
       if (errors == e0)
-        $display("[%0d] ok   stalled reads, %0d cycles without a DAT credit", cycle,
-                 dato_starved - starved0);
+        $display(
+            "[%0d] ok   stalled reads, %0d cycles without a DAT credit",
+            cycle,
+            dato_starved - starved0
+        );
     end
 
     // every commit report counts once as a hit or a miss
     repeat (20) @(posedge clk);
     if (hit_events + miss_events != commits)
-      fail($sformatf("%0d hits and %0d misses counted for %0d commit reports", hit_events,
-                     miss_events, commits));
+      fail(
+          $sformatf(
+          "%0d hits and %0d misses counted for %0d commit reports", hit_events, miss_events, commits
+          ));
     if (errors == 0) begin
       $display("PASS: tb_slice");
     end else begin
@@ -2238,7 +2266,8 @@ module tb_slice;
     end
   endtask
 
-  task automatic send_one(input int c, input logic [2:0] op, input logic [LADDR_W-1:0] la, input int w);
+  task automatic send_one(input int c, input logic [2:0] op, input logic [LADDR_W-1:0] la,
+                          input int w);
     int txn;
     line_t d = '0;
     issued_op[op]++;
@@ -2316,7 +2345,7 @@ module tb_slice;
     for (int op = 0; op < 7; op++) begin
       if (!SHARERS && op == REQ_S) continue;
       share = real'(accepted_op[op]) / real'(accepted);
-      line = {line, $sformatf(" %s %0d (%0.1f%%)", names[op], accepted_op[op], 100.0 * share)};
+      line  = {line, $sformatf(" %s %0d (%0.1f%%)", names[op], accepted_op[op], 100.0 * share)};
       if (share < 0.9 / KINDS || share > 1.1 / KINDS)
         fail($sformatf("%s share %0.3f is more than 10%% off 1/%0d", names[op], share, KINDS));
     end
