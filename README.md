@@ -122,7 +122,7 @@ for the bandwidth figure.
 | Read hit to an unowned word, acceptance to first data flit, unloaded | <= 16 cycles | 12 cycles | `make test` (test_target_latency) |
 | Revocations for disjoint-word ReqO by two accelerators | 0 | 0 | `make test` (test_target_norvk) |
 | Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.74 cycles (one GPU unit) | `make test` (test_target_amo) |
-| Fill bandwidth at 120-cycle latency, 47 misses in flight | >= 23.5 bytes/cycle | 23.59 bytes/cycle | `make test` (test_target_membw) |
+| Fill bandwidth at 120-cycle latency, 47 misses in flight | >= 23.5 bytes/cycle | 23.59 bytes/cycle, against 25.6 (48 x 64 / 120, which leaves out the pipeline) | `make test` (test_target_membw) |
 
 Other results:
 
@@ -133,7 +133,7 @@ Other results:
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | every line passes, and the known-failures list is empty | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,009 of 3,034 (99.2%), branches 971 of 982 (98.9%), cover points 60 of 60, over 131 test list lines and 53 unit runs; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
-| Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; row 22 left the table when its line of the GPU unit was removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
+| Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran layouts, a synthesis and test builds | 68 minutes (4,098 s) in two parts on one clone: lint to coverage 2,550 s, where every list line and unit run passed and make coverage stopped on an exclusion that still named a moved line; then, with the exclusion moved, formal 286 s and planted faults 1,262 s, both passing. The coverage figures above are the summary of that run's data with the moved exclusion | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, on builds of this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 120 of 120 pass on the RTL of this revision (earlier revisions: seeds 1 to 40, 240 of 240, and seeds 1 to 60, 360 of 360) | loop below |
@@ -191,11 +191,20 @@ found by a probe, with its reason.
   install passes, response handshakes), the word effects of FwdData and
   NotOwner answers and the owner engine's victim buffer writes are checked by
   simulation assertions only, and the sharer directory proof has no
-  forwards. The completion bound of section 6.6 of the specification now
-  counts forced maintenance cycles (its wait bound is proved), but it still
-  assumes at most one queued pass of every other tracker ahead of a waiting
-  pass, which no proof shows. The testbench's cycle watchdog keeps the
-  earlier, stricter bound.
+  forwards.
+- The issue part of the completion bound of section 6.6 of the
+  specification, 2 x (NUM_TRACKERS + F_MNT) cycles, is not met when many
+  requests are parked for owner-engine or Inv room. Every hold release and
+  every finished owner-engine or Inv job wakes all of them, they replay ahead
+  of new requests, and all but one park again, so the passes ahead of a
+  waiting request grow with the wake-ups and not with NUM_TRACKERS. In
+  test_tu_fwd_inv_fairness (main, FWD credits returned every 1 to 4 cycles
+  under a flood of forwarded requests) a new request waited 139 cycles to
+  issue against 96, counted by a monitor that was not committed. The request
+  still completes, and the test's watchdog, which counts every older
+  incomplete request, passes. The wait bound proof (a_wait_bound) counts the
+  passes ahead but does not bound their number. The fix is in the tracker's
+  wake-up of room waiters (one waiter per freed slot) and has not been made.
 - Two flop stores pass 4,096 bits at the largest corner of the parameter
   range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
   enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
@@ -240,16 +249,6 @@ found by a probe, with its reason.
   more upsets than the vote is specified to survive, is forwarded to a wrong
   client, or with a NUM_CLIENTS that is not a power of two to no client. The
   lost-ownership log reads the full vote and names no client for such an ID.
-- No test reaches a maintenance invalidate whose RvkO answer leaves out a
-  word (the victim-buffer poison path of the owner engine and tracker), or a
-  maintenance operation parked for lack of sharer or owner-engine room. Both
-  show as uncovered lines in `make coverage`.
-- Planted fault 45 (the DAT queue's read pointer) is caught only by an
-  assertion in the slice testbench's throughput run, because that testbench
-  returns network credits at once and never holds back the DAT channel.
-- The slice testbench's AXI memory does not return a victim's WUSER poison as
-  RUSER when the line is read back, so its case for a victim word that no
-  answer carried only prints whether the poison came back.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
