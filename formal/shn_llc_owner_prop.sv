@@ -20,7 +20,7 @@ module shn_llc_owner_prop #(
     dp_res_valid,
     dp_res_trk,
     dp_res_kind,
-    dp_res_owner,
+    dp_res_vote,
     tk_op_all,
     tk_src_all,
     tk_laddr_all,
@@ -48,14 +48,15 @@ module shn_llc_owner_prop #(
   `include "shn_msg.vh"
   `include "shn_cfg.vh"
   `include "shn_core.vh"
+  `include "shn_state.vh"
 
   localparam NT = NUM_TRACKERS;
-  localparam OWN_W = WORDS * CLIENT_W;
+  localparam VOTE_W = WORDS * OWNID_W;
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam MODEL_W = 5;
   localparam MODEL_MAX = 24;
   localparam STEP_W = 4;
-  localparam DONE_BOUND = 2 * NUM_CLIENTS;
+  localparam DONE_BOUND = 2 * (NUM_CLIENTS + 1);
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -68,7 +69,7 @@ module shn_llc_owner_prop #(
   input wire dp_res_valid;
   input wire [TRK_W-1:0] dp_res_trk;
   input wire [DK_W-1:0] dp_res_kind;
-  input wire [OWN_W-1:0] dp_res_owner;
+  input wire [VOTE_W-1:0] dp_res_vote;
   input wire [NT*3-1:0] tk_op_all;
   input wire [NT*CLIENT_W-1:0] tk_src_all;
   input wire [NT*LADDR_W-1:0] tk_laddr_all;
@@ -150,7 +151,7 @@ module shn_llc_owner_prop #(
       .dp_res_kind       (dp_res_kind),
       .dp_res_data       ({LINE_W{1'b0}}),
       .dp_res_poison     ({GRANULES{1'b0}}),
-      .dp_res_owner      (dp_res_owner),
+      .dp_res_vote       (dp_res_vote),
       .tk_op_all         (tk_op_all),
       .tk_src_all        (tk_src_all),
       .tk_laddr_all      (tk_laddr_all),
@@ -320,24 +321,28 @@ module shn_llc_owner_prop #(
   // more than MODEL_MAX answers outstanding for one tracker are left out,
   // and the slice checker bounds the real count by WORDS + NUM_CLIENTS.
 
+  // An internal NotOwner is counted as sent in its own cycle.
   integer               t;
   reg     [MODEL_W-1:0] count_now;
   reg     [MODEL_W-1:0] count_next;
   reg     [     NT-1:0] ans_ok;
   reg                   count_under;
   reg                   count_two;
+  reg                   sent_t;
 
   always @(*) begin
     count_under = 1'b0;
     count_two   = 1'b0;
     for (t = 0; t < NT; t = t + 1) begin
       count_now = count_q[t*MODEL_W+:MODEL_W];
+      sent_t = oe_sent_valid && (oe_sent_trk == t);
       ans_ok[t] = (count_now != {MODEL_W{1'b0}});
       if (((an_rsp_valid && an_rsp_trk == t) || (an_dat_valid && an_dat_trk == t)) &&
-          (count_now == {MODEL_W{1'b0}})) begin
+          (count_now == {MODEL_W{1'b0}}) && !sent_t) begin
         count_under = 1'b1;
       end
-      if (an_rsp_valid && an_rsp_trk == t && an_dat_valid && an_dat_trk == t && count_now < 2) begin
+      if (an_rsp_valid && an_rsp_trk == t && an_dat_valid && an_dat_trk == t &&
+          ({1'b0, count_now} + {{MODEL_W{1'b0}}, sent_t}) < 2) begin
         count_two = 1'b1;
       end
     end
@@ -394,8 +399,9 @@ module shn_llc_owner_prop #(
   // ---------------------------------------------------------------------------
   // Head job history
   // ---------------------------------------------------------------------------
-  // Words of the head job already forwarded or left with their owner, and
-  // the FWD-ready cycles it has spent at the head.
+  // Words of the head job already forwarded, answered NotOwner inside the
+  // unit or left with their owner, and the FWD-ready cycles it has spent at
+  // the head. Words whose vote names no client take one step of their own.
 
   reg  [      WORDS-1:0] fwded_q;
   reg  [      WORDS-1:0] left_q;
@@ -403,6 +409,7 @@ module shn_llc_owner_prop #(
   reg  [     STEP_W-1:0] steps_q;
   reg  [     STEP_W-1:0] stall_q;
   reg  [NUM_CLIENTS-1:0] owners_q;
+  reg                    void_q;
 
   wire                   fwd_out = np_fwdo_valid && np_fwdo_ready;
   wire                   fwd_inv = (np_fwdo_flit[FWD_OP_LSB+:FWD_OP_W] == FWD_INV);
@@ -411,7 +418,8 @@ module shn_llc_owner_prop #(
   wire [   CLIENT_W-1:0] out_dst = np_fwdo_flit[FWD_DST_LSB+:CLIENT_W];
   wire [      TRK_W-1:0] out_trk = np_fwdo_flit[FWD_TRK_LSB+:TRK_W];
   wire [    LADDR_W-1:0] out_laddr = np_fwdo_flit[FWD_LADDR_LSB+:LADDR_W];
-  wire [      WORDS-1:0] sent_now = fwd_job ? out_mask : {WORDS{1'b0}};
+  wire                   void_go = u_dut.void_go;
+  wire [      WORDS-1:0] sent_now = fwd_job ? out_mask : void_go ? u_dut.fwd_mask : {WORDS{1'b0}};
   wire [      WORDS-1:0] left_now = oe_left_valid ? oe_left_words : {WORDS{1'b0}};
   wire                   advance = u_dut.advance;
 
@@ -423,6 +431,7 @@ module shn_llc_owner_prop #(
       steps_q        <= {STEP_W{1'b0}};
       stall_q        <= {STEP_W{1'b0}};
       owners_q       <= {NUM_CLIENTS{1'b0}};
+      void_q         <= 1'b0;
     end else if (!at_head || oe_done_valid) begin
       fwded_q        <= {WORDS{1'b0}};
       left_q         <= {WORDS{1'b0}};
@@ -430,6 +439,7 @@ module shn_llc_owner_prop #(
       steps_q        <= {STEP_W{1'b0}};
       stall_q        <= {STEP_W{1'b0}};
       owners_q       <= {NUM_CLIENTS{1'b0}};
+      void_q         <= 1'b0;
     end else begin
       fwded_q <= fwded_q | sent_now;
       left_q  <= left_q | left_now;
@@ -439,7 +449,11 @@ module shn_llc_owner_prop #(
       if (advance) begin
         steps_q  <= steps_q + 1'b1;
         stall_q  <= {STEP_W{1'b0}};
-        owners_q <= owners_q | ({{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << u_dut.cur_owner);
+        if (u_dut.cur_void) begin
+          void_q <= 1'b1;
+        end else begin
+          owners_q <= owners_q | ({{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << u_dut.cur_owner);
+        end
       end else if (np_fwdo_ready && stall_q != {STEP_W{1'b1}}) begin
         stall_q <= stall_q + 1'b1;
       end
@@ -459,11 +473,11 @@ module shn_llc_owner_prop #(
       if (out_mask[w] && (u_dut.h_owner[w*CLIENT_W+:CLIENT_W] != out_dst)) begin
         owner_ok = 1'b0;
       end
-      if (u_dut.remain[w] && owners_q[u_dut.h_owner[w*CLIENT_W+:CLIENT_W]]) begin
+      if (u_dut.remain[w] && (u_dut.h_void[w] ? void_q : owners_q[u_dut.h_owner[w*CLIENT_W+:CLIENT_W]])) begin
         owners_gone = 1'b0;
       end
     end
-    owner_count = {STEP_W{1'b0}};
+    owner_count = {{(STEP_W - 1) {1'b0}}, void_q};
     for (c = 0; c < NUM_CLIENTS; c = c + 1) begin
       owner_count = owner_count + {{(STEP_W - 1) {1'b0}}, owners_q[c]};
     end
@@ -478,6 +492,10 @@ module shn_llc_owner_prop #(
   // forwards and RvkO
   a_fwd_owner :
   assert property (@(posedge clk) !rst_n || !CHECK[0] || !fwd_job || owner_ok);
+
+  a_fwd_client :
+  assert property (@(posedge clk) !rst_n || !CHECK[0] || !fwd_job ||
+      (out_mask & u_dut.h_void) == 0);
 
   a_fwd_job :
   assert property (@(posedge clk) !rst_n || !CHECK[0] || !fwd_job ||
@@ -494,7 +512,8 @@ module shn_llc_owner_prop #(
 
   a_sent_count :
   assert property (@(posedge clk) !rst_n || !CHECK[0] ||
-      (oe_sent_valid == fwd_job && (!fwd_job || oe_sent_trk == out_trk) &&
+      (oe_sent_valid == (fwd_job || void_go) && (!fwd_job || oe_sent_trk == out_trk) &&
+       (!void_go || oe_sent_trk == u_dut.h_trk) &&
        (!oe_left_valid || oe_left_trk == u_dut.h_trk)));
 
   a_inv_pass :
@@ -509,7 +528,7 @@ module shn_llc_owner_prop #(
   // ready cycle to an Inv. These helpers make the bound inductive.
   a_step_owner :
   assert property (@(posedge clk) !rst_n || !CHECK[3] ||
-      (owners_gone && steps_q == owner_count && steps_q < NUM_CLIENTS));
+      (owners_gone && steps_q == owner_count && steps_q <= NUM_CLIENTS));
 
   a_step_stall :
   assert property (@(posedge clk) !rst_n || !CHECK[3] ||
@@ -540,7 +559,8 @@ module shn_llc_owner_prop #(
 
   a_answer_trk :
   assert property (@(posedge clk) !rst_n || !CHECK[1] ||
-      ((!an_rsp_valid || (np_rspi_pop && ri_answer && an_rsp_trk == ri_trk)) &&
+      ((!an_rsp_valid || (np_rspi_pop && ri_answer && an_rsp_trk == ri_trk) ||
+        (void_go && an_rsp_trk == u_dut.h_trk)) &&
        (!an_dat_valid || (np_dati_pop && di_fwddata && di_last && an_dat_trk == di_trk))));
 
   a_answer_kept :
@@ -554,6 +574,9 @@ module shn_llc_owner_prop #(
 
   c_clash :
   cover property (@(posedge clk) rst_n && CHECK[4] && u_dut.di_clash && an_rsp_valid);
+
+  c_void_step :
+  cover property (@(posedge clk) rst_n && CHECK[4] && oe_done_valid && void_go && steps_q == 1);
 
   c_inv_between :
   cover property (@(posedge clk) rst_n && CHECK[4] && fwd_out && fwd_inv && steps_q == 1);

@@ -202,7 +202,7 @@ module shn_llc #(
   wire [NS*2-1:0] log_axi_resp;
   wire [NS*LADDR_W-1:0] log_axi_laddr;
   wire [NS-1:0] log_proto_valid;
-  wire [NS*CLIENT_W-1:0] log_proto_client;
+  wire [NS*MSG_CLIENT_W-1:0] log_proto_client;
   wire [NS*TRK_W-1:0] log_proto_trk;
   wire [NS-1:0] log_lost_valid;
   wire [NS*SET_W-1:0] log_lost_set;
@@ -330,7 +330,7 @@ module shn_llc #(
           .log_axi_resp    (log_axi_resp[s*2+:2]),
           .log_axi_laddr   (log_axi_laddr[s*LADDR_W+:LADDR_W]),
           .log_proto_valid (log_proto_valid[s]),
-          .log_proto_client(log_proto_client[s*CLIENT_W+:CLIENT_W]),
+          .log_proto_client(log_proto_client[s*MSG_CLIENT_W+:MSG_CLIENT_W]),
           .log_proto_trk   (log_proto_trk[s*TRK_W+:TRK_W]),
           .log_lost_valid  (log_lost_valid[s]),
           .log_lost_set    (log_lost_set[s*SET_W+:SET_W]),

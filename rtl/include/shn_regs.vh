@@ -61,6 +61,9 @@ localparam [6:0] SREG_LOST_WORDS   = 7'h5C;
 localparam [6:0] SREG_LOST_OWNERS  = 7'h60;
 localparam [6:0] SREG_LOST_CNT     = 7'h64;
 
+// PROTO_INFO client field, wide enough for any voted owner ID
+localparam PROTO_CLIENT_W = 5;
+
 // ---------------------------------------------------------------------------
 // Interrupt status bits
 // ---------------------------------------------------------------------------

@@ -30,17 +30,16 @@ module shn_llc_data #(
     output wire                           dp_room,
 
     // result
-    output wire                                        dp_res_valid,
-    output wire [                        DP_TAG_W-1:0] dp_res_tag,
-    output wire [                    LINE_BYTES*8-1:0] dp_res_data,
-    output wire [                    LINE_BYTES/8-1:0] dp_res_poison,
-    output wire [LINE_BYTES/4*$clog2(NUM_CLIENTS)-1:0] dp_res_owner,
-    output wire [                  LINE_BYTES/4*5-1:0] dp_res_vote,
-    output wire [                    LINE_BYTES/4-1:0] dp_res_own_match,
-    output wire                                        dp_res_ce,
-    output wire                                        dp_res_ue,
-    output wire [            $clog2(LINE_BYTES/8)-1:0] dp_res_err_granule,
-    output wire [                                 7:0] dp_res_syndrome
+    output wire                            dp_res_valid,
+    output wire [            DP_TAG_W-1:0] dp_res_tag,
+    output wire [        LINE_BYTES*8-1:0] dp_res_data,
+    output wire [        LINE_BYTES/8-1:0] dp_res_poison,
+    output wire [      LINE_BYTES/4*5-1:0] dp_res_vote,
+    output wire [        LINE_BYTES/4-1:0] dp_res_own_match,
+    output wire                            dp_res_ce,
+    output wire                            dp_res_ue,
+    output wire [$clog2(LINE_BYTES/8)-1:0] dp_res_err_granule,
+    output wire [                     7:0] dp_res_syndrome
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -442,14 +441,5 @@ module shn_llc_data #(
   assign dp_res_ue          = res_ue_q;
   assign dp_res_err_granule = res_err_granule_q;
   assign dp_res_syndrome    = res_syndrome_q;
-
-  // dp_res_owner cuts each voted ID to a client ID. dp_res_vote keeps the whole
-  // field, because a cut ID of 2**CLIENT_W or more wraps onto a low client.
-  genvar owner_word;
-  generate
-    for (owner_word = 0; owner_word < WORDS; owner_word = owner_word + 1) begin : g_owner
-      assign dp_res_owner[CLIENT_W*owner_word+:CLIENT_W] = res_vote_q[OWNID_W*owner_word+:CLIENT_W];
-    end
-  endgenerate
 
 endmodule

@@ -21,7 +21,7 @@ module shn_llc_owner #(
     dp_res_kind,
     dp_res_data,
     dp_res_poison,
-    dp_res_owner,
+    dp_res_vote,
     tk_op_all,
     tk_src_all,
     tk_laddr_all,
@@ -104,11 +104,13 @@ module shn_llc_owner #(
   `include "shn_msg.vh"
   `include "shn_cfg.vh"
   `include "shn_core.vh"
+  `include "shn_state.vh"
 
   localparam NT = NUM_TRACKERS;
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
-  localparam OWN_W = WORDS * CLIENT_W;
-  localparam JOB_W = TRK_W + 1 + WORDS + OWN_W + 3 + CLIENT_W + LADDR_W;
+  localparam VOTE_W = WORDS * OWNID_W;
+  localparam JOB_W = TRK_W + 1 + WORDS + VOTE_W + 3 + CLIENT_W + LADDR_W;
+  localparam [OWNID_W:0] CLIENT_END = NUM_CLIENTS[OWNID_W:0];
   localparam RESV_W = $clog2(OE_DEPTH + 1) + 1;
 
   // ---------------------------------------------------------------------------
@@ -124,7 +126,7 @@ module shn_llc_owner #(
   input wire [DK_W-1:0] dp_res_kind;
   input wire [LINE_W-1:0] dp_res_data;
   input wire [GRANULES-1:0] dp_res_poison;
-  input wire [OWN_W-1:0] dp_res_owner;
+  input wire [VOTE_W-1:0] dp_res_vote;
 
   input wire [NT*3-1:0] tk_op_all;
   input wire [NT*CLIENT_W-1:0] tk_src_all;
@@ -212,7 +214,7 @@ module shn_llc_owner #(
   output wire ev_fwd;
   output wire ev_rvk;
   output wire log_proto_valid;
-  output wire [CLIENT_W-1:0] log_proto_client;
+  output wire [MSG_CLIENT_W-1:0] log_proto_client;
   output wire [TRK_W-1:0] log_proto_trk;
 
   function automatic [GRANULES-1:0] word_gran;
@@ -221,6 +223,17 @@ module shn_llc_owner #(
     begin
       for (g = 0; g < GRANULES; g = g + 1) begin
         word_gran[g] = words[2*g] | words[2*g+1];
+      end
+    end
+  endfunction
+
+  // voted IDs of NUM_CLIENTS or more name no client
+  function automatic [WORDS-1:0] void_words;
+    input [VOTE_W-1:0] vote;
+    integer v;
+    begin
+      for (v = 0; v < WORDS; v = v + 1) begin
+        void_words[v] = ({1'b0, vote[v*OWNID_W+:OWNID_W]} >= CLIENT_END);
       end
     end
   endfunction
@@ -251,7 +264,7 @@ module shn_llc_owner #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (push),
-      .push_data({res_laddr, res_src, res_op, dp_res_owner, res_words, res_vic, dp_res_trk}),
+      .push_data({res_laddr, res_src, res_op, dp_res_vote, res_words, res_vic, dp_res_trk}),
       .pop      (pop),
       .pop_data (head),
       .full     (full),
@@ -277,17 +290,28 @@ module shn_llc_owner #(
   wire [TRK_W-1:0] h_trk = head[0+:TRK_W];
   wire h_vic = head[TRK_W];
   wire [WORDS-1:0] h_words = head[TRK_W+1+:WORDS];
-  wire [OWN_W-1:0] h_owner = head[TRK_W+1+WORDS+:OWN_W];
-  wire [2:0] h_op = head[TRK_W+1+WORDS+OWN_W+:3];
-  wire [CLIENT_W-1:0] h_src = head[TRK_W+1+WORDS+OWN_W+3+:CLIENT_W];
-  wire [LADDR_W-1:0] h_laddr = head[TRK_W+1+WORDS+OWN_W+3+CLIENT_W+:LADDR_W];
+  wire [VOTE_W-1:0] h_vote = head[TRK_W+1+WORDS+:VOTE_W];
+  wire [2:0] h_op = head[TRK_W+1+WORDS+VOTE_W+:3];
+  wire [CLIENT_W-1:0] h_src = head[TRK_W+1+WORDS+VOTE_W+3+:CLIENT_W];
+  wire [LADDR_W-1:0] h_laddr = head[TRK_W+1+WORDS+VOTE_W+3+CLIENT_W+:LADDR_W];
   wire [WORDS-1:0] h_wmask = tk_wmask_all[h_trk*WORDS+:WORDS];
+  wire [WORDS-1:0] h_void = void_words(h_vote);
+
+  reg [WORDS*CLIENT_W-1:0] h_owner;
+  integer o;
+  always @(*) begin
+    for (o = 0; o < WORDS; o = o + 1) begin
+      h_owner[o*CLIENT_W+:CLIENT_W] = h_vote[o*OWNID_W+:CLIENT_W];
+    end
+  end
 
   reg [WORDS-1:0] sent_q;
   wire [WORDS-1:0] remain = h_words & ~sent_q;
   wire [WORDS-1:0] first = remain & (~remain + 1'b1);
 
   reg [CLIENT_W-1:0] cur_owner;
+  reg [OWNID_W-1:0] cur_vote;
+  reg cur_void;
   reg [CLIENT_W-1:0] lead_owner;
   reg [WORDS-1:0] grp;
   reg [WORDS-1:0] is_src;
@@ -296,10 +320,14 @@ module shn_llc_owner #(
 
   always @(*) begin
     cur_owner  = {CLIENT_W{1'b0}};
+    cur_vote   = {OWNID_W{1'b0}};
+    cur_void   = 1'b0;
     lead_owner = {CLIENT_W{1'b0}};
     for (w = WORDS - 1; w >= 0; w = w - 1) begin
       if (first[w]) begin
         cur_owner = h_owner[w*CLIENT_W+:CLIENT_W];
+        cur_vote  = h_vote[w*OWNID_W+:OWNID_W];
+        cur_void  = h_void[w];
       end
       if (h_words[w]) begin
         lead_owner = h_owner[w*CLIENT_W+:CLIENT_W];
@@ -307,9 +335,10 @@ module shn_llc_owner #(
     end
     single = 1'b1;
     for (w = 0; w < WORDS; w = w + 1) begin
-      grp[w] = remain[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == cur_owner);
-      is_src[w] = h_words[w] && h_wmask[w] && (h_owner[w*CLIENT_W+:CLIENT_W] == h_src);
-      if (h_words[w] && (h_owner[w*CLIENT_W+:CLIENT_W] != lead_owner)) begin
+      grp[w] = remain[w] && (cur_void ? h_void[w] : (h_vote[w*OWNID_W+:OWNID_W] == cur_vote));
+      is_src[w] = h_words[w] && h_wmask[w] && !h_void[w] &&
+                  (h_owner[w*CLIENT_W+:CLIENT_W] == h_src);
+      if (h_words[w] && (h_void[w] || (h_owner[w*CLIENT_W+:CLIENT_W] != lead_owner))) begin
         single = 1'b0;
       end
     end
@@ -330,7 +359,7 @@ module shn_llc_owner #(
   // words, and the rest of their group is left with them.
   localparam [31:0] LINE_OWNERS_FULL = LINE_OWNERS;
   wire [NUM_CLIENTS-1:0] line_owner = LINE_OWNERS_FULL[NUM_CLIENTS-1:0];
-  wire take_all = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT) || line_owner[cur_owner];
+  wire take_all = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT) || (!cur_void && line_owner[cur_owner]);
   wire [WORDS-1:0] step = h_s_fwd ? remain : grp;
   wire [WORDS-1:0] fwd_mask = take_all ? step : (step & h_wmask);
   wire take_more = (fwd_mask & ~h_wmask) != {WORDS{1'b0}};
@@ -350,12 +379,16 @@ module shn_llc_owner #(
     end
   end
 
+  // Words whose voted owner names no client
+  // Nothing is sent for them. They are counted as sent and answered NotOwner
+  // in one cycle, which holds the RSP input for that cycle.
   wire h_live = !empty && !h_err && (remain != {WORDS{1'b0}});
   wire h_skip = h_live && (fwd_mask == {WORDS{1'b0}});
-  wire oe_fwd_valid = h_live && (fwd_mask != {WORDS{1'b0}});
+  wire void_go = h_live && cur_void && (fwd_mask != {WORDS{1'b0}});
+  wire oe_fwd_valid = h_live && !cur_void && (fwd_mask != {WORDS{1'b0}});
   wire oe_fwd_ready;
   wire send = oe_fwd_valid && oe_fwd_ready;
-  wire advance = send || h_skip;
+  wire advance = send || h_skip || void_go;
   wire last_step = advance && ((remain & ~step) == {WORDS{1'b0}});
 
   assign pop = !empty && (h_err || (remain == {WORDS{1'b0}}) || last_step);
@@ -383,7 +416,7 @@ module shn_llc_owner #(
     fop
   };
 
-  assign oe_sent_valid      = send;
+  assign oe_sent_valid      = send || void_go;
   assign oe_sent_trk        = h_trk;
   assign oe_done_valid      = pop;
   assign oe_done_trk        = h_trk;
@@ -462,14 +495,19 @@ module shn_llc_owner #(
   // owner data
   // The data result fills the owned words too, with their owner IDs, so an
   // owned word that no answer carries is still whole when the line is written.
+  // It poisons the owned words whose vote names no client, because their
+  // internal NotOwner has no victim buffer write of its own.
+  wire [WORDS-1:0] res_vic_owned = tk_vic_owned_all[dp_res_trk*WORDS+:WORDS];
+  wire [GRANULES-1:0] res_vic_void = word_gran(res_vic_owned & void_words(dp_res_vote));
+  wire [GRANULES-1:0] res_vic_poison = (dp_res_poison & word_gran(~res_vic_owned)) | res_vic_void;
   wire vbw_res = dp_res_valid && res_vic;
-  wire vbw_rsp = np_rspi_valid && ri_notowner && ri_vic && !vbw_res;
+  wire vbw_rsp = np_rspi_valid && ri_notowner && ri_vic && !vbw_res && !void_go;
 
-  assign np_rspi_pop  = np_rspi_valid && (!(ri_notowner && ri_vic) || !vbw_res);
-  assign an_rsp_valid = np_rspi_pop && ri_take;
-  assign an_rsp_trk   = ri_trk;
-  assign an_rsp_op    = ri_kind;
-  assign an_rsp_wmask = ri_wmask;
+  assign np_rspi_pop  = np_rspi_valid && !void_go && (!(ri_notowner && ri_vic) || !vbw_res);
+  assign an_rsp_valid = void_go || (np_rspi_pop && ri_take);
+  assign an_rsp_trk   = void_go ? h_trk : ri_trk;
+  assign an_rsp_op    = void_go ? RSP_NOTOWNER : ri_kind;
+  assign an_rsp_wmask = void_go ? fwd_mask : ri_wmask;
 
   // ---------------------------------------------------------------------------
   // DAT answers and payloads
@@ -534,12 +572,25 @@ module shn_llc_owner #(
   assign an_dat_trk   = di_trk;
   assign an_dat_keeps = di_keeps;
 
-  // protocol log: NotOwner to a forward or RvkO, and dropped flits
+  // protocol log: NotOwner to a forward or RvkO, dropped flits, and the
+  // voted ID for words that name no client
   wire ri_odd = np_rspi_pop && (!ri_take || (ri_fmode && (ri_op == RSP_NOTOWNER)));
   wire di_odd = np_dati_pop && !di_ok;
-  assign log_proto_valid  = ri_odd || di_odd;
-  assign log_proto_client = ri_odd ? ri_client : di_client;
-  assign log_proto_trk    = ri_odd ? ri_trk : di_trk;
+  reg [MSG_CLIENT_W-1:0] odd_client;
+  always @(*) begin
+    odd_client = {MSG_CLIENT_W{1'b0}};
+    if (void_go) begin
+      odd_client[OWNID_W-1:0] = cur_vote;
+    end else if (ri_odd) begin
+      odd_client[CLIENT_W-1:0] = ri_client;
+    end else begin
+      odd_client[CLIENT_W-1:0] = di_client;
+    end
+  end
+
+  assign log_proto_valid  = ri_odd || di_odd || void_go;
+  assign log_proto_client = odd_client;
+  assign log_proto_trk    = void_go ? h_trk : ri_odd ? ri_trk : di_trk;
 
   // victim buffer write port
   wire [WORDS-1:0] di_line_words = {{(WORDS - 8) {1'b0}}, di_wval} << (di_chunk * 8);
@@ -560,7 +611,7 @@ module shn_llc_owner #(
     ms_vbw_id     = tk_vb_id_all[dp_res_trk*VB_W+:VB_W];
     ms_vbw_wmask  = {WORDS{1'b1}};
     ms_vbw_data   = dp_res_data;
-    ms_vbw_poison = dp_res_poison & word_gran(~tk_vic_owned_all[dp_res_trk*WORDS+:WORDS]);
+    ms_vbw_poison = res_vic_poison;
     if (vbw_res) begin
       ms_vbw_valid = 1'b1;
     end else if (vbw_rsp) begin

@@ -126,7 +126,7 @@ module shn_llc_regs #(
   input wire [NUM_SLICES*RESP_W-1:0] log_axi_resp;
   input wire [NUM_SLICES*LADDR_W-1:0] log_axi_laddr;
   input wire [NUM_SLICES-1:0] log_proto_valid;
-  input wire [NUM_SLICES*CLIENT_W-1:0] log_proto_client;
+  input wire [NUM_SLICES*PROTO_CLIENT_W-1:0] log_proto_client;
   input wire [NUM_SLICES*TRK_W-1:0] log_proto_trk;
   input wire [NUM_SLICES-1:0] log_lost_valid;
   input wire [NUM_SLICES*SET_W-1:0] log_lost_set;

@@ -93,7 +93,7 @@ module shn_llc_regs_log #(
   input wire [NUM_SLICES*RESP_W-1:0] log_axi_resp;
   input wire [NUM_SLICES*LADDR_W-1:0] log_axi_laddr;
   input wire [NUM_SLICES-1:0] log_proto_valid;
-  input wire [NUM_SLICES*CLIENT_W-1:0] log_proto_client;
+  input wire [NUM_SLICES*PROTO_CLIENT_W-1:0] log_proto_client;
   input wire [NUM_SLICES*TRK_W-1:0] log_proto_trk;
   input wire [NUM_SLICES-1:0] log_lost_valid;
   input wire [NUM_SLICES*SET_W-1:0] log_lost_set;
@@ -259,7 +259,7 @@ module shn_llc_regs_log #(
       reg [LADDR_W-1:0] axi_laddr_q;
       reg axi_write_q;
       reg [RESP_W-1:0] axi_resp_q;
-      reg [CLIENT_W-1:0] proto_client_q;
+      reg [PROTO_CLIENT_W-1:0] proto_client_q;
       reg [TRK_W-1:0] proto_trk_q;
       reg proto_wb_q;
       reg [SET_W-1:0] lost_set_q;
@@ -267,6 +267,9 @@ module shn_llc_regs_log #(
       reg lost_dirty_q;
       reg [WORDS-1:0] lost_words_q;
       reg [NUM_CLIENTS-1:0] lost_owners_q;
+      wire [PROTO_CLIENT_W-1:0] wbl_client = {
+        {(PROTO_CLIENT_W - CLIENT_W) {1'b0}}, log_wbl_client[s*CLIENT_W+:CLIENT_W]
+      };
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -281,7 +284,7 @@ module shn_llc_regs_log #(
           axi_laddr_q    <= {LADDR_W{1'b0}};
           axi_write_q    <= 1'b0;
           axi_resp_q     <= {RESP_W{1'b0}};
-          proto_client_q <= {CLIENT_W{1'b0}};
+          proto_client_q <= {PROTO_CLIENT_W{1'b0}};
           proto_trk_q    <= {TRK_W{1'b0}};
           proto_wb_q     <= 1'b0;
           lost_set_q     <= {SET_W{1'b0}};
@@ -311,11 +314,11 @@ module shn_llc_regs_log #(
           end
           // an unexpected answer wins over a writeback of lost words
           if (take_proto && log_proto_valid[s]) begin
-            proto_client_q <= log_proto_client[s*CLIENT_W+:CLIENT_W];
+            proto_client_q <= log_proto_client[s*PROTO_CLIENT_W+:PROTO_CLIENT_W];
             proto_trk_q    <= log_proto_trk[s*TRK_W+:TRK_W];
             proto_wb_q     <= 1'b0;
           end else if (take_proto) begin
-            proto_client_q <= log_wbl_client[s*CLIENT_W+:CLIENT_W];
+            proto_client_q <= wbl_client;
             proto_trk_q    <= log_wbl_trk[s*TRK_W+:TRK_W];
             proto_wb_q     <= 1'b1;
           end
@@ -367,7 +370,7 @@ module shn_llc_regs_log #(
           end
           SREG_PROTO_INFO: begin
             rdata[INFO_VALID_BIT] = proto_valid_q;
-            rdata[PROTO_CLIENT_LSB+:CLIENT_W] = proto_client_q;
+            rdata[PROTO_CLIENT_LSB+:PROTO_CLIENT_W] = proto_client_q;
             rdata[PROTO_TRK_LSB+:TRK_W] = proto_trk_q;
             rdata[PROTO_LOST_WB_BIT] = proto_wb_q;
           end

@@ -214,7 +214,7 @@ module shn_llc_slice #(
   output wire [1:0] log_axi_resp;
   output wire [LADDR_W-1:0] log_axi_laddr;
   output wire log_proto_valid;
-  output wire [CLIENT_W-1:0] log_proto_client;
+  output wire [MSG_CLIENT_W-1:0] log_proto_client;
   output wire [TRK_W-1:0] log_proto_trk;
   output wire log_lost_valid;
   output wire [SET_W-1:0] log_lost_set;
@@ -518,7 +518,6 @@ module shn_llc_slice #(
   wire [DP_TAG_W-1:0] dp_res_tag;
   wire [LINE_W-1:0] dp_res_data;
   wire [GRANULES-1:0] dp_res_poison;
-  wire [WORDS*CLIENT_W-1:0] dp_res_owner;
   wire [WORDS*OWNID_W-1:0] dp_res_vote;
   wire [WORDS-1:0] dp_res_own_match;
   wire dp_res_ce;
@@ -1155,7 +1154,7 @@ module shn_llc_slice #(
       .dp_res_kind       (dp_res_kind),
       .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
-      .dp_res_owner      (dp_res_owner),
+      .dp_res_vote       (dp_res_vote),
       .tk_op_all         (tk_op_all),
       .tk_src_all        (tk_src_all),
       .tk_laddr_all      (tk_laddr_all),
@@ -1385,7 +1384,6 @@ module shn_llc_slice #(
       .dp_res_tag        (dp_res_tag),
       .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
-      .dp_res_owner      (dp_res_owner),
       .dp_res_vote       (dp_res_vote),
       .dp_res_own_match  (dp_res_own_match),
       .dp_res_ce         (dp_res_ce),

@@ -235,7 +235,7 @@ NUM_SETS
       a_cnt_two_answers :
       assert property (
           (an_rsp_valid && (an_rsp_trk == e) && an_dat_valid && (an_dat_trk == e)) |->
-          (cnt_q[e] > 1))
+          (cnt_q[e] > 1) || ((cnt_q[e] != 0) && oe_sent_valid && (oe_sent_trk == e)))
       else $error("two answers for tracker %0d with fewer outstanding", e);
 
       a_ans_live :

@@ -21,6 +21,9 @@ module shn_llc_owner_formal_chk #(
     input wire [         WORDS-1:0] h_words,
     input wire [         WORDS-1:0] h_wmask,
     input wire [WORDS*CLIENT_W-1:0] h_owner,
+    input wire [         WORDS-1:0] h_void,
+    input wire                      void_go,
+    input wire [         WORDS-1:0] void_mask,
     input wire                      sd_fwd_valid,
     input wire                      sd_fwd_ready,
     input wire [              95:0] sd_fwd_flit,
@@ -37,7 +40,9 @@ module shn_llc_owner_formal_chk #(
 
   `include "shn_msg.vh"
 
-  localparam STEPS = (NUM_CLIENTS < WORDS) ? NUM_CLIENTS : WORDS;
+  // one more step for the words whose vote names no client
+  localparam OWNER_STEPS = (NUM_CLIENTS < 32) ? NUM_CLIENTS + 1 : NUM_CLIENTS;
+  localparam STEPS = (OWNER_STEPS < WORDS) ? OWNER_STEPS : WORDS;
 
   // ---------------------------------------------------------------------------
   // Head job history
@@ -56,7 +61,7 @@ module shn_llc_owner_formal_chk #(
   assign fwd_job  = fwd_out && (np_fwdo_flit[FWD_OP_LSB+:FWD_OP_W] != FWD_INV);
   assign out_mask = np_fwdo_flit[FWD_WMASK_LSB+:WORDS];
   assign out_dst  = np_fwdo_flit[FWD_DST_LSB+:CLIENT_W];
-  assign sent_now = fwd_job ? out_mask : '0;
+  assign sent_now = fwd_job ? out_mask : void_go ? void_mask : '0;
   assign left_now = oe_left_valid ? oe_left_words : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,6 +95,10 @@ module shn_llc_owner_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fwd_job |-> owner_ok)
   else $error("owner engine: forward to a client that does not own its words");
 
+  a_fwd_client :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_job |-> (out_mask & h_void) == '0)
+  else $error("owner engine: forward for a word whose vote names no client");
+
   a_fwd_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       fwd_job |-> !empty && (np_fwdo_flit[FWD_TRK_LSB+:TRK_W] == h_trk) && (out_mask != '0))
@@ -108,8 +117,9 @@ module shn_llc_owner_formal_chk #(
 
   a_sent_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (oe_sent_valid == fwd_job) &&
-      (!fwd_job || oe_sent_trk == np_fwdo_flit[FWD_TRK_LSB+:TRK_W]))
+      (oe_sent_valid == (fwd_job || void_go)) &&
+      (!fwd_job || oe_sent_trk == np_fwdo_flit[FWD_TRK_LSB+:TRK_W]) &&
+      (!void_go || oe_sent_trk == h_trk))
   else $error("owner engine: forward count does not match the flits sent");
 
   a_inv_pass :
@@ -186,6 +196,9 @@ bind shn_llc_owner shn_llc_owner_formal_chk #(
     .h_words      (h_words),
     .h_wmask      (h_wmask),
     .h_owner      (h_owner),
+    .h_void       (h_void),
+    .void_go      (void_go),
+    .void_mask    (fwd_mask),
     .sd_fwd_valid (sd_fwd_valid),
     .sd_fwd_ready (sd_fwd_ready),
     .sd_fwd_flit  (sd_fwd_flit),

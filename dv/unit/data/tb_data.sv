@@ -63,7 +63,6 @@ module tb_data #(
   logic [         TAG_W-1:0] dp_res_tag;
   logic [  LINE_BYTES*8-1:0] dp_res_data;
   logic [         GRANS-1:0] dp_res_poison;
-  logic [WORDS*CLIENT_W-1:0] dp_res_owner;
   logic [       WORDS*5-1:0] dp_res_vote;
   logic [         WORDS-1:0] dp_res_own_match;
   logic                      dp_res_ce;
@@ -99,7 +98,6 @@ module tb_data #(
       .dp_res_tag        (dp_res_tag),
       .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
-      .dp_res_owner      (dp_res_owner),
       .dp_res_vote       (dp_res_vote),
       .dp_res_own_match  (dp_res_own_match),
       .dp_res_ce         (dp_res_ce),
@@ -567,14 +565,6 @@ module tb_data #(
                      w,
                      dp_res_data[32*w+:32],
                      e.data[32*w+:32]
-                     ));
-              if (dp_res_owner[CLIENT_W*w+:CLIENT_W] !== e.owner[5*w+:CLIENT_W])
-                fail($sformatf(
-                     "tag %0h word %0d owner %0d, expected %0d",
-                     e.tag,
-                     w,
-                     dp_res_owner[CLIENT_W*w+:CLIENT_W],
-                     e.owner[5*w+:CLIENT_W]
                      ));
               if (e.owner[5*w+:5] >= NUM_CLIENTS) votes_beyond++;
               if (dp_res_vote[5*w+:5] !== e.owner[5*w+:5])

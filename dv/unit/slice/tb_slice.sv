@@ -105,7 +105,7 @@ module tb_slice;
   wire [WAY_W-1:0] log_tpar_way;
   wire log_axi_write;
   wire [1:0] log_axi_resp;
-  wire [CLIENT_W-1:0] log_proto_client;
+  wire [4:0] log_proto_client;
   wire [TRK_W-1:0] log_proto_trk;
   wire log_lost_valid;
   wire [SET_W-1:0] log_lost_set;
