@@ -493,6 +493,13 @@ package shn_tb_pkg;
   // data is then not specified.
   int fwd_short [longint];
 
+  // Owned words whose owner-ID copies a test inverted through the array
+  // backdoor, so that they vote for an ID of NUM_CLIENTS or more. The home
+  // sends no forward for such a word and takes it as answered NotOwner. The
+  // model records the tracker of the last request that met one.
+  bit own_vote_void [longint];
+  int vote_void_trk = -1;
+
   // Words whose home value is not specified, after a short answer that gave
   // them up. The first read of such a word gives the value, and a write of
   // every byte defines it again.
@@ -1019,9 +1026,48 @@ package shn_tb_pkg;
       endcase
 
       foreach (own_by[o]) reqs[rk].own_wait |= own_by[o];
+      vote_void_answer(rk);
       note($sformatf("commit %s trk %0d own_wait %0h inv_wait %0d", rname(rk), trk, reqs[rk].own_wait,
                      reqs[rk].inv_wait));
       try_perform(rk);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Owned words voting for no client (own_vote_void)
+    // -------------------------------------------------------------------------
+    // Each such word leaves the expected forwards of the request and is
+    // answered at once as by NotOwner: no data, unowned, its granule lost and
+    // the request's copy poisoned. The recorded owner loses its claim too,
+    // because the home no longer knows it. A forwarded ReqS that loses a word
+    // becomes RvkO, as a line with several owners gets. Only words that a
+    // request names are modelled, not evictions, maintenance or the unnamed
+    // words of a line-granular owner.
+    static function automatic void vote_void_answer(int rk);
+      bit [45:0] la = reqs[rk].laddr;
+      for (int i = fexp[rk].size() - 1; i >= 0; i--) begin
+        bit [31:0] lost = 0;
+        if (fexp[rk][i].op == FWD_INV) continue;
+        for (int w = 0; w < int'(cfg_words); w++)
+          if (fexp[rk][i].mask[w] && own_vote_void.exists(wkey(la, w))) lost[w] = 1'b1;
+        if (lost == 0) continue;
+        for (int w = 0; w < int'(cfg_words); w++) begin
+          if (lost[w]) begin
+            own_vote_void.delete(wkey(la, w));
+            bel_clr_own(fexp[rk][i].dst, la, 32'd1 << w);
+            own_put(la, w, -1);
+            pois_gran[wkey(la, w / 2)] = 1;
+            reqs[rk].cap_val[w]  = sh_get(la, w);
+            reqs[rk].cap_mask[w] = 1'b1;
+            reqs[rk].cap_pois[w] = 1'b1;
+            reqs[rk].own_wait[w] = 1'b0;
+          end
+        end
+        note($sformatf("commit %s: words %0h of client %0d vote for no client", rname(rk), lost, fexp[rk][i].dst));
+        vote_void_trk = reqs[rk].trk;
+        fexp[rk][i].mask &= ~lost;
+        if (fexp[rk][i].op == FWD_REQS) fexp[rk][i].op = FWD_RVKO;
+        if (fexp[rk][i].mask == 0) fexp[rk].delete(i);
+      end
     endfunction
 
     static function automatic int only_owner(bit [31:0] m [int]);

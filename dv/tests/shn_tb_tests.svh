@@ -1749,6 +1749,7 @@
 `include "shn_tb_tests_corner.svh"
 `include "shn_tb_tests_lost.svh"
 `include "shn_tb_tests_fwd.svh"
+`include "shn_tb_tests_void.svh"
 
 `undef SHN_TB_TEST
 
