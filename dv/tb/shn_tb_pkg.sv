@@ -1037,7 +1037,8 @@ package shn_tb_pkg;
     // -------------------------------------------------------------------------
     // Each such word leaves the expected forwards of the request and is
     // answered at once as by NotOwner: no data, unowned, its granule lost and
-    // the request's copy poisoned. The recorded owner loses its claim too,
+    // the request's copy poisoned. Its value is then not specified, because
+    // the home returns whatever its line buffer holds. The recorded owner loses its claim too,
     // because the home no longer knows it. A forwarded ReqS that loses a word
     // becomes RvkO, as a line with several owners gets. Only words that a
     // request names are modelled, not evictions, maintenance or the unnamed
@@ -1056,6 +1057,7 @@ package shn_tb_pkg;
             bel_clr_own(fexp[rk][i].dst, la, 32'd1 << w);
             own_put(la, w, -1);
             pois_gran[wkey(la, w / 2)] = 1;
+            sh_unknown[wkey(la, w)] = 1;
             reqs[rk].cap_val[w]  = sh_get(la, w);
             reqs[rk].cap_mask[w] = 1'b1;
             reqs[rk].cap_pois[w] = 1'b1;
