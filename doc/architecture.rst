@@ -393,6 +393,16 @@ read, unpoisoned, and poisons only the words answered with NotOwner. The
 revocations of a maintenance operation instead poison such a word, as they do
 for NotOwner. Neither case is logged.
 
+The engine keeps all five bits of each voted owner ID (dp_res_vote), because
+an ID cut to CLIENT_W bits would name a wrong client or none. Owned words
+whose ID is NUM_CLIENTS or more form one step of their own, in which nothing
+is sent. The engine counts the step as a forward sent and, in the same cycle,
+passes the tracker a NotOwner answer for its words on the an_rsp port, so
+the tracker's count, poison and commit are those of a NotOwner answer. The
+RSP input is held for that cycle. The victim buffer write of an eviction's
+data result already poisons such words, because the internal answer has no
+victim buffer write of its own. The step is logged with the voted ID.
+
 A write or ReqO that names an owned word of a fully owned line holds the whole
 line and passes every owned word to the owner engine (tp_up_fwd_words). The
 engine sends a line-granular owner (LINE_OWNERS) all of its words, with RvkO
@@ -508,8 +518,7 @@ A way dropped with a failing tag entry is logged from the data read of the
 pass that rewrites it. The sequencer queues each drop and pairs it with the
 next DK_LOST result, because data results leave in command order. The client
 vector is decoded from dp_res_vote, which keeps all five bits of each voted
-owner ID, so a word whose ID is NUM_CLIENTS or more names no client. The
-CLIENT_W-bit dp_res_owner would wrap such an ID onto a low client.
+owner ID, so a word whose ID is NUM_CLIENTS or more names no client.
 
 9.3 Line operations in the tracker
 ----------------------------------
@@ -903,10 +912,9 @@ DOP_READ, DOP_WRITE and DOP_AMO are in shn_data.vh.
      - out
      - Corrected contents before the write (old value for AMO), poisoned
        granules
-   * - dp_res_owner, dp_res_own_match
+   * - dp_res_own_match
      - out
-     - Voted owner ID per word cut to CLIENT_W bits, words written under
-       own_check
+     - Words written under own_check
    * - dp_res_vote
      - out
      - Voted owner ID per word, all five bits
@@ -990,7 +998,8 @@ are listed below.
    * - log_axi_valid, log_axi_write, log_axi_resp, log_axi_laddr
      - AXI error event
    * - log_proto_valid, log_proto_client, log_proto_trk
-     - Unexpected client answer
+     - Unexpected client answer, or owned words whose vote names no client.
+       The client field has five bits, so it holds any voted ID.
    * - log_lost_valid, log_lost_set, log_lost_way, log_lost_dirty,
        log_lost_words, log_lost_owners
      - Way dropped with owned words or dirty data, from shn_llc_maint

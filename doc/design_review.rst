@@ -561,3 +561,14 @@ in which they were fixed.
        stores.
      - dv/unit/lbuf, dv/unit/miss, the shadow-array checkers in every
        top-level test, make formal (shn_llc_shr, shn_llc_vbuf), pass
+   * - C25
+     - An owned word whose vote gave an ID of NUM_CLIENTS or more was
+       forwarded to the ID cut to CLIENT_W bits, so a wrong client got the
+       forward, or with NUM_CLIENTS not a power of two no client did and the
+       tracker waited for its answer forever.
+     - major
+     - The owner engine keeps the whole vote, sends nothing for such words
+       and passes the tracker a NotOwner answer for them in the cycle it
+       counts them as sent. They are poisoned and logged in PROTO_INFO with
+       the voted ID (section 8.4 of the specification).
+     - test_fwd_vote_void (main and acc), make formal (shn_llc_owner), pass

@@ -2221,6 +2221,9 @@ handled as listed below. The flit is always consumed and its credit returned.
        expected answer, and the data of words the answer does not carry is
        not specified. Not logged.
 
+An owned word whose owner ID votes for no client is handled as answered with
+NotOwner, although no client is asked (section 8.4).
+
 8.4 ECC and poison
 ------------------
 
@@ -2243,6 +2246,20 @@ write that covers every byte of a granule with good data clears it.
 An owner-ID word holds its owner's ID five times and is read by majority vote,
 so a double error in its granule never loses the owner. The error is still
 counted and captured.
+
+More upsets than that can make the vote give an ID of NUM_CLIENTS or more,
+which names no client. The home sends no forward or RvkO for such a word,
+and a request, eviction or maintenance operation that would send one handles
+the word as if NotOwner had been answered for it (section 8.3). The word is
+given up with no data, becomes unowned (or owned by the requester of a ReqO
+or ReqO+data), its granule is poisoned and the request completes with poison
+in any data it returns. PROTO_INFO captures the voted ID in client and the
+tracker of the request in tracker, with lost writeback clear, if it is empty,
+and IRQ_PROTO_ERR is set. Such words are logged once for each request and
+line, and when their log and an unexpected answer reach an empty PROTO_INFO
+in the same cycle, their log is captured. Owned words with such an ID that a
+ReqO or write does not name keep it, as the words of any owner that is not
+line-granular do.
 
 A dirty or revoked victim with an uncorrectable granule is written to memory
 with that granule's WUSER bit set. The memory returns it on RUSER, so a later
