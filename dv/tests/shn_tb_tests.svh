@@ -1750,6 +1750,7 @@
 `include "shn_tb_tests_lost.svh"
 `include "shn_tb_tests_fwd.svh"
 `include "shn_tb_tests_meet.svh"
+`include "shn_tb_tests_void.svh"
 
 `undef SHN_TB_TEST
 
