@@ -56,6 +56,9 @@ SystemVerilog under Verilator.
   and a 256-bit AXI4 master with per-granule poison on WUSER and RUSER.
   Poison follows a granule through every owner, the MESI and GPU L1 ports
   included, until every byte of it is written with good data.
+- An owned word whose five owner-ID copies vote for no client gets no
+  forward; it is taken as answered NotOwner, poisoned and logged in
+  PROTO_INFO with the voted ID.
 - A refused ReqWB changes nothing at the home, and the writer keeps the words
   it still owns (a MESI L1 gets its line back in M).
 - Maintenance commands (clean and invalidate, by address, by set and way, and
@@ -244,11 +247,6 @@ found by a probe, with its reason.
   commit pass also writes it into the array. It is not poisoned, except in a
   maintenance line operation (section 10.5.1). Only a client that breaks the
   protocol can cause it.
-- The owner engine forwards to the owner ID cut to CLIENT_W bits. An owned
-  word whose five ID copies vote to an ID of NUM_CLIENTS or more, which needs
-  more upsets than the vote is specified to survive, is forwarded to a wrong
-  client, or with a NUM_CLIENTS that is not a power of two to no client. The
-  lost-ownership log reads the full vote and names no client for such an ID.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
