@@ -386,12 +386,16 @@ the victim buffer for an eviction.
 
 An answer of the wrong kind counts as the expected one, and a named word that a
 FwdData leaves out counts as answered. Ownership then changes as for a full
-answer. The request uses the word that its line buffer still holds from an
-earlier request of the same tracker, and does not poison it. An eviction
-likewise writes back the word that its victim buffer holds from the data array
-read, unpoisoned, and poisons only the words answered with NotOwner. The
-revocations of a maintenance operation instead poison such a word, as they do
-for NotOwner. Neither case is logged.
+answer, and neither case is logged. The tracker records only the words that
+FwdData carried or NotOwner gave up (rx_q), so a FwdAck or InvAck to a forward
+that needed data leaves its words missing. When its waits complete, the
+granules of the missing words join the answer poison (apois_q), except the
+named words of a ReqO and the words that a ReqWT writes in full. The line
+buffer still holds an older request's word there, and the poison keeps it out
+of the response and of the commit pass as good data. An eviction instead
+writes the missing words of its victim buffer as zero and poisoned (the vpz
+request to the owner engine), as it does for NotOwner. The revocations of a
+maintenance operation treat such a word as NotOwner.
 
 A write or ReqO that names an owned word of a fully owned line holds the whole
 line and passes every owned word to the owner engine (tp_up_fwd_words). The

@@ -2218,8 +2218,15 @@ handled as listed below. The flit is always consumed and its credit returned.
    * - Answer of the wrong kind for its FWD (section 4.9), or FwdData that
        lacks a named word
      - Counted as the answer. Ownership and sharers change as for the
-       expected answer, and the data of words the answer does not carry is
-       not specified. Not logged.
+       expected answer, and nothing is logged. A named word of a FWD that
+       section 4.9 answers with FwdData is lost when the answer does not
+       carry it, unless the request needs no data for it (a named word of a
+       ReqO, or a word that a ReqWT writes in every byte). The granule of a
+       lost word is returned poisoned in the response, and is stored
+       poisoned (section 8.4) by the commit pass that writes data into the
+       granule or by the eviction that writes the line back. After a
+       forwarded ReqV the owner keeps the word, so only the response is
+       poisoned.
 
 8.4 ECC and poison
 ------------------
@@ -2237,8 +2244,9 @@ A poisoned granule is stored with its check bits XORed with 0x7F
 stays poisoned after any further single-bit upset. A read of stored poison is
 counted and captured like any other uncorrectable error. Poison is stored by
 an uncorrectable granule that is only partly written, by a poisoned payload or
-FwdData granule, by a fill beat with RUSER set and by a NotOwner answer. A
-write that covers every byte of a granule with good data clears it.
+FwdData granule, by a fill beat with RUSER set, by a NotOwner answer and by a
+word lost from an owner's answer (section 8.3). A write that covers every byte
+of a granule with good data clears it.
 
 An owner-ID word holds its owner's ID five times and is read by majority vote,
 so a double error in its granule never loses the owner. The error is still

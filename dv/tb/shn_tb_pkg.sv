@@ -434,6 +434,7 @@ package shn_tb_pkg;
     bit [31:0]   cap_mask;
     bit [31:0]   cap_pois;
     bit [31:0]   cap_unspec;
+    bit [15:0]   cap_gpois;
     bit [15:0]   pay_pois;
     bit [31:0]   wb_words;
     bit          wb_checked;
@@ -489,13 +490,13 @@ package shn_tb_pkg;
 
   // Owned words that their owner leaves out of its next FwdData, keyed by line
   // and word. A test arms a word with 1, and the owner sets 2 once it sent the
-  // short answer. The home counts such an answer as complete and the word's
-  // data is then not specified.
+  // short answer. The home counts such an answer as complete and poisons the
+  // word's granule wherever the word's data goes.
   int fwd_short [longint];
 
-  // Words whose home value is not specified, after a short answer that gave
-  // them up. The first read of such a word gives the value, and a write of
-  // every byte defines it again.
+  // Words whose value is lost, after a short answer that gave them up. The
+  // first value seen outside a poisoned granule is taken, and a write of every
+  // byte defines it again.
   bit sh_unknown [longint];
 
   // Granules whose value in the home array or in memory is lost, keyed by
@@ -1335,11 +1336,11 @@ package shn_tb_pkg;
       // word held at some time after the forward left the slice.
       if (has_v) begin
         checks++;
-        if (o.op == FWD_REQV && !hist_ok(la, w, v, o.t))
+        if (sh_unknown.exists(wkey(la, w)))
+          sh_adopt(la, w, v);
+        else if (o.op == FWD_REQV && !hist_ok(la, w, v, o.t))
           fail($sformatf("client %0d answered forward op%0d line %0h word %0d with %08h, not held since cycle %0d",
                          client, o.op, la, w, v, o.t));
-        else if (o.op != FWD_REQV && sh_unknown.exists(wkey(la, w)))
-          sh_adopt(la, w, v);
         else if (o.op != FWD_REQV && v != sh_get(la, w))
           fail($sformatf("client %0d answered forward op%0d line %0h word %0d with %08h, its last value is %08h",
                          client, o.op, la, w, v, sh_get(la, w)));
@@ -1407,6 +1408,27 @@ package shn_tb_pkg;
       endcase
     endfunction
 
+    // A word left out of an answer is poisoned with its granule in the
+    // response, and in the array where the request writes the word's data
+    // there. Only a forwarded ReqV leaves it with its owner. A ReqO or
+    // ReqO+data stores owner IDs for its named words, so there only an unnamed
+    // word revoked with it carries the poison into the array, and a ReqWT
+    // that writes every byte of the word needs no data from the answer.
+    static function automatic void short_poison(fout_t o, int w);
+      bit stored = (o.op != FWD_REQV);
+      if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) begin
+        case (reqs[o.rk].op)
+          REQ_O: if (reqs[o.rk].wmask[w]) stored = 0;
+          REQ_ODATA: if (reqs[o.rk].wmask[w]) stored = o.mask[w ^ 1] && !reqs[o.rk].wmask[w ^ 1];
+          REQ_WT: if (reqs[o.rk].pay_mask[w] && reqs[o.rk].pay_be[w] == 4'hF) stored = 0;
+          default: ;
+        endcase
+        if (reqs[o.rk].op != REQ_O || !reqs[o.rk].wmask[w]) reqs[o.rk].cap_gpois[w / 2] = 1'b1;
+      end
+      if (o.op != FWD_REQV) sh_unknown[wkey(o.laddr, w)] = 1;
+      if (stored) pois_gran[wkey(o.laddr, w / 2)] = 1;
+    endfunction
+
     static function automatic void obs_cli_dat(int client, int slice, flit_t f);
       bit [2:0] op    = f[DAT_OP_LSB +: 3];
       int       trk   = int'(f[DAT_TRK_LSB +: 6]);
@@ -1457,8 +1479,7 @@ package shn_tb_pkg;
             answer_word(client, o, w, 0, 0, 0, 0);
             if (short_word) begin
               note($sformatf("answer c%0d -> s%0d trk%0d left out L%0h word %0d", client, slice, trk, o.laddr, w));
-              if (o.op != FWD_REQV) sh_unknown[key] = 1;
-              if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) reqs[o.rk].cap_unspec[w] = 1'b1;
+              short_poison(o, w);
             end
           end
         end
@@ -1505,6 +1526,7 @@ package shn_tb_pkg;
     // A word taken from a forward answer is poisoned exactly when the answer
     // marked it, and any other word when its granule is lost.
     static function automatic bit pois_expected(int rk, int w);
+      if (reqs[rk].cap_gpois[w / 2]) return 1;
       if (reqs[rk].cap_mask[w]) return reqs[rk].cap_pois[w];
       return gran_lost(reqs[rk].laddr, w);
     endfunction
@@ -1597,11 +1619,14 @@ package shn_tb_pkg;
           else if (!reqs[rk].done[w])
             fail($sformatf("%s response word %0d sent before it was performed", rname(rk), w));
           else if (reqs[rk].cap_unspec[w]) begin
-            // A word left out of a forward answer is not specified. A word
-            // read from the array, or taken over by the requester, then holds
-            // the value returned here. A poisoned one stays unknown.
+            // A word whose value was lost must still come back poisoned where
+            // its granule is. An unpoisoned one read from the array, or taken
+            // over by the requester, then holds the value returned here.
             bit kept_by_owner = reqs[rk].op == REQ_V && reqs[rk].cap_mask[w];
-            if (!pz && !kept_by_owner && sh_unknown.exists(wkey(reqs[rk].laddr, w)) && reqs[rk].op != REQ_WTDATA)
+            if (!pz && pois_expected(rk, w))
+              fail($sformatf("%s response word %0d of a lost granule returned without poison", rname(rk), w));
+            else if (!pz && !kept_by_owner && sh_unknown.exists(wkey(reqs[rk].laddr, w)) &&
+                     reqs[rk].op != REQ_WTDATA)
               sh_adopt(reqs[rk].laddr, w, d);
             note($sformatf("%s response word %0d = %08h poison %0d, not specified", rname(rk), w, d, pz));
           end

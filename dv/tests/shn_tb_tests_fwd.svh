@@ -39,6 +39,17 @@
     end
   endfunction
 
+  // whether the model holds the granule of each word lost in the array or memory
+  function automatic void lost_expect(string what, bit [45:0] la, bit [31:0] m, bit want);
+    for (int w = 0; w < WORDS; w++) begin
+      if (m[w]) begin
+        checks++;
+        if (gran_lost(la, w) != want)
+          fail($sformatf("%s: line %0h granule %0d lost = %0d, expected %0d", what, la, w / 2, gran_lost(la, w), want));
+      end
+    end
+  endfunction
+
   task automatic proto_clear();
     apb_wr(sreg(0, SREG_PROTO_INFO), 0);
     apb_wr(REG_IRQ_STATUS, 32'd1 << IRQ_PROTO_ERR);
@@ -58,9 +69,10 @@
   // test_fwd_data_short
   // ---------------------------------------------------------------------------
   // An owner answers with FwdData that lacks named words. The answer counts,
-  // ownership moves as for a full answer, the words carried keep their data,
-  // the other word of each granule left out keeps its data unpoisoned, and
-  // nothing is logged. The model takes no data from the words left out.
+  // ownership moves as for a full answer, and nothing is logged. The granule
+  // of each word left out comes back poisoned in the response, and is stored
+  // poisoned where the commit or the eviction writes the word. The model
+  // checks the poison of every response and read-back.
   task automatic test_fwd_data_short();
     int a = acc_id(0), b = acc_id(1);
     bit [45:0] lv = line_at(0, 11, 0);
@@ -70,7 +82,10 @@
     bit [31:0] mo = wbit(8) | wbit(9) | wbit(10);
     bit [31:0] mr = wbit(11) | wbit(12) | wbit(14);
     cmd_t c;
+    longint t0;
 
+    u_net.log_en[a] = 1;
+    u_net.log_en[b] = 1;
     proto_clear();
     ownd(a, lv, mv);
     ownd(a, lo, mo);
@@ -84,10 +99,14 @@
     // forwarded ReqV, word 3 left out, the owner keeps all three
     short_arm(lv, wbit(3));
     mark();
+    t0 = longint'(shn_tb_pkg::cycle);
     rd(b, lv, mv);
     expect_msgs("forwarded ReqV with word 3 left out", 1, 0, 0);
+    expect_got_poison("forwarded ReqV, granule of word 3", b, DAT_RSPV, t0, 1, 1);
+    expect_got_poison("forwarded ReqV, granule of word 5", b, DAT_RSPV, t0, 2, 0);
     short_used("forwarded ReqV", lv, wbit(3));
     owners_expect("after the forwarded ReqV", lv, mv, a);
+    lost_expect("after the forwarded ReqV", lv, wbit(3), 0);
     rd(b, lv, wbit(3));
     expect_msgs("ReqV of the word left out", 1, 0, 0);
     lwr(a, lv, wbit(3));
@@ -98,11 +117,15 @@
     // forwarded ReqO+data, word 9 left out, the requester owns all three
     short_arm(lo, wbit(9));
     mark();
+    t0 = longint'(shn_tb_pkg::cycle);
     ownd(b, lo, mo);
     fence(b);
     expect_msgs("forwarded ReqO+data with word 9 left out", 1, 0, 0);
+    expect_got_poison("forwarded ReqO+data, granule of word 9", b, DAT_RSPODATA, t0, 4, 1);
+    expect_got_poison("forwarded ReqO+data, granule of word 10", b, DAT_RSPODATA, t0, 5, 0);
     short_used("forwarded ReqO+data", lo, wbit(9));
     owners_expect("after the forwarded ReqO+data", lo, mo, b);
+    lost_expect("after the forwarded ReqO+data", lo, wbit(9), 0);
     rd(a, lo, mo | wbit(11));
     expect_msgs("ReqV by the former owner", 1, 0, 0);
     lwr(b, lo, wbit(9));
@@ -119,8 +142,13 @@
     expect_msgs("RvkO with words 12 and 14 left out", 1, 1, 0);
     short_used("RvkO", lr, wbit(12) | wbit(14));
     owners_expect("after the ReqWT", lr, mr, -1);
+    lost_expect("word 12 written in full", lr, wbit(12), 0);
+    lost_expect("word 14 written in part", lr, wbit(14), 1);
+    t0 = longint'(shn_tb_pkg::cycle);
     rd(b, lr, all_words());
     expect_msgs("ReqV of the written line", 0, 0, 0);
+    expect_got_poison("read-back of word 12 written in full", b, DAT_RSPV, t0, 6, 0);
+    expect_got_poison("read-back of word 14 written in part", b, DAT_RSPV, t0, 7, 1);
 
     // forwarded ReqS, word 6 left out, the requester alone shares the line
     if (SHARERS_EN) begin
@@ -131,16 +159,22 @@
       wait_idle();
       short_arm(ls, wbit(6));
       mark();
+      t0 = longint'(shn_tb_pkg::cycle);
       share(b, ls);
       expect_msgs("forwarded ReqS with word 6 left out", 1, 0, 0);
+      expect_got_poison("forwarded ReqS, granule of word 6", b, DAT_RSPS, t0, 3, 1);
+      expect_got_poison("forwarded ReqS, granule of word 8", b, DAT_RSPS, t0, 4, 0);
       short_used("forwarded ReqS", ls, wbit(6));
       owners_expect("after the forwarded ReqS", ls, all_words(), -1);
+      lost_expect("after the forwarded ReqS", ls, wbit(6), 1);
       checks++;
       if (shr_get(ls) != wbit(b)) fail($sformatf("sharers %08h after the forwarded ReqS, only %0d expected", shr_get(ls), b));
       wr(a, ls, wbit(1));
       expect_msgs("ReqWT to the shared line", 1, 0, 1);
+      t0 = longint'(shn_tb_pkg::cycle);
       rd(a, ls, all_words());
       expect_msgs("ReqV of the shared line", 0, 0, 0);
+      expect_got_poison("read-back of word 6", a, DAT_RSPV, t0, 3, 1);
     end
 
     // RvkO of a victim, word 1 left out of whichever line is evicted
@@ -161,7 +195,11 @@
           evicted = n;
           short_used("RvkO of the victim", line_at(0, 14, n), wbit(1));
           owners_expect("after the eviction", line_at(0, 14, n), wbit(0) | wbit(1), -1);
+          lost_expect("after the eviction", line_at(0, 14, n), wbit(1), 1);
+          t0 = longint'(shn_tb_pkg::cycle);
           rd(b, line_at(0, 14, n), all_words());
+          wait_idle();
+          expect_got_poison("read-back of the evicted word 1", b, DAT_RSPV, t0, 0, 1);
         end else begin
           fwd_short.delete(wkey(line_at(0, 14, n), 1));
         end

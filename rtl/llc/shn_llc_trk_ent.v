@@ -394,11 +394,23 @@ module shn_llc_trk_ent #(
     end
   endfunction
 
+  function automatic [WORDS-1:0] full_words;
+    input [LINE_BYTES-1:0] bytes;
+    integer w;
+    begin
+      for (w = 0; w < WORDS; w = w + 1) begin
+        full_words[w] = &bytes[4*w+:4];
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Entry status vectors
   // ---------------------------------------------------------------------------
   reg [WORDS-1:0] vmiss[0:NT-1];
   reg [WORDS-1:0] fwd_miss[0:NT-1];
+  reg [WORDS-1:0] fwd_nodata[0:NT-1];
+  reg [GRANULES-1:0] short_gran[0:NT-1];
   reg [NT-1:0] vic_done;
   reg [NT-1:0] main_done;
   integer s;
@@ -413,14 +425,24 @@ module shn_llc_trk_ent #(
       drsp_req[s] = (st_q[s] == TS_DRSP);
       vic_done[s] = vact_q[s] && !w_vdp_q[s] && !w_own_q[s] && !w_inv_q[s] &&
                     (cnt_q[s] == {CNT_W{1'b0}});
-      vmiss[s] = mnt_vec[s] ? (vowned_q[s] & ~rx_q[s]) : {WORDS{1'b0}};
+      vmiss[s] = vowned_q[s] & ~rx_q[s];
       vpz_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] != {WORDS{1'b0}});
       vdone_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] == {WORDS{1'b0}});
       main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
                      !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
                      (!w_fill_q[s] || (bt_last_sure && (bt_trk == s[TRK_W-1:0])));
       opv_vec[s] = (op_q[s] == REQ_V);
-      fwd_miss[s] = mnt_vec[s] ? (fwd_q[s] & ~rx_q[s] & ~notown_q[s]) : {WORDS{1'b0}};
+      fwd_miss[s] = fwd_q[s] & ~rx_q[s] & ~notown_q[s];
+      // words whose data an answer need not carry
+      case (op_q[s])
+        REQ_O:   fwd_nodata[s] = wmask_q[s];
+        REQ_WT:  fwd_nodata[s] = full_words(be_q[s]);
+        default: fwd_nodata[s] = {WORDS{1'b0}};
+      endcase
+      short_gran[s] = word_gran(fwd_miss[s] & ~fwd_nodata[s]);
+      if (mnt_vec[s] || err_owned_q[s]) begin
+        short_gran[s] = {GRANULES{1'b0}};
+      end
       inst_now[s] = (st_q[s] == TS_INSTALL) ||
                     (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
@@ -544,8 +566,8 @@ module shn_llc_trk_ent #(
           end
         end
         if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0])) begin
-          rx_q[i] <= rx_q[i] | an_rsp_wmask | ((ax_valid && (ax_trk == i[TRK_W-1:0])) ?
-                                               ax_words : {WORDS{1'b0}});
+          rx_q[i] <= rx_q[i] | ((an_rsp_op == RSP_NOTOWNER) ? an_rsp_wmask : {WORDS{1'b0}}) |
+                     ((ax_valid && (ax_trk == i[TRK_W-1:0])) ? ax_words : {WORDS{1'b0}});
         end else if (ax_valid && (ax_trk == i[TRK_W-1:0])) begin
           rx_q[i] <= rx_q[i] | ax_words;
         end else if (vpz_take[i]) begin
@@ -595,10 +617,9 @@ module shn_llc_trk_ent #(
           endcase
         end
 
-        // poisoned payload and owner data
-        if (pz_valid && (pz_trk == i[TRK_W-1:0])) begin
-          apois_q[i] <= apois_q[i] | pz_gran;
-        end
+        // poisoned payload and owner data, and words an answer left out
+        apois_q[i] <= apois_q[i] | ((pz_valid && (pz_trk == i[TRK_W-1:0])) ? pz_gran : {GRANULES{1'b0}}) |
+                      (main_done[i] ? short_gran[i] : {GRANULES{1'b0}});
 
         // fill beats
         if (bt_valid && (bt_trk == i[TRK_W-1:0])) begin
@@ -629,10 +650,10 @@ module shn_llc_trk_ent #(
         end
 
         // waits complete
-        // A forwarded word that no answer carried is poisoned only for a
-        // maintenance revocation. Any other request counts it as answered and
-        // uses the stale line buffer word as its data.
-        if (main_done[i] && !err_owned_q[i] && (fwd_miss[i] != {WORDS{1'b0}})) begin
+        // A forwarded word that no answer carried counts as answered. Its
+        // granule is poisoned, because the line buffer still holds an older
+        // request's word there. A maintenance revocation treats it as NotOwner.
+        if (main_done[i] && mnt_vec[i] && !err_owned_q[i] && (fwd_miss[i] != {WORDS{1'b0}})) begin
           notown_q[i] <= notown_q[i] | fwd_miss[i];
         end
         if (main_done[i]) begin

@@ -1311,15 +1311,17 @@ module tb_slice;
     end
 
     // 25: an owner's victim FwdData leaves out one of its words, which counts
-    // as answered and is not poisoned
+    // as answered and is written back zero and poisoned
     begin
       logic [LADDR_W-1:0] lv = 'h30A;
+      int pz0;
       // only a set with every way owned evicts an owned line
       take_owner(1, lv, 0, 32'hA000_0000);
       take_owner(1, lv, 1, 32'hA000_0001);
       for (int k = 1; k < NUM_WAYS; k++) begin
         take_owner(1, LADDR_W'('h30A + k * 'h10), 0, 32'hA100_0000 + k);
       end
+      pz0 = poison_beats;
       fwd_drop_word = 1;
       for (int k = NUM_WAYS; k <= 3 * NUM_WAYS && owns(1, lv, 0); k++) begin
         take_owner(1, LADDR_W'('h30A + k * 'h10), 0, 32'hA100_0000 + k);
@@ -1327,11 +1329,15 @@ module tb_slice;
       end
       fwd_drop_word = -1;
       if (owns(1, lv, 0)) fail("short victim FwdData: line not evicted");
+      if (poison_beats != pz0 + 1)
+        fail($sformatf("short victim FwdData: %0d poisoned write beats", poison_beats - pz0));
+      // the memory model drops WUSER, so the line comes back unpoisoned
       expect_word(2, lv, 0, 32'hA000_0000, "word carried by a short victim FwdData");
       do_req(2, REQ_V, lv, wbit(1), '0, '0, r);
       if (!r.is_dat || !r.got[1]) fail("short victim FwdData: no data for the missing word");
-      else if (r.poison[0] !== 1'b0) fail("short victim FwdData: carried word's granule poisoned");
-      else $display("[%0d] ok   short victim FwdData leaves its granule unpoisoned", cycle);
+      else if (word_of(r.data, 1) !== 32'd0)
+        fail($sformatf("short victim FwdData: missing word written back as %08h", word_of(r.data, 1)));
+      else $display("[%0d] ok   short victim FwdData writes its granule back poisoned", cycle);
     end
 
     // 26: corrected and uncorrectable data errors
@@ -1900,12 +1906,16 @@ module tb_slice;
     end
 
     // 46: a FwdData that leaves out a named word, and a FwdAck to a
-    // forwarded ReqV, count as the expected answer. A clean poisons such
-    // words. None is logged.
+    // forwarded ReqV or an RvkO, count as the expected answer. The granule of
+    // such a word is poisoned in the response and in the array, unless the
+    // write that revoked it covers the word. None is logged.
     begin
       logic [LADDR_W-1:0] lx = 'h7D6;
       logic [LADDR_W-1:0] ly = 'h7E7;
       logic [LADDR_W-1:0] lz = 'h7F8;
+      logic [LADDR_W-1:0] lw = 'h7A9;
+      line_t wd;
+      logic [LINE_BYTES-1:0] wbe;
       bit err;
       int took;
       int p0;
@@ -1922,6 +1932,7 @@ module tb_slice;
       if (!r.is_dat || r.dat_op != DAT_RSPV || !r.got[4] || !r.got[5])
         fail("short FwdData to ReqV: no RspV with both words");
       else if (word_of(r.data, 4) !== 32'h7D61_0004) fail("short FwdData to ReqV: wrong data");
+      else if (r.poison[2] !== 1'b1) fail("short FwdData to ReqV: granule left out not poisoned");
       f0 = fwd_count[FWD_REQV];
       expect_word(2, lx, 5, 32'h7D61_0005, "owner kept the word left out of a FwdData");
       if (fwd_count[FWD_REQV] != f0 + 1) fail("short FwdData to ReqV: word no longer owned");
@@ -1929,6 +1940,7 @@ module tb_slice;
       do_req(0, REQ_V, lx, wbit(4), '0, '0, r);
       fwd_ack = 1'b0;
       if (!r.is_dat || r.dat_op != DAT_RSPV || !r.got[4]) fail("FwdAck to ReqV: no RspV");
+      else if (r.poison[2] !== 1'b1) fail("FwdAck to ReqV: word not poisoned");
       f0 = fwd_count[FWD_REQV];
       expect_word(2, lx, 4, 32'h7D61_0004, "owner kept the word answered with FwdAck");
       if (fwd_count[FWD_REQV] != f0 + 1) fail("FwdAck to ReqV: word no longer owned");
@@ -1942,6 +1954,7 @@ module tb_slice;
       if (!r.is_dat || r.dat_op != DAT_RSPODATA || !r.got[2] || !r.got[3])
         fail("short FwdData to ReqO+data: no RspO+data with both words");
       else if (word_of(r.data, 2) !== 32'h7E71_0002) fail("short FwdData to ReqO+data: wrong data");
+      else if (r.poison[1] !== 1'b1) fail("short FwdData to ReqO+data: granule left out not poisoned");
       owned_data[2][ly][2] = 32'h7E72_0002;
       owned_data[2][ly][3] = 32'h7E72_0003;
       f0 = fwd_count[FWD_REQV];
@@ -1964,6 +1977,35 @@ module tb_slice;
         fail("short FwdData to a clean: carried word lost");
       if (r.poison[3] !== 1'b1) fail("short FwdData to a clean: word left out not poisoned");
       if (r.poison[4] !== 1'b1) fail("FwdAck to a clean: word not poisoned");
+
+      // RvkO before a write: the commit stores a word left out poisoned,
+      // unless the write covers every byte of it
+      take_owner(1, lw, 8, 32'h7A91_0008);
+      take_owner(1, lw, 9, 32'h7A91_0009);
+      take_owner(1, lw, 12, 32'h7A91_000C);
+      wd = '0;
+      wbe = '0;
+      wd[8*32+:32] = 32'h7A90_0008;
+      wbe[8*4+:4] = 4'hF;
+      wd[9*32+:32] = 32'h7A90_0009;
+      wbe[9*4+:4] = 4'h3;
+      fwd_drop_word = 9;
+      do_req(0, REQ_WT, lw, wbit(8) | wbit(9), wd, wbe, r);
+      fwd_drop_word = -1;
+      if (r.rsp_op !== RSP_RSPWT) fail("short FwdData to a ReqWT: no RspWT");
+      wd = '0;
+      wbe = '0;
+      wd[12*32+:32] = 32'h7A90_000C;
+      wbe[12*4+:4] = 4'hF;
+      fwd_ack = 1'b1;
+      do_req(0, REQ_WT, lw, wbit(12), wd, wbe, r);
+      fwd_ack = 1'b0;
+      if (r.rsp_op !== RSP_RSPWT) fail("FwdAck to a ReqWT: no RspWT");
+      do_req(0, REQ_V, lw, wbit(8) | wbit(9) | wbit(12), '0, '0, r);
+      if (!r.is_dat || !r.got[8] || !r.got[9] || !r.got[12]) fail("read after short answers to ReqWT: words missing");
+      else if (r.poison[4] !== 1'b1) fail("short FwdData to a ReqWT: word written in part not poisoned");
+      else if (r.poison[6] !== 1'b0 || word_of(r.data, 12) !== 32'h7A90_000C)
+        fail("FwdAck to a ReqWT: word written in full not kept");
 
       if (proto_logs != p0) fail($sformatf("short FwdData: %0d protocol logs", proto_logs - p0));
       else if (errors == e0)
