@@ -561,3 +561,17 @@ in which they were fixed.
        stores.
      - dv/unit/lbuf, dv/unit/miss, the shadow-array checkers in every
        top-level test, make formal (shn_llc_shr, shn_llc_vbuf), pass
+   * - C25
+     - After the fix of C21, a word that a FwdData left out, or that a FwdAck
+       or InvAck to a forward that needed data stood for, took its data from
+       what the tracker's line buffer still held, a word of an earlier
+       request and possibly of another line. The response returned it, and
+       the commit pass stored it, unpoisoned. An eviction wrote back the
+       owner-ID word of the data-array read, unpoisoned.
+     - major
+     - The granule of every such word is poisoned in the response and where
+       the commit pass or the eviction writes it (section 8.3). An eviction
+       writes the word as zero. Ownership, sharers and logging stay as in
+       C21.
+     - test_fwd_data_short (main and acc), slice testbench cases 25 and 46,
+       pass when run alone, not yet in a make test COVER=1 run
