@@ -239,14 +239,13 @@ found by a probe, with its reason.
   wakes on the release of any entry, so it can replay more than once under
   heavy write traffic.
 - A word that a FwdData leaves out, or that a wrong-kind answer stands for,
-  is taken as answered (section 8.3 of the specification), and its data is
-  whatever the tracker's line buffer still holds there: a word of an earlier
-  request on that tracker, possibly of another line, or the RAM's power-up
-  contents. After a forwarded ReqV it goes only into the response. After a
-  ReqO+data, a ReqS or the RvkO of a line-granular owner before a write, the
-  commit pass also writes it into the array. It is not poisoned, except in a
-  maintenance line operation (section 10.5.1). Only a client that breaks the
-  protocol can cause it.
+  is returned and stored poisoned (section 8.3 of the specification).
+  Outside an eviction, the data bits under that poison are whatever the
+  tracker's line buffer still holds, possibly a word of another line. A
+  granule that a FwdData marks poisoned stays poisoned when a ReqWT behind
+  the RvkO then writes it whole, where section 8.4 says a whole write clears
+  it. No test covers that case. Only a client that breaks the protocol can
+  cause either.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
