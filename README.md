@@ -241,11 +241,12 @@ found by a probe, with its reason.
 - A word that a FwdData leaves out, or that a wrong-kind answer stands for,
   is returned and stored poisoned (section 8.3 of the specification).
   Outside an eviction, the data bits under that poison are whatever the
-  tracker's line buffer still holds, possibly a word of another line. A
-  granule that a FwdData marks poisoned stays poisoned when a ReqWT behind
-  the RvkO then writes it whole, where section 8.4 says a whole write clears
-  it. No test covers that case. Only a client that breaks the protocol can
-  cause either.
+  tracker's line buffer still holds, possibly a word of another line. Only a
+  client that breaks the protocol can cause it.
+- A granule that an owner's FwdData marks poisoned stays poisoned when the
+  ReqWT that revoked it writes it whole, where section 8.4 of the
+  specification says a whole write clears it. The data is good but reads as
+  poisoned. No test covers the case.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
