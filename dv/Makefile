@@ -77,9 +77,15 @@ TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wi
 
 # Loop unrolling and the DFG pass stay at Verilator's defaults, apart from
 # acc_alt, which changes the order in which processes of one time step run.
+# Every build takes the random-reset switches, so acc_alt still differs from
+# acc in its code generation alone.
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module shn_tb_top \
           -Irtl/include -Idv/tests -Idv/tb dv/tb/shn_tb_waivers.vlt \
           --output-split 20000 --output-split-cfuncs 2000
+
+# Unset variables and X assignments take values drawn at run time, which
+# run.sh seeds per list line.
+VFLAGS += --x-assign unique --x-initial unique
 
 # COVERAGE names a folder for one data file per list line. The builds then
 # take the line and user coverage switches and the cover points.

@@ -28,8 +28,10 @@ module shn_tb_top #(
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
+  // rst_n starts high and falls at time 1, so every flop with an
+  // asynchronous reset sees the edge, whatever its random start value.
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
   logic [NC-1:0] cli_rst_n;
   bit   cli_reset [NC];
 
@@ -37,6 +39,16 @@ module shn_tb_top #(
   always @(negedge clk) shn_tb_pkg::cycle++;
 
   always_comb for (int c = 0; c < NC; c++) cli_rst_n[c] = rst_n && !cli_reset[c];
+
+  // Assertions start after the first clock edge. The slice reset comes
+  // through a synchronizer, and when its random start value is already low
+  // no edge reaches the flops behind it until that clock edge.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
 
   // ---------------------------------------------------------------------------
   // Slice links

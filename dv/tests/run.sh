@@ -45,6 +45,11 @@ case "$mode" in
     n=$2
     read -r _ build test args < <(lines | awk -v n="$n" '$1 == n')
     [ -n "${SEED:-}" ] && args="$args +seed=$SEED"
+    # Random initial state
+    # Flops, variables and RAM rows start random. The Verilator seed is a
+    # checksum of the line, so a line keeps its start when others are added.
+    init=$(echo "$build $test $args" | cksum | awk '{print $1 % 2147483646 + 1}')
+    args="$args +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$init"
     [ -n "${COVERAGE:-}" ] && mkdir -p "$COVERAGE" &&
       args="$args +coverage +verilator+coverage+file+$COVERAGE/$n.dat"
     log="$out/$n.$build.$test.log"

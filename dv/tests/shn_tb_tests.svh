@@ -1786,7 +1786,7 @@
     end
     for (int s = 0; s < NS; s++) probe_arm[s] = 0;
     cfg_bound = bound_cycles();
-    rst_n = 0;
+    #1 rst_n = 0;
     cycles(4);
     @(negedge clk);
     rst_n = 1;

@@ -10,7 +10,7 @@ JOBS      ?= $(shell nproc)
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -MAKEFLAGS "$(OPT)" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-             -I$(ROOT)/rtl/include -j $(JOBS)
+             -I$(ROOT)/rtl/include -j $(JOBS) --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -37,7 +37,7 @@ CONFIGS   := l64:64:32:1,2 \
 run: secded data
 
 secded: $(BUILD)/secded/Vtb_secded
-	$(BUILD)/secded/Vtb_secded $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_secded.dat)
+	$(BUILD)/secded/Vtb_secded +verilator+rand+reset+2 +verilator+seed+1 $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_secded.dat)
 
 $(BUILD)/secded/Vtb_secded: tb_secded.sv $(RTL)
 	mkdir -p $(BUILD)/secded
@@ -51,7 +51,7 @@ data:
 	  $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/$$name --top-module tb_data \
 	    -GLINE_BYTES=$$line -GNUM_CLIENTS=$$clients $(RTL) tb_data.sv >/dev/null; \
 	  for seed in $${seeds//,/ }; do \
-	    $(BUILD)/$$name/Vtb_data +shn_ram_random +seed=$$seed \
+	    $(BUILD)/$$name/Vtb_data +shn_ram_random +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 	      $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_$${name}_$$seed.dat); \
 	  done; \
 	done

@@ -28,7 +28,7 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_gpu_tu -j $(JOBS)
+          -I$(ROOT)/rtl/include --top-module tb_gpu_tu -j $(JOBS) --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -47,7 +47,7 @@ run:
 	    $(RTL) tb_gpu_tu.sv -o sim >$$dir.build.log 2>&1 \
 	    || { echo "FAIL build LINE_BYTES=$$l (see $$dir.build.log)"; exit 1; }; \
 	  for s in $(SEEDS); do \
-	    $$dir/sim +seed=$$s $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/gpu_tu_l$${l}_s$${s}.dat) \
+	    $$dir/sim +seed=$$s +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$$s $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/gpu_tu_l$${l}_s$${s}.dat) \
 	      | tee $${dir}_s$$s.log; \
 	    grep -q '^PASS' $${dir}_s$$s.log || exit 1; \
 	  done; \

@@ -35,7 +35,9 @@ module tb_gpu_tu #(
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n falls at time 0, so every asynchronous reset sees an edge
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic l1_acc_valid;

@@ -25,7 +25,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
-             -I$(ROOT)/rtl/include --top-module tb_ingress
+             -I$(ROOT)/rtl/include --top-module tb_ingress --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -44,7 +44,7 @@ CONFIGS   := full accel wide
 .PHONY: run
 run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_ingress)
 	@set -e; for c in $(CONFIGS); do echo "config $$c"; \
-	  $(BUILD)/$$c/Vtb_ingress +verilator+seed+$(SEED) \
+	  $(BUILD)/$$c/Vtb_ingress +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/ingress_$$c.dat); done
 
 $(BUILD)/%/Vtb_ingress: tb_ingress.sv $(EDGE_SRCS)

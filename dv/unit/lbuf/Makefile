@@ -15,7 +15,7 @@ SRCS      := $(ROOT)/rtl/common/shn_ram_1r1w.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
-             -I$(ROOT)/rtl/include --top-module tb_lbuf
+             -I$(ROOT)/rtl/include --top-module tb_lbuf --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -28,10 +28,10 @@ CFG_WIDE  := -GNUM_TRACKERS=8 -GLINE_BYTES=128
 
 .PHONY: run
 run: $(BUILD)/default/Vtb_lbuf $(BUILD)/wide/Vtb_lbuf
-	$(BUILD)/default/Vtb_lbuf +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/lbuf_default.dat) \
+	$(BUILD)/default/Vtb_lbuf +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/lbuf_default.dat) \
 	  | tee $(BUILD)/default/run.log
 	grep -q "^PASS" $(BUILD)/default/run.log
-	$(BUILD)/wide/Vtb_lbuf +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/lbuf_wide.dat) \
+	$(BUILD)/wide/Vtb_lbuf +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/lbuf_wide.dat) \
 	  | tee $(BUILD)/wide/run.log
 	grep -q "^PASS" $(BUILD)/wide/run.log
 

@@ -37,7 +37,9 @@ module tb_mesi_tu #(
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n falls at time 0, so every asynchronous reset sees an edge
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic l1_req_valid;

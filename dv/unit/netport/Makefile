@@ -25,7 +25,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
-             -I$(ROOT)/rtl/include --top-module tb_netport
+             -I$(ROOT)/rtl/include --top-module tb_netport --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -38,8 +38,8 @@ CFG_SMALL := -GREQ_GEN_DEPTH=1 -GREQ_WB_DEPTH=1 -GRSP_IN_DEPTH=16 -GDAT_IN_DEPTH
 
 .PHONY: run
 run: $(BUILD)/default/Vtb_netport $(BUILD)/small/Vtb_netport
-	$(BUILD)/default/Vtb_netport +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_default.dat)
-	$(BUILD)/small/Vtb_netport +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_small.dat)
+	$(BUILD)/default/Vtb_netport +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_default.dat)
+	$(BUILD)/small/Vtb_netport +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_small.dat)
 
 $(BUILD)/default/Vtb_netport: tb_netport.sv $(EDGE_SRCS)
 	mkdir -p $(BUILD)/default

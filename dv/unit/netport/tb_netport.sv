@@ -23,7 +23,9 @@ module tb_netport;
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n falls at time 0, so every asynchronous reset sees an edge
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
   logic init_done = 1'b0;
   logic peer_rdy = 1'b0;
 

@@ -25,7 +25,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
-             -I$(ROOT)/rtl/include --top-module tb_regs
+             -I$(ROOT)/rtl/include --top-module tb_regs --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -43,7 +43,7 @@ CONFIGS   := full three small
 .PHONY: run
 run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_regs)
 	@set -e; for c in $(CONFIGS); do echo "config $$c"; \
-	  $(BUILD)/$$c/Vtb_regs +verilator+seed+$(SEED) \
+	  $(BUILD)/$$c/Vtb_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/regs_$$c.dat); done
 
 $(BUILD)/%/Vtb_regs: tb_regs.sv $(EDGE_SRCS)

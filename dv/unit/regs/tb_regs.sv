@@ -118,7 +118,9 @@ module tb_regs;
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n falls at time 0, so every asynchronous reset sees an edge
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   always #5 clk = ~clk;
 

@@ -6,6 +6,7 @@ ROOT      ?= ../../..
 BUILD     ?= $(ROOT)/build/unit_slice
 VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
+SEED      ?= 1
 
 RTL_FILES := $(wildcard $(ROOT)/rtl/common/*.v) $(wildcard $(ROOT)/rtl/llc/*.v)
 SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv \
@@ -17,7 +18,8 @@ TB_FILES  := tb_slice.sv
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice
+          -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice \
+          --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder
 COVERAGE  ?=
@@ -25,12 +27,15 @@ ifneq ($(COVERAGE),)
 VFLAGS    += --coverage-line --coverage-user
 endif
 
+# random flops, variables and RAM rows at the start of every run
+RUN_ARGS  := +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 .PHONY: run test build clean
 
 run: test accel perf perf_accel
 
 test: build
-	$(BUILD)/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_full.dat) | tee $(BUILD)/tb_slice.log
+	$(BUILD)/tb_slice $(RUN_ARGS) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_full.dat) | tee $(BUILD)/tb_slice.log
 	grep -q "^PASS" $(BUILD)/tb_slice.log
 
 build: $(BUILD)/tb_slice
@@ -44,7 +49,7 @@ clean:
 # uniform hit mix throughput, 48 trackers
 .PHONY: perf
 perf: $(BUILD)/perf/tb_slice
-	$(BUILD)/perf/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_perf.dat) | tee $(BUILD)/perf/tb_slice.log
+	$(BUILD)/perf/tb_slice $(RUN_ARGS) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_perf.dat) | tee $(BUILD)/perf/tb_slice.log
 	grep -q "^PASS" $(BUILD)/perf/tb_slice.log
 
 $(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
@@ -54,7 +59,7 @@ $(BUILD)/perf/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 # the same mix without ReqS, on the accelerator-only slice
 .PHONY: perf_accel
 perf_accel: $(BUILD)/perf_accel/tb_slice
-	$(BUILD)/perf_accel/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_perf_accel.dat) | tee $(BUILD)/perf_accel/tb_slice.log
+	$(BUILD)/perf_accel/tb_slice $(RUN_ARGS) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_perf_accel.dat) | tee $(BUILD)/perf_accel/tb_slice.log
 	grep -q "^PASS" $(BUILD)/perf_accel/tb_slice.log
 
 $(BUILD)/perf_accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
@@ -64,7 +69,7 @@ $(BUILD)/perf_accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 # accelerator-only build, no sharer directory
 .PHONY: accel
 accel: $(BUILD)/accel/tb_slice
-	$(BUILD)/accel/tb_slice $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_accel.dat) | tee $(BUILD)/accel/tb_slice.log
+	$(BUILD)/accel/tb_slice $(RUN_ARGS) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/slice_accel.dat) | tee $(BUILD)/accel/tb_slice.log
 	grep -q "^PASS" $(BUILD)/accel/tb_slice.log
 
 $(BUILD)/accel/tb_slice: $(RTL_FILES) $(SVA_FILES) $(TB_FILES)

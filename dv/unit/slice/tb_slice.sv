@@ -41,7 +41,9 @@ module tb_slice;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n falls at time 0, so every asynchronous reset sees an edge
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
   always #1 clk = ~clk;
 
   wire lnk_rdy_o;
