@@ -100,13 +100,13 @@ wrote, so no simulation is compiled or run twice. Other targets:
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds and both translation units, Verible format check |
 | `make elab` | Yosys (read_slang) on each build: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit and top-level tests, fixed seeds, assertions on |
+| `make test` | unit and top-level tests, fixed seeds, assertions on, every run from random flop, variable and RAM contents (`--x-initial unique`, `+verilator+rand+reset+2` with a seed fixed per list line) |
 | `make coverage` | line and branch coverage of the RTL and the cover points, read from the data of `make test COVER=1` (which it runs first when that data is missing or older than the sources) |
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
 | `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
-| `make pnr` | OpenROAD flow on the units of one slice at 64 KiB (outside CI) |
+| `make pnr` | OpenROAD flow on the units of one slice at 64 KiB, four of them at reduced sizes and the data unit as its bank and merge sub-units (syn/README.rst section 2.1; outside CI) |
 | `make -C syn gls` | reset check and a three-client exchange on the synthesized netlist of a reduced top level, in Icarus (outside CI) |
 
 CI runs `.ci/run`, which installs the packages it needs and calls lint, elab,
