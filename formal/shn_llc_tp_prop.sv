@@ -169,7 +169,7 @@ module shn_llc_tp_prop #(
   wire [         NT-1:0] tp_up_dep;
   wire                   tp_up_wpt;
   wire                   tp_up_retry_vb;
-  wire                   tp_up_retry_rsc;
+  wire [       RR_W-1:0] tp_up_retry_rsc;
   wire [      WORDS-1:0] tp_up_hold_words;
   wire                   tp_up_park_hold;
   wire                   tp_up_w_dp;

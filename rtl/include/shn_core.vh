@@ -48,6 +48,13 @@ localparam [1:0] AF_DRSP    = 2'd1;
 localparam [1:0] AF_COMMIT  = 2'd2;
 localparam [1:0] AF_INSTALL = 2'd3;
 
+// what a parked entry waits for besides holds
+localparam RR_W = 3;
+localparam [2:0] RR_NONE = 3'b000;
+localparam [2:0] RR_WAY  = 3'b001;  // an unheld victim way
+localparam [2:0] RR_OWN  = 3'b010;  // owner-engine room
+localparam [2:0] RR_INV  = 3'b100;  // Inv fan-out room
+
 // ---------------------------------------------------------------------------
 // Data command tag kind
 // ---------------------------------------------------------------------------

@@ -336,7 +336,7 @@ module shn_llc_slice #(
   wire [NT-1:0] tp_up_dep;
   wire tp_up_wpt;
   wire tp_up_retry_vb;
-  wire tp_up_retry_rsc;
+  wire [RR_W-1:0] tp_up_retry_rsc;
   wire [WORDS-1:0] tp_up_hold_words;
   wire tp_up_park_hold;
   wire tp_up_w_dp;
@@ -429,6 +429,8 @@ module shn_llc_slice #(
 
   wire oe_resv;
   wire oe_room;
+  wire tk_oe_room;
+  wire tk_sd_room;
   wire oe_sent_valid;
   wire [TRK_W-1:0] oe_sent_trk;
   wire oe_done_valid;
@@ -910,6 +912,10 @@ module shn_llc_slice #(
       .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
+      .oe_room           (oe_room),
+      .sd_room           (sd_room),
+      .tk_oe_room        (tk_oe_room),
+      .tk_sd_room        (tk_sd_room),
       .ms_vb_done_valid  (ms_vb_done_valid),
       .ms_vb_done_id     (ms_vb_done_id),
       .ms_vb_done_write  (ms_vb_done_write),
@@ -1024,9 +1030,9 @@ module shn_llc_slice #(
       .sd_job_trk       (sd_job_trk),
       .sd_job_laddr     (sd_job_laddr),
       .sd_job_vec       (sd_job_vec),
-      .sd_room          (sd_room),
+      .sd_room          (tk_sd_room),
       .oe_resv          (oe_resv),
-      .oe_room          (oe_room),
+      .oe_room          (tk_oe_room),
       .ms_vb_free       (ms_vb_free),
       .ms_vb_free_id    (ms_vb_free_id),
       .ms_vb_alloc      (ms_vb_alloc),

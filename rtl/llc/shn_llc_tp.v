@@ -282,7 +282,7 @@ module shn_llc_tp #(
   output wire [NT-1:0] tp_up_dep;
   output wire tp_up_wpt;
   output wire tp_up_retry_vb;
-  output wire tp_up_retry_rsc;
+  output wire [RR_W-1:0] tp_up_retry_rsc;
   output wire [WORDS-1:0] tp_up_hold_words;
   output wire tp_up_park_hold;
   output wire tp_up_w_dp;

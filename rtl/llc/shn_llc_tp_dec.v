@@ -169,7 +169,7 @@ module shn_llc_tp_dec #(
   output reg [3:0] tp_up_rsp_err;
   output reg tp_up_wpt;
   output reg tp_up_retry_vb;
-  output reg tp_up_retry_rsc;
+  output reg [RR_W-1:0] tp_up_retry_rsc;
   output reg [WORDS-1:0] tp_up_hold_words;
   output reg tp_up_park_hold;
   output reg tp_up_w_dp;
@@ -297,7 +297,7 @@ module shn_llc_tp_dec #(
   task automatic do_park;
     input wpt;
     input retry_vb;
-    input retry_rsc;
+    input [RR_W-1:0] retry_rsc;
     begin
       park             = 1'b1;
       tp_up_next       = NX_PARK;
@@ -318,7 +318,7 @@ module shn_llc_tp_dec #(
     input [WORDS-1:0] fwd_words;
     begin
       if (!oe_room) begin
-        do_park(1'b0, 1'b0, 1'b1);
+        do_park(1'b0, 1'b0, RR_OWN);
       end else begin
         dp_cmd_valid     = 1'b1;
         dk               = kind;
@@ -396,11 +396,11 @@ module shn_llc_tp_dec #(
           tp_up_rsp_err = ERR_TAG_PAR;
         end
       end else if (dep_any || (t3_hit && (hit_state == LS_FILL))) begin
-        do_park(1'b0, 1'b0, 1'b0);
+        do_park(1'b0, 1'b0, RR_NONE);
       end else if (t3_wpt) begin
         // A line whose write still waits for its B parks, present or not,
         // so memory holds the line when the command is done.
-        do_park(1'b1, 1'b0, 1'b0);
+        do_park(1'b1, 1'b0, RR_NONE);
       end else if (!t3_hit) begin
         tp_up_next = NX_RSP;
       end else if (!t3_minv && mnt_need_own) begin
@@ -412,9 +412,9 @@ module shn_llc_tp_dec #(
       end else if (!t3_minv && !hit_dirty) begin
         tp_up_next = NX_RSP;
       end else if (mnt_need_read && !ms_vb_free) begin
-        do_park(1'b0, 1'b1, 1'b0);
+        do_park(1'b0, 1'b1, RR_NONE);
       end else if ((mnt_need_inv && t3_minv && !sd_room) || (mnt_need_own && !oe_room)) begin
-        do_park(1'b0, 1'b0, 1'b1);
+        do_park(1'b0, 1'b0, (mnt_need_inv && t3_minv && !sd_room) ? RR_INV : RR_OWN);
       end else begin
         // the line goes to a victim buffer as for an eviction
         wr_en  = 1'b1;
@@ -480,7 +480,7 @@ module shn_llc_tp_dec #(
     tp_up_rsp_err    = ERR_NONE;
     tp_up_wpt        = 1'b0;
     tp_up_retry_vb   = 1'b0;
-    tp_up_retry_rsc  = 1'b0;
+    tp_up_retry_rsc  = RR_NONE;
     tp_up_hold_words = {WORDS{1'b0}};
     tp_up_park_hold  = 1'b0;
     tp_up_w_dp       = 1'b0;
@@ -516,11 +516,11 @@ module shn_llc_tp_dec #(
         end else if (t3_mnt) begin
           maint_pass;
         end else if (dep_any) begin
-          do_park(1'b0, 1'b0, 1'b0);
+          do_park(1'b0, 1'b0, RR_NONE);
         end else if (t3_hit && (hit_state == LS_FILL)) begin
           // The fill's install pass is already on its way and its tracker
           // may be gone, so replay without waiting for an event.
-          do_park(1'b0, 1'b0, 1'b0);
+          do_park(1'b0, 1'b0, RR_NONE);
         end else if (t3_hit) begin
           case (t3_op)
             REQ_V: begin
@@ -552,7 +552,7 @@ module shn_llc_tp_dec #(
                 do_forward(DK_OWN, AF_COMMIT, take_hold, take_words);
                 dp_cmd_wmask = t3_wmask | take_words;
               end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
-                do_park(1'b0, 1'b0, 1'b1);
+                do_park(1'b0, 1'b0, RR_INV);
               end else begin
                 n_shr   = {NUM_CLIENTS{1'b0}};
                 n_state = line_state(hit_owned, n_shr);
@@ -574,7 +574,7 @@ module shn_llc_tp_dec #(
                 do_forward((t3_op == REQ_O) ? DK_OWN : DK_LBUF, AF_COMMIT, take_hold, take_words);
                 dp_cmd_wmask = t3_wmask | take_words;
               end else if ((shr_other != {NUM_CLIENTS{1'b0}}) && !sd_room) begin
-                do_park(1'b0, 1'b0, 1'b1);
+                do_park(1'b0, 1'b0, RR_INV);
               end else begin
                 n_owned = hit_owned | t3_wmask;
                 n_shr   = {NUM_CLIENTS{1'b0}};
@@ -622,13 +622,13 @@ module shn_llc_tp_dec #(
           tp_up_rsp_op = RSP_RSPWB;
           ev_miss      = 1'b1;
         end else if (t3_wpt) begin
-          do_park(1'b1, 1'b0, 1'b0);
+          do_park(1'b1, 1'b0, RR_NONE);
         end else if (!t3_vic_found) begin
-          do_park(1'b0, 1'b0, 1'b1);
+          do_park(1'b0, 1'b0, RR_WAY);
         end else if (vic_need_vb && !ms_vb_free) begin
-          do_park(1'b0, 1'b1, 1'b0);
+          do_park(1'b0, 1'b1, RR_NONE);
         end else if ((vic_need_inv && !sd_room) || (vic_need_own && !oe_room)) begin
-          do_park(1'b0, 1'b0, 1'b1);
+          do_park(1'b0, 1'b0, (vic_need_inv && !sd_room) ? RR_INV : RR_OWN);
         end else begin
           // miss: the victim way takes the new tag in the fill state now
           wr_en            = 1'b1;

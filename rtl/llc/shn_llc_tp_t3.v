@@ -246,7 +246,7 @@ module shn_llc_tp_t3 #(
   output wire [NT-1:0] tp_up_dep;
   output wire tp_up_wpt;
   output wire tp_up_retry_vb;
-  output wire tp_up_retry_rsc;
+  output wire [RR_W-1:0] tp_up_retry_rsc;
   output wire [WORDS-1:0] tp_up_hold_words;
   output wire tp_up_park_hold;
   output wire tp_up_w_dp;

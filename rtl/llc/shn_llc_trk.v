@@ -157,6 +157,10 @@ module shn_llc_trk #(
     bt_last_sure,
     ms_wpt_free,
     ms_vb_free,
+    oe_room,
+    sd_room,
+    tk_oe_room,
+    tk_sd_room,
     ms_vb_done_valid,
     ms_vb_done_id,
     ms_vb_done_write,
@@ -298,7 +302,7 @@ module shn_llc_trk #(
   input wire [NT-1:0] tp_up_dep;
   input wire tp_up_wpt;
   input wire tp_up_retry_vb;
-  input wire tp_up_retry_rsc;
+  input wire [RR_W-1:0] tp_up_retry_rsc;
   input wire [WORDS-1:0] tp_up_hold_words;
   input wire tp_up_park_hold;
   input wire tp_up_w_dp;
@@ -370,6 +374,10 @@ module shn_llc_trk #(
 
   input wire ms_wpt_free;
   input wire ms_vb_free;
+  input wire oe_room;
+  input wire sd_room;
+  output wire tk_oe_room;
+  output wire tk_sd_room;
   output wire ms_vb_done_valid;
   output wire [VB_W-1:0] ms_vb_done_id;
   output wire ms_vb_done_write;
@@ -434,6 +442,7 @@ module shn_llc_trk #(
   wire [NT-1:0] vdone_req;
   wire [NT-1:0] iss_sel;
   wire [NT-1:0] t2_older;
+  wire [NT*NT-1:0] older_all;
   wire [NT-1:0] t2_waits;
   wire [NT-1:0] rsp_take;
   wire [NT-1:0] drsp_take;
@@ -655,6 +664,10 @@ module shn_llc_trk #(
       .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
+      .oe_room           (oe_room),
+      .sd_room           (sd_room),
+      .older_all         (older_all),
+      .room_open         ({tk_sd_room, tk_oe_room}),
       .free_vec          (free_vec),
       .valid_vec         (valid_vec),
       .hold_vec          (tk_hold_vec),
@@ -754,6 +767,7 @@ module shn_llc_trk #(
       .apois_all       (apois_all),
       .look_idx        (tp_t2_trk),
       .look_older      (t2_older),
+      .older_all       (older_all),
       .iss_sel         (iss_sel),
       .tk_iss_valid    (tk_iss_valid),
       .tk_iss_trk      (tk_iss_trk),

@@ -16,7 +16,8 @@ module shn_llc_trk_age #(
     cand_new,
     iss_sel,
     look_idx,
-    look_older
+    look_older,
+    older_all
 );
 
   localparam NT = NUM_TRACKERS;
@@ -37,6 +38,7 @@ module shn_llc_trk_age #(
   output reg [NT-1:0] iss_sel;
   input wire [TRK_W-1:0] look_idx;
   output wire [NT-1:0] look_older;
+  output wire [NT*NT-1:0] older_all;
 
   // ---------------------------------------------------------------------------
   // Age matrix
@@ -62,6 +64,14 @@ module shn_llc_trk_age #(
 
   // entries older than the request in the hold lookup
   assign look_older = older_q[look_idx];
+
+  // every row, for the room waiter wake-up
+  genvar row;
+  generate
+    for (row = 0; row < NT; row = row + 1) begin : g_row
+      assign older_all[row*NT+:NT] = older_q[row];
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Oldest candidate per class

@@ -109,6 +109,10 @@ module shn_llc_trk_ent #(
     bt_last_sure,
     ms_wpt_free,
     ms_vb_free,
+    oe_room,
+    sd_room,
+    older_all,
+    room_open,
     free_vec,
     valid_vec,
     hold_vec,
@@ -205,7 +209,7 @@ module shn_llc_trk_ent #(
   input wire [NT-1:0] tp_up_dep;
   input wire tp_up_wpt;
   input wire tp_up_retry_vb;
-  input wire tp_up_retry_rsc;
+  input wire [RR_W-1:0] tp_up_retry_rsc;
   input wire [WORDS-1:0] tp_up_hold_words;
   input wire tp_up_park_hold;
   input wire tp_up_w_dp;
@@ -274,6 +278,10 @@ module shn_llc_trk_ent #(
   input wire bt_last_sure;
   input wire ms_wpt_free;
   input wire ms_vb_free;
+  input wire oe_room;
+  input wire sd_room;
+  input wire [NT*NT-1:0] older_all;
+  output wire [1:0] room_open;
 
   output reg [NT-1:0] free_vec;
   output reg [NT-1:0] valid_vec;
@@ -351,7 +359,7 @@ module shn_llc_trk_ent #(
   reg [NT-1:0] dep_q[0:NT-1];
   reg wpt_wait_q[0:NT-1];
   reg retry_vb_q[0:NT-1];
-  reg retry_rsc_q[0:NT-1];
+  reg retry_way_q[0:NT-1];
 
   // waiting and answers
   reg [AF_W-1:0] after_q[0:NT-1];
@@ -431,12 +439,13 @@ module shn_llc_trk_ent #(
   // Replay readiness reads the hold of every entry. It has its own block, because
   // in the loop above it read entries not yet updated, and the simulated
   // result then depended on process order.
+  wire [NT-1:0] room_wait;
   integer r;
 
   always @(*) begin
     for (r = 0; r < NT; r = r + 1) begin
       replay_ok[r] = ((dep_q[r] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[r] &&
-                     !retry_vb_q[r] && !retry_rsc_q[r];
+                     !retry_vb_q[r] && !retry_way_q[r] && !room_wait[r];
     end
   end
 
@@ -457,6 +466,73 @@ module shn_llc_trk_ent #(
 
   wire any_release = ((hold_vec_q & ~hold_vec) != {NT{1'b0}});
   wire rsc_event = any_release || oe_done_valid || sd_done_valid;
+
+  // ---------------------------------------------------------------------------
+  // Room waiters
+  // ---------------------------------------------------------------------------
+  // Kind 0 waits for owner-engine room and kind 1 for Inv fan-out room. A
+  // freed slot wakes only the oldest sleeper of its kind, because every woken
+  // sleeper replays ahead of new requests and all but one would park again.
+  // While sleepers remain, T3 sees the room only for a woken waiter, so a
+  // pass issued ahead of the woken one cannot take its slot. While room is
+  // free, sleepers remain and no woken waiter of the kind can reach T3, the
+  // oldest is woken as well, so a woken waiter that parks for another reason
+  // leaves no room unused.
+  wire [1:0] room_free = {sd_room, oe_room};
+  wire [1:0] room_done = {sd_done_valid, oe_done_valid};
+  wire [2*NT-1:0] sleep_all;
+  reg [NT-1:0] up_vec;
+  reg [NT-1:0] alloc_vec;
+  reg [NT-1:0] room_live;
+  integer u;
+
+  always @(*) begin
+    for (u = 0; u < NT; u = u + 1) begin
+      up_vec[u]    = tp_up_valid && (tp_up_trk == u[TRK_W-1:0]);
+      alloc_vec[u] = alloc && (alloc_idx == u[TRK_W-1:0]);
+      room_live[u] = (st_q[u] == TS_PIPE) || ((st_q[u] == TS_PARK) && replay_ok[u]);
+    end
+  end
+
+  genvar kind;
+  generate
+    for (kind = 0; kind < 2; kind = kind + 1) begin : g_room
+      reg [NT-1:0] sleep_q;
+      reg [NT-1:0] woke_q;
+      reg [NT-1:0] oldest;
+      integer w;
+
+      // oldest sleeper
+      always @(*) begin
+        for (w = 0; w < NT; w = w + 1) begin
+          oldest[w] = sleep_q[w] && ((sleep_q & older_all[w*NT+:NT]) == {NT{1'b0}});
+        end
+      end
+
+      // A request that parks in the cycle a slot is freed takes that slot.
+      wire park = tp_up_valid && (tp_up_next == NX_PARK) && tp_up_retry_rsc[kind+1];
+      wire take = park && room_done[kind];
+      wire wake = (room_done[kind] && !take) ||
+                  (room_free[kind] && ((woke_q & room_live) == {NT{1'b0}}));
+      wire [NT-1:0] wake_vec = wake ? oldest : {NT{1'b0}};
+
+      assign sleep_all[kind*NT+:NT] = sleep_q;
+      assign room_open[kind] = room_free[kind] &&
+                               ((sleep_q == {NT{1'b0}}) || ((woke_q & up_vec) != {NT{1'b0}}));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sleep_q <= {NT{1'b0}};
+          woke_q  <= {NT{1'b0}};
+        end else begin
+          sleep_q <= (sleep_q & ~wake_vec & ~alloc_vec) | ((park && !take) ? up_vec : {NT{1'b0}});
+          woke_q  <= ((woke_q | wake_vec) & ~up_vec & ~alloc_vec) | (take ? up_vec : {NT{1'b0}});
+        end
+      end
+    end
+  endgenerate
+
+  assign room_wait = sleep_all[NT-1:0] | sleep_all[2*NT-1:NT];
 
   // ---------------------------------------------------------------------------
   // Entry update
@@ -486,7 +562,7 @@ module shn_llc_trk_ent #(
         dep_q[i]        <= {NT{1'b0}};
         wpt_wait_q[i]   <= 1'b0;
         retry_vb_q[i]   <= 1'b0;
-        retry_rsc_q[i]  <= 1'b0;
+        retry_way_q[i]  <= 1'b0;
         after_q[i]      <= AF_RSP;
         rsp_op_q[i]     <= 4'd0;
         rsp_err_q[i]    <= ERR_NONE;
@@ -528,7 +604,7 @@ module shn_llc_trk_ent #(
           retry_vb_q[i] <= 1'b0;
         end
         if (rsc_event) begin
-          retry_rsc_q[i] <= 1'b0;
+          retry_way_q[i] <= 1'b0;
         end
 
         // answer count
@@ -714,7 +790,7 @@ module shn_llc_trk_ent #(
               // answers the wait, so it is not taken.
               wpt_wait_q[i]  <= tp_up_wpt && !ms_wpt_free && !wpt_free_q;
               retry_vb_q[i]  <= tp_up_retry_vb && !ms_vb_free;
-              retry_rsc_q[i] <= tp_up_retry_rsc && !rsc_event;
+              retry_way_q[i] <= tp_up_retry_rsc[0] && !rsc_event;
               hold_q[i]      <= tp_up_hold_words;
               hpark_q[i]     <= tp_up_park_hold && !khold_q[i];
             end
@@ -787,7 +863,7 @@ module shn_llc_trk_ent #(
         dep_q[alloc_idx]        <= {NT{1'b0}};
         wpt_wait_q[alloc_idx]   <= 1'b0;
         retry_vb_q[alloc_idx]   <= 1'b0;
-        retry_rsc_q[alloc_idx]  <= 1'b0;
+        retry_way_q[alloc_idx]  <= 1'b0;
         w_dp_q[alloc_idx]       <= 1'b0;
         w_own_q[alloc_idx]      <= 1'b0;
         w_inv_q[alloc_idx]      <= 1'b0;

@@ -45,6 +45,7 @@ module shn_llc_trk_iss #(
     apois_all,
     look_idx,
     look_older,
+    older_all,
     iss_sel,
     tk_iss_valid,
     tk_iss_trk,
@@ -116,6 +117,7 @@ module shn_llc_trk_iss #(
   input wire [NT*GRANULES-1:0] apois_all;
   input wire [TRK_W-1:0] look_idx;
   output wire [NT-1:0] look_older;
+  output wire [NT*NT-1:0] older_all;
   output wire [NT-1:0] iss_sel;
 
   output wire tk_iss_valid;
@@ -223,7 +225,8 @@ module shn_llc_trk_iss #(
       .cand_new   (cand_new),
       .iss_sel    (iss_sel),
       .look_idx   (look_idx),
-      .look_older (look_older)
+      .look_older (look_older),
+      .older_all  (older_all)
   );
 
   // ---------------------------------------------------------------------------
