@@ -35,6 +35,7 @@ module shn_llc_trk_iss_chk #(
 );
 
   localparam NT = NUM_TRACKERS;
+  localparam F_MNT = (2 * NT + STARVE) / (STARVE - 1);
 
   // ---------------------------------------------------------------------------
   // Candidate classes
@@ -127,6 +128,41 @@ module shn_llc_trk_iss_chk #(
           waiting && enable && !iss_sel[e] && !earned |-> credit_now != 0)
       else
         $error("issue: tracker %0d lost more cycles than passes ahead and forced cycles allow", e);
+
+      // The cycles lost in one wait stay within the issue part of T_PASS_L.
+      // F_MNT counts only in a wait that met a forced maintenance cycle.
+      int lost_q;
+      int lost_max_q;
+      logic forced_q;
+      wire [31:0] lost_now = waiting_q ? lost_q : 0;
+      wire forced_now = (waiting_q && forced_q) || forced;
+      wire lose = waiting && enable && !iss_sel[e];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lost_q     <= 0;
+          lost_max_q <= 0;
+          forced_q   <= 1'b0;
+        end else begin
+          lost_q   <= lost_now + (lose ? 1 : 0);
+          forced_q <= forced_now;
+          if (lose && (lost_now + 1 > lost_max_q)) begin
+            lost_max_q <= lost_now + 1;
+          end
+        end
+      end
+
+      a_wait_total :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lose |-> lost_now + 1 <= 2 * (NT + (forced_now ? F_MNT : 0)))
+      else $error("issue: tracker %0d lost %0d cycles in one wait", e, lost_now + 1);
+
+      // longest wait, on request
+      final begin
+        if ($test$plusargs("trk_wait") && (lost_max_q > 0)) begin
+          $display("issue: %m longest wait %0d cycles", lost_max_q);
+        end
+      end
 
       a_req_bound :
       assert property (@(posedge clk) disable iff (!rst_n) head_req |-> wait_req < REQ_BOUND)
