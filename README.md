@@ -194,20 +194,14 @@ found by a probe, with its reason.
   install passes, response handshakes), the word effects of FwdData and
   NotOwner answers and the owner engine's victim buffer writes are checked by
   simulation assertions only, and the sharer directory proof has no
-  forwards.
-- The issue part of the completion bound of section 6.6 of the
-  specification, 2 x (NUM_TRACKERS + F_MNT) cycles, is not met when many
-  requests are parked for owner-engine or Inv room. Every hold release and
-  every finished owner-engine or Inv job wakes all of them, they replay ahead
-  of new requests, and all but one park again, so the passes ahead of a
-  waiting request grow with the wake-ups and not with NUM_TRACKERS. In
-  test_tu_fwd_inv_fairness (main, FWD credits returned every 1 to 4 cycles
-  under a flood of forwarded requests) a new request waited 139 cycles to
-  issue against 96, counted by a monitor that was not committed. The request
-  still completes, and the test's watchdog, which counts every older
-  incomplete request, passes. The wait bound proof (a_wait_bound) counts the
-  passes ahead but does not bound their number. The fix is in the tracker's
-  wake-up of room waiters (one waiter per freed slot) and has not been made.
+  forwards. The issue part of the completion bound of section 6.6 of the
+  specification, 2 x (NUM_TRACKERS + F_MNT) cycles, rests on at most one pass
+  of every other tracker ahead of a waiting pass. Requests parked for
+  owner-engine or Inv room now wake one per freed slot, oldest first, with
+  the freed room kept for the woken one, and the lost cycles of every wait
+  are checked against the bound by an assertion (a_wait_total) in every
+  test, but no proof shows it. The longest wait seen in
+  test_tu_fwd_inv_fairness is 17 cycles against 96 (139 before the change).
 - Two flop stores pass 4,096 bits at the largest corner of the parameter
   range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
   enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
