@@ -602,3 +602,23 @@ in which they were fixed.
        C21.
      - test_fwd_data_short (main and acc), slice testbench cases 25 and 46,
        pass
+   * - C28
+     - Requests parked at T3 for owner-engine or Inv room were all woken by
+       every hold release or finished job, replayed ahead of new requests
+       and parked again. In test_tu_fwd_inv_fairness a new request lost 139
+       cycles as an issue candidate against the 96 of section 6.6.
+     - major
+     - A finished job of a kind wakes only the oldest sleeper of that kind,
+       the freed room is kept for it, and a sleeper is woken whenever room is
+       free and no woken waiter of that kind is live. The issue stage checks
+       the lost cycles of every wait against 2 x (NUM_TRACKERS + F_MNT).
+     - test_tu_fwd_inv_fairness (17 cycles at most) and a_wait_total in every
+       top-level test, make formal (shn_llc_trk_iss, shn_llc_tp), pass
+   * - C29
+     - Both translation units sent InvAck with the forward's word mask, where
+       section 4.4 says the wmask of an InvAck is zero.
+     - minor
+     - The units send zero, and the top-level reference model and both unit
+       testbenches check it.
+     - dv/unit/gpu_tu, dv/unit/mesi_tu and every top-level test with a MESI
+       or GPU client, pass
