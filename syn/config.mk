@@ -95,18 +95,6 @@ export PLACE_DENSITY        ?= 0.60
 export MACRO_PLACE_HALO     = 2 2
 export TNS_END_PERCENT      = 100
 
-# ----------------------------------------------------------------------------
-# Clock tree
-# ----------------------------------------------------------------------------
-# The register file clock pins of the shared-state unit face 4 um channels
-# that are all halo, so a leaf buffer shared across macros is placed past the
-# row end and its far sinks arrive late. Macro sinks are clustered within
-# 5 um to keep the unit's sinks within the skew budget.
-CTS_ARGS_shn_llc_shr        = -sink_clustering_enable -repair_clock_nets \
-                              -macro_clustering_max_diameter 5
-
-export CTS_ARGS             ?= $(CTS_ARGS_$(PNR_TOP))
-
 # Hold is repaired before detailed routing to a 20 ps margin, because the
 # line buffer lost 3 ps of hold slack at the fast corner between global
 # routing and the extracted parasitics of the routed design.
