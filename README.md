@@ -138,14 +138,14 @@ Other results:
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran layouts, a synthesis and test builds | 68 minutes (4,098 s) in two parts on one clone: lint to coverage 2,550 s, where every list line and unit run passed and make coverage stopped on an exclusion that still named a moved line; then, with the exclusion moved, formal 286 s and planted faults 1,262 s, both passing. The coverage figures above are the summary of that run's data with the moved exclusion | `.ci/run` |
-| Same stimulus under other code generation (acc against acc_alt) | identical logs with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, on builds of this revision | `make -C dv build BUILDS="acc acc_alt"` |
-| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 120 of 120 pass on the RTL of this revision (earlier revisions: seeds 1 to 40, 240 of 240, and seeds 1 to 60, 360 of 360) | loop below |
+| Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on builds of this revision | `make -C dv build BUILDS="acc acc_alt"` |
+| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | SWEEP_RESULT on the RTL of this revision; seeds 101 to 130 on main, 60 of 60, on the RTL before the last tracker and owner-engine changes (earlier revisions: seeds 1 to 40, 240 of 240, and seeds 1 to 60, 360 of 360) | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,182,799 cells, 579,500 flops, 2,192 macros, 647,087 um2 cell area; one slice 643,967 cells, 71,844 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +150.0 ps with none of 139,466 endpoints failing; top level and register block +573.6 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed with no DRC violation and positive slack but an own sink spread of 57.4 ps; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,252,343 cells, 581,036 flops, 2,192 macros, 655,343 um2 cell area; one slice 652,660 cells, 72,036 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +88.2 ps with none of 139,859 endpoints failing; top level and register block +585.7 ps | `make synth` |
+| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed twice with no DRC violation and positive slack but an own sink spread of 57.4 ps at best; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (244,887 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -154,7 +154,8 @@ The seed sweep runs as below, after `make -C dv build`.
 for b in main acc big; do for t in test_random test_maint_walk_random; do for s in $(seq 1 20); do
   echo $b $t $s; done; done; done | xargs -P 3 -L 1 sh -c 'x=; [ $1 = test_random ] && x=+axi_interleave=1;
   [ $0 = big ] && { [ $1 = test_random ] && x="$x +ops=150" || x=+ops=60; };
-  cd build/dv/$0 && ./Vshn_tb_top +test=$1 +seed=$2 +shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50 $x | grep "^TEST"'
+  cd build/dv/$0 && ./Vshn_tb_top +test=$1 +seed=$2 +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$2 \
+    +net_stall=30 +net_crd_stall=30 +axi_ready=50 $x | grep "^TEST"'
 ```
 
 ## Known issues
@@ -171,23 +172,27 @@ found by a probe, with its reason.
   hierarchical block for shn_llc_slice saved nothing, because the commit
   monitor, RAM doors and cover points bound into the slice call the testbench
   package, and the block would hold its own copy of that package.
-- `make pnr` has not laid out every slice unit. shn_llc_ingress,
-  shn_llc_maint and shn_llc_merge pass. shn_llc_shr is routed with no
-  violation and positive slack at both corners, but its own sinks spread
-  57.4 ps at the slow corner against the 50 ps budget, because its macro
-  clock pins arrive late, and it was run before the last change to its RAM
-  wrapper. The data bank and the network port were stopped in detailed
-  routing for the second time (2,881 and 5,512 routing violations, positive
-  slack after global routing). The response builder was stopped in detailed
-  routing, the owner engine after clock tree synthesis (8% utilization for
-  its 12,406 ports), and the register block in placement to free memory.
-  The tracker and the line buffer were still in detailed routing at the
-  time of this revision (5,486 and 3,698 routing violations, the tracker
-  with +0.5 ps setup slack after global routing), and the tag pipeline and
-  the miss unit were not started. Every run shared the machine with up to
-  seven others. The skew budget itself is a requirement on slice assembly
-  that no slice clock tree has yet been built to check, and output delays
-  are still counted from the ideal clock edge.
+- `make pnr` lays out and passes only shn_llc_ingress, shn_llc_maint and
+  shn_llc_merge. shn_llc_shr was routed twice with no violation and positive
+  slack at both corners, and missed the 50 ps skew budget both times: its own
+  sinks spread 57.4 ps at the slow corner in the first run and 88.8 ps in the
+  second, which clustered its macro clock pins more tightly. Its regfile
+  macros sit in one row with channels that are all halo, so their leaf
+  buffers land away from some clock pins. The other units were stopped
+  before the end because a detailed route of 25,000 to 30,000 cells took 4
+  to 8 GB and about an hour per router pass, so at most three fitted on the
+  machine at once: the network port and the data bank in detailed routing
+  after two runs (5,512 and 2,881 routing violations, positive slack after
+  global routing), the response builder RESP_SHORT, the line buffer and the
+  tracker in detailed routing after one run (the tracker with +0.5 ps setup
+  slack after global routing, on earlier RTL), the miss unit in global
+  routing (+405.9 ps setup after clock tree synthesis), the tag pipeline
+  in global routing (-11.0 ps setup after clock tree synthesis), the register block
+  in synthesis, and the owner engine after clock
+  tree synthesis (8% utilization for its 12,406 ports). syn/README.rst
+  section 4.2 gives each unit's figures. The skew budget itself is a
+  requirement on slice assembly that no slice clock tree has yet been built
+  to check, and output delays are still counted from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
