@@ -504,13 +504,15 @@ module shn_llc_trk_ent #(
   wire [1:0] room_done = {sd_done_valid, oe_done_valid};
   wire [2*NT-1:0] sleep_all;
   reg [NT-1:0] up_vec;
+  reg [NT-1:0] t3_vec;
   reg [NT-1:0] alloc_vec;
   reg [NT-1:0] room_live;
   integer u;
 
   always @(*) begin
     for (u = 0; u < NT; u = u + 1) begin
-      up_vec[u]    = tp_up_valid && (tp_up_trk == u[TRK_W-1:0]);
+      t3_vec[u]    = (tp_up_trk == u[TRK_W-1:0]);
+      up_vec[u]    = tp_up_valid && t3_vec[u];
       alloc_vec[u] = alloc && (alloc_idx == u[TRK_W-1:0]);
       room_live[u] = (st_q[u] == TS_PIPE) || ((st_q[u] == TS_PARK) && replay_ok[u]);
     end
@@ -539,8 +541,10 @@ module shn_llc_trk_ent #(
       wire [NT-1:0] wake_vec = wake ? oldest : {NT{1'b0}};
 
       assign sleep_all[kind*NT+:NT] = sleep_q;
+      // The T3 tracker is taken without its update valid, which comes late
+      // out of the T3 decode. A pass without an update makes no forward.
       assign room_open[kind] = room_free[kind] &&
-                               ((sleep_q == {NT{1'b0}}) || ((woke_q & up_vec) != {NT{1'b0}}));
+                               ((sleep_q == {NT{1'b0}}) || ((woke_q & t3_vec) != {NT{1'b0}}));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
