@@ -146,7 +146,7 @@ Other results:
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,252,343 cells, 581,036 flops, 2,192 macros, 655,343 um2 cell area; one slice 652,660 cells, 72,036 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +88.2 ps with none of 139,859 endpoints failing; top level and register block +585.7 ps | `make synth` |
 | Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed twice with no DRC violation and positive slack but an own sink spread of 57.4 ps at best; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
-| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (244,887 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
+| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (247,287 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
 
