@@ -145,7 +145,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,252,343 cells, 581,036 flops, 2,192 macros, 655,343 um2 cell area; one slice 652,660 cells, 72,036 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +88.2 ps with none of 139,859 endpoints failing; top level and register block +585.7 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed twice with no DRC violation and positive slack but an own sink spread of 57.4 ps at best; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed twice and shn_llc_resp once with no DRC violation and positive slack but own sink spreads of 57.4 ps at best and 69.2 ps; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (247,287 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -174,25 +174,28 @@ found by a probe, with its reason.
   package, and the block would hold its own copy of that package.
 - `make pnr` lays out and passes only shn_llc_ingress, shn_llc_maint and
   shn_llc_merge. shn_llc_shr was routed twice with no violation and positive
-  slack at both corners, and missed the 50 ps skew budget both times: its own
-  sinks spread 57.4 ps at the slow corner in the first run and 88.8 ps in the
-  second, which clustered its macro clock pins more tightly. Its regfile
-  macros sit in one row with channels that are all halo, so their leaf
-  buffers land away from some clock pins. The other units were stopped
-  before the end because a detailed route of 25,000 to 30,000 cells took 4
-  to 8 GB and about an hour per router pass, so at most three fitted on the
-  machine at once: the network port and the data bank in detailed routing
-  after two runs (5,512 and 2,881 routing violations, positive slack after
-  global routing), the response builder RESP_SHORT, the line buffer and the
-  tracker in detailed routing after one run (the tracker with +0.5 ps setup
-  slack after global routing, on earlier RTL), the miss unit in global
-  routing (+405.9 ps setup after clock tree synthesis), the tag pipeline
-  in global routing (-11.0 ps setup after clock tree synthesis), the register block
-  in synthesis, and the owner engine after clock
-  tree synthesis (8% utilization for its 12,406 ports). syn/README.rst
-  section 4.2 gives each unit's figures. The skew budget itself is a
-  requirement on slice assembly that no slice clock tree has yet been built
-  to check, and output delays are still counted from the ideal clock edge.
+  slack at both corners, and missed the 50 ps skew budget both times: its
+  own sinks spread 57.4 ps at the slow corner in the first run and 88.8 ps
+  in the second, which clustered its macro clock pins more tightly. Its
+  regfile macros sit in one row with channels that are all halo, so their
+  leaf buffers land away from some clock pins. shn_llc_resp (reduced to 16
+  trackers) was routed with no violation and positive slack at both corners
+  and also missed the skew budget, with a spread of 69.2 ps at the slow
+  corner between a DAT queue macro clock pin and a register. The other units
+  were stopped before the end because a detailed route of 25,000 to 30,000
+  cells took 4 to 8 GB and about an hour per router pass, so at most three
+  fitted on the machine at once: the network port and the data bank in
+  detailed routing after two runs (5,512 and 2,881 routing violations,
+  positive slack after global routing), the line buffer and the tracker in
+  detailed routing after one run (the tracker with +0.5 ps setup slack after
+  global routing, on earlier RTL), the miss unit in global routing (+405.9
+  ps setup after clock tree synthesis), the tag pipeline in global routing
+  (-11.0 ps setup after clock tree synthesis), the register block in
+  synthesis, and the owner engine after clock tree synthesis (8% utilization
+  for its 12,406 ports). syn/README.rst section 4.2 gives each unit's
+  figures. The skew budget itself is a requirement on slice assembly that no
+  slice clock tree has yet been built to check, and output delays are still
+  counted from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
