@@ -135,7 +135,7 @@ Other results:
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 140 list lines and 53 unit runs pass from random initial state, and the known-failures list is empty | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,068 of 3,084 (99.5%), branches 984 of 992 (99.2%), cover points 60 of 60, over 140 test list lines and 53 unit runs, every run from random initial state; toggle not collected | `make coverage` |
-| Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; 431 s with two jobs on a shared machine | `make formal` |
+| Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; about 200 s in the two-core CI run | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran layouts, a synthesis and test builds | 68 minutes (4,098 s) in two parts on one clone: lint to coverage 2,550 s, where every list line and unit run passed and make coverage stopped on an exclusion that still named a moved line; then, with the exclusion moved, formal 286 s and planted faults 1,262 s, both passing. The coverage figures above are the summary of that run's data with the moved exclusion | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on builds of this revision before the same change | `make -C dv build BUILDS="acc acc_alt"` |
