@@ -163,6 +163,8 @@ for b in main acc big; do for t in test_random test_maint_walk_random; do for s 
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
+- Release 1.0 is not declared, because `make pnr` does not pass for every
+  slice unit (below).
 - `.ci/run` limited to two cores misses the aim of 30 minutes. It took
   68 minutes on a machine whose other six cores ran layouts, a synthesis and
   test builds (the runs before measured 71 and 74). Instrumented test builds
@@ -264,3 +266,13 @@ found by a probe, with its reason.
   renames there.
 - The gate-level exchange is simulated without delays, because Icarus skips
   the timing checks of the cell models.
+- Owned words whose owner-ID vote names no client are tested at the top
+  level only for requests that name them (test_fwd_vote_void). Their
+  eviction and their revocation by a maintenance operation are checked by the
+  owner engine's proof only, and the reference model does not follow them
+  there. No build has a NUM_CLIENTS that is not a power of two, so the test
+  makes such a vote by inverting a word's ID copies.
+- The top-level testbench and the miss unit's testbench each define a module
+  named shn_tb_axi_mem (dv/tb and dv/unit/miss), with different features,
+  and the slice testbench has an AXI memory of its own. They are not one
+  model.
