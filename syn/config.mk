@@ -87,11 +87,14 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # edge and its die is sized for them rather than for its cells.
 CORE_UTILIZATION_shn_llc_owner = 8
 
-export CORE_UTILIZATION     ?= $(or $(CORE_UTILIZATION_$(PNR_TOP)),40)
+# Earlier runs at 40 % utilization and a placement density of 0.60 left
+# 2,000 to 7,000 violations after each detailed router pass of the units
+# over 15,000 cells, so every unit is laid out at 30 % and 0.50.
+export CORE_UTILIZATION     ?= $(or $(CORE_UTILIZATION_$(PNR_TOP)),30)
 export IO_PLACER_H          = M4 M6
 export IO_PLACER_V          = M5 M7
 export CORE_ASPECT_RATIO    = 1
-export PLACE_DENSITY        ?= 0.60
+export PLACE_DENSITY        ?= 0.50
 export MACRO_PLACE_HALO     = 2 2
 export TNS_END_PERCENT      = 100
 

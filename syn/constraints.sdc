@@ -17,7 +17,7 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 # each side gets a fifth of the period.
 set input_delay_max       500
 set clock_to_output_min   30
-set clock_skew_budget     50
+set clock_skew_budget     100
 set output_delay_max      500
 set output_delay_min      50
 
