@@ -68,7 +68,8 @@ proc shn_reference_inputs {} {
 # wrapped to re-issue the delays against the sinks as they now stand.
 # Every registered input needs a few hold buffers under the skew budget, which
 # in a small unit is past the resizer's default limit of 20 % of the cells.
-# At 100 ps shn_llc_ingress needed more than 60 %, so the limit is 100 %, the most the resizer takes.
+# Under the 100 ps budget shn_llc_ingress needed more than 60 %, so the
+# limit is 100 %, the most the resizer takes.
 if {[info commands repair_timing_helper] ne "" && [info commands shn_flow_repair_timing] eq ""} {
   rename repair_timing_helper shn_flow_repair_timing
   proc repair_timing_helper {args} {
