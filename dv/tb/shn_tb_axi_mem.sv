@@ -235,6 +235,7 @@ module shn_tb_axi_mem #(
           end
         end
         axi_wr_count[line] = axi_wr_count.exists(line) ? axi_wr_count[line] + 1 : 1;
+        if (own_vote_void.num() > 0) vote_void_written(46'(line));
         bb.id = a.id;
         bb.resp = axi_werr.exists(line) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         bb.t = longint'(cycle) + longint'(wr_lat) + longint'(rng.range(jitter));

@@ -495,10 +495,10 @@ package shn_tb_pkg;
   // word's granule wherever the word's data goes.
   int fwd_short [longint];
 
-  // Owned words whose owner-ID copies a test inverted through the array
+  // Owned words whose owner-ID copies a test corrupted through the array
   // backdoor, so that they vote for an ID of NUM_CLIENTS or more. The home
-  // sends no forward for such a word and takes it as answered NotOwner. The
-  // model records the tracker of the last request that met one.
+  // sends no forward or RvkO for such a word and takes it as answered
+  // NotOwner. The model records the tracker of the last request that met one.
   bit own_vote_void [longint];
   int vote_void_trk = -1;
 
@@ -613,11 +613,13 @@ package shn_tb_pkg;
   localparam int DOOR_ROW_W = 288;
   localparam int DOOR_FIND  = 0;
   localparam int DOOR_FLIP  = 1;
+  localparam int DOOR_READ  = 2;
 
   typedef struct {
     int                    kind;
     bit [31:0]             pattern;
     int                    row;
+    int                    pos;
     bit [DOOR_ROW_W-1:0]   mask;
   } door_cmd_t;
 
@@ -630,6 +632,7 @@ package shn_tb_pkg;
   string     door_path [$];
   door_cmd_t door_q [int][$];
   door_hit_t door_hits [$];
+  bit [31:0] door_value;
 
   function automatic int door_register(string path, int depth);
     int id = door_path.size();
@@ -1042,9 +1045,9 @@ package shn_tb_pkg;
     // the request's copy poisoned. Its value is then not specified, because
     // the home returns whatever its line buffer holds. The recorded owner loses its claim too,
     // because the home no longer knows it. A forwarded ReqS that loses a word
-    // becomes RvkO, as a line with several owners gets. Only words that a
-    // request names are modelled, not evictions, maintenance or the unnamed
-    // words of a line-granular owner.
+    // becomes RvkO, as a line with several owners gets. Evictions and
+    // maintenance are followed at the line's memory write (vote_void_written).
+    // The unnamed words of a line-granular owner are not modelled.
     static function automatic void vote_void_answer(int rk);
       bit [45:0] la = reqs[rk].laddr;
       for (int i = fexp[rk].size() - 1; i >= 0; i--) begin
@@ -1071,6 +1074,26 @@ package shn_tb_pkg;
         fexp[rk][i].mask &= ~lost;
         if (fexp[rk][i].op == FWD_REQS) fexp[rk][i].op = FWD_RVKO;
         if (fexp[rk][i].mask == 0) fexp[rk].delete(i);
+      end
+    endfunction
+
+    // An eviction or maintenance operation that writes the line to memory has
+    // taken every such word of it as answered NotOwner. The write carries the
+    // word's granule with WUSER set, unless memory refused it.
+    static function automatic void vote_void_written(bit [45:0] la);
+      for (int w = 0; w < int'(cfg_words); w++) begin
+        longint beat = (longint'(la) << beat_shift()) | longint'(w / 8);
+        if (!own_vote_void.exists(wkey(la, w))) continue;
+        checks++;
+        if (!axi_werr.exists(longint'(la)) && (!axi_pois.exists(beat) || !axi_pois[beat][(w / 2) % 4]))
+          fail($sformatf("line %0h written to memory with granule %0d not poisoned, word %0d votes for no client", la,
+                         w / 2, w));
+        note($sformatf("write of L%0h: word %0d of client %0d votes for no client", la, w, own_get(la, w)));
+        own_vote_void.delete(wkey(la, w));
+        bel_clr_own(own_get(la, w), la, 32'd1 << w);
+        own_put(la, w, -1);
+        pois_gran[wkey(la, w / 2)] = 1;
+        sh_unknown[wkey(la, w)] = 1;
       end
     endfunction
 
@@ -1286,6 +1309,17 @@ package shn_tb_pkg;
       o.mnt = 0;
       o.t = longint'(cycle);
 
+      // no forward or RvkO may name a word whose vote gives no client
+      if (op != FWD_INV) begin
+        for (int w = 0; w < int'(cfg_words); w++) begin
+          if (mask[w] && own_vote_void.exists(wkey(la, w))) begin
+            fail($sformatf("slice %0d sent op%0d to client %0d for line %0h word %0d, whose vote names no client",
+                           slice, op, dst, la, w));
+            return;
+          end
+        end
+      end
+
       if (trk_req.exists(tk) && fexp.exists(trk_req[tk])) begin
         int rk = trk_req[tk];
         foreach (fexp[rk][i]) begin
@@ -1356,7 +1390,8 @@ package shn_tb_pkg;
       bit [31:0] owned = 0;
       if (!maint_in_scope(slice, la)) return 0;
       if (op == FWD_RVKO) begin
-        for (int w = 0; w < int'(cfg_words); w++) if (own_get(la, w) == dst) owned[w] = 1'b1;
+        for (int w = 0; w < int'(cfg_words); w++)
+          if (own_get(la, w) == dst && !own_vote_void.exists(wkey(la, w))) owned[w] = 1'b1;
         return owned != 0 && owned == mask;
       end
       if (op == FWD_INV && maint[slice].action == MAINT_INV && shr_get(la)[dst]) begin
@@ -1849,6 +1884,10 @@ package shn_tb_pkg;
 
   function automatic bit hist_ok(bit [45:0] la, int w, bit [31:0] v, longint t0);
     return ref_model::hist_ok(la, w, v, t0);
+  endfunction
+
+  function automatic void vote_void_written(bit [45:0] la);
+    ref_model::vote_void_written(la);
   endfunction
 
   function automatic string rname(int rk);

@@ -49,6 +49,7 @@ module shn_tb_ram_door #(
             end
           end
           DOOR_FLIP: shn_ram_1rw.mem[c.row] = shn_ram_1rw.mem[c.row] ^ c.mask;
+          DOOR_READ: door_value = shn_ram_1rw.mem[c.row][c.pos+:32];
           default: fail($sformatf("RAM door %0d command %0d", id, c.kind));
         endcase
       end
