@@ -13,7 +13,7 @@ COVERAGE  ?=
 # ----------------------------------------------------------------------------
 # Builds, each with its file list, checkers and top-level parameters
 # ----------------------------------------------------------------------------
-BUILDS := main acc big slices16 trackers64 acc_alt
+BUILDS := main acc big slices16 trackers64 acc_alt clients6
 
 SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_link_credit_chk.sv \
             rtl/sva/shn_bind_link.sv rtl/sva/shn_llc_ingress_chk.sv \
@@ -57,6 +57,12 @@ FLIST_trackers64 := rtl/shn_llc_full.f
 SVA_trackers64   := $(SVA_CORE) $(SVA_TU)
 PARAM_trackers64 := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=16 -GLINE_BYTES=64 -GNUM_CLIENTS=8 \
                     -GNUM_TRACKERS=64 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
+
+# six clients, so client IDs 6 and 7 fit the ID field and name no client
+FLIST_clients6 := rtl/shn_llc_full.f
+SVA_clients6   := $(SVA_CORE) $(SVA_TU)
+PARAM_clients6 := -GNUM_SLICES=3 -GNUM_SETS=16 -GNUM_WAYS=8 -GLINE_BYTES=64 -GNUM_CLIENTS=6 \
+                  -GNUM_TRACKERS=12 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
 
 # accelerator-only build with rolled loops and no DFG pass
 FLIST_acc_alt := $(FLIST_acc)
