@@ -307,7 +307,8 @@
       int holder = acc_id(k % 2), other = acc_id(k % 2 + 1);
       int set = (13 + 2 * k) % NUM_SETS;
       bit [45:0] la = line_at(0, set, 0);
-      string what = $sformatf("%s by %s", act_name(action), scope == SCOPE_ADDR ? "address" : "set and way");
+      string what = {act_name(action), " by set and way"};
+      if (scope == SCOPE_ADDR) what = {act_name(action), " by address"};
       vote_void_line(holder, other, la, w, u, void_id);
       t0 = longint'(shn_tb_pkg::cycle);
       if (scope == SCOPE_ADDR) begin
