@@ -22,19 +22,29 @@ module shn_llc_owner #(
     dp_res_data,
     dp_res_poison,
     dp_res_vote,
-    tk_op_all,
-    tk_src_all,
-    tk_laddr_all,
-    tk_wmask_all,
-    tk_be_all,
-    tk_fwd_all,
-    tk_vic_laddr_all,
-    tk_vic_owned_all,
-    tk_vb_id_all,
-    tk_vmode_all,
-    tk_ans_ok_all,
-    tk_pl_ok_all,
-    tk_fmode_all,
+    tk_res_op,
+    tk_res_src,
+    tk_res_laddr,
+    tk_res_fwd,
+    tk_res_vic_laddr,
+    tk_res_vic_owned,
+    tk_res_vb_id,
+    oe_head_trk,
+    tk_head_wmask,
+    oe_ri_trk,
+    tk_ri_op,
+    tk_ri_vmode,
+    tk_ri_ans_ok,
+    tk_ri_fmode,
+    tk_ri_vb_id,
+    oe_di_trk,
+    tk_di_op,
+    tk_di_be,
+    tk_di_vmode,
+    tk_di_ans_ok,
+    tk_di_pl_ok,
+    tk_di_fmode,
+    tk_di_vb_id,
     oe_resv,
     oe_room,
     sd_fwd_valid,
@@ -106,7 +116,6 @@ module shn_llc_owner #(
   `include "shn_core.vh"
   `include "shn_state.vh"
 
-  localparam NT = NUM_TRACKERS;
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam VOTE_W = WORDS * OWNID_W;
   localparam JOB_W = TRK_W + 1 + WORDS + VOTE_W + 3 + CLIENT_W + LADDR_W;
@@ -128,19 +137,32 @@ module shn_llc_owner #(
   input wire [GRANULES-1:0] dp_res_poison;
   input wire [VOTE_W-1:0] dp_res_vote;
 
-  input wire [NT*3-1:0] tk_op_all;
-  input wire [NT*CLIENT_W-1:0] tk_src_all;
-  input wire [NT*LADDR_W-1:0] tk_laddr_all;
-  input wire [NT*WORDS-1:0] tk_wmask_all;
-  input wire [NT*LINE_BYTES-1:0] tk_be_all;
-  input wire [NT*WORDS-1:0] tk_fwd_all;
-  input wire [NT*LADDR_W-1:0] tk_vic_laddr_all;
-  input wire [NT*WORDS-1:0] tk_vic_owned_all;
-  input wire [NT*VB_W-1:0] tk_vb_id_all;
-  input wire [NT-1:0] tk_vmode_all;
-  input wire [NT-1:0] tk_ans_ok_all;
-  input wire [NT-1:0] tk_pl_ok_all;
-  input wire [NT-1:0] tk_fmode_all;
+  input wire [2:0] tk_res_op;
+  input wire [CLIENT_W-1:0] tk_res_src;
+  input wire [LADDR_W-1:0] tk_res_laddr;
+  input wire [WORDS-1:0] tk_res_fwd;
+  input wire [LADDR_W-1:0] tk_res_vic_laddr;
+  input wire [WORDS-1:0] tk_res_vic_owned;
+  input wire [VB_W-1:0] tk_res_vb_id;
+
+  output wire [TRK_W-1:0] oe_head_trk;
+  input wire [WORDS-1:0] tk_head_wmask;
+
+  output wire [TRK_W-1:0] oe_ri_trk;
+  input wire [2:0] tk_ri_op;
+  input wire tk_ri_vmode;
+  input wire tk_ri_ans_ok;
+  input wire tk_ri_fmode;
+  input wire [VB_W-1:0] tk_ri_vb_id;
+
+  output wire [TRK_W-1:0] oe_di_trk;
+  input wire [2:0] tk_di_op;
+  input wire [LINE_BYTES-1:0] tk_di_be;
+  input wire tk_di_vmode;
+  input wire tk_di_ans_ok;
+  input wire tk_di_pl_ok;
+  input wire tk_di_fmode;
+  input wire [VB_W-1:0] tk_di_vb_id;
 
   input wire oe_resv;
   output wire oe_room;
@@ -243,12 +265,10 @@ module shn_llc_owner #(
   // ---------------------------------------------------------------------------
   wire res_vic = (dp_res_kind == DK_VIC);
   wire res_own = (dp_res_kind == DK_LBUF) || (dp_res_kind == DK_OWN);
-  wire [WORDS-1:0] res_words = res_vic ? tk_vic_owned_all[dp_res_trk*WORDS+:WORDS] :
-                                         tk_fwd_all[dp_res_trk*WORDS+:WORDS];
-  wire [2:0] res_op = tk_op_all[dp_res_trk*3+:3];
-  wire [CLIENT_W-1:0] res_src = tk_src_all[dp_res_trk*CLIENT_W+:CLIENT_W];
-  wire [LADDR_W-1:0] res_laddr = res_vic ? tk_vic_laddr_all[dp_res_trk*LADDR_W+:LADDR_W] :
-                                           tk_laddr_all[dp_res_trk*LADDR_W+:LADDR_W];
+  wire [WORDS-1:0] res_words = res_vic ? tk_res_vic_owned : tk_res_fwd;
+  wire [2:0] res_op = tk_res_op;
+  wire [CLIENT_W-1:0] res_src = tk_res_src;
+  wire [LADDR_W-1:0] res_laddr = res_vic ? tk_res_vic_laddr : tk_res_laddr;
   wire push = dp_res_valid && (res_vic || res_own) && (res_words != {WORDS{1'b0}});
 
   wire [JOB_W-1:0] head;
@@ -294,8 +314,10 @@ module shn_llc_owner #(
   wire [2:0] h_op = head[TRK_W+1+WORDS+VOTE_W+:3];
   wire [CLIENT_W-1:0] h_src = head[TRK_W+1+WORDS+VOTE_W+3+:CLIENT_W];
   wire [LADDR_W-1:0] h_laddr = head[TRK_W+1+WORDS+VOTE_W+3+CLIENT_W+:LADDR_W];
-  wire [WORDS-1:0] h_wmask = tk_wmask_all[h_trk*WORDS+:WORDS];
+  wire [WORDS-1:0] h_wmask = tk_head_wmask;
   wire [WORDS-1:0] h_void = void_words(h_vote);
+
+  assign oe_head_trk = h_trk;
 
   reg [WORDS*CLIENT_W-1:0] h_owner;
   integer o;
@@ -471,10 +493,12 @@ module shn_llc_owner #(
   wire [TRK_W-1:0] ri_trk = np_rspi_flit[RSP_TRK_LSB+:TRK_W];
   wire [WORDS-1:0] ri_wmask = np_rspi_flit[RSP_WMASK_LSB+:WORDS];
   wire [CLIENT_W-1:0] ri_client = np_rspi_flit[RSP_CLIENT_LSB+:CLIENT_W];
-  wire ri_vic = tk_vmode_all[ri_trk];
-  wire ri_ok = tk_ans_ok_all[ri_trk];
-  wire ri_fmode = tk_fmode_all[ri_trk];
-  wire ri_mnt = (tk_op_all[ri_trk*3+:3] == OP_MAINT);
+
+  assign oe_ri_trk = ri_trk;
+  wire ri_vic = tk_ri_vmode;
+  wire ri_ok = tk_ri_ans_ok;
+  wire ri_fmode = tk_ri_fmode;
+  wire ri_mnt = (tk_ri_op == OP_MAINT);
   wire ri_answer = (ri_op == RSP_FWDACK) || (ri_op == RSP_INVACK) || (ri_op == RSP_NOTOWNER);
 
   reg [3:0] ri_kind;
@@ -497,7 +521,7 @@ module shn_llc_owner #(
   // owned word that no answer carries is still whole when the line is written.
   // It poisons the owned words whose vote names no client, because their
   // internal NotOwner has no victim buffer write of its own.
-  wire [WORDS-1:0] res_vic_owned = tk_vic_owned_all[dp_res_trk*WORDS+:WORDS];
+  wire [WORDS-1:0] res_vic_owned = tk_res_vic_owned;
   wire [GRANULES-1:0] res_vic_void = word_gran(res_vic_owned & void_words(dp_res_vote));
   wire [GRANULES-1:0] res_vic_poison = (dp_res_poison & word_gran(~res_vic_owned)) | res_vic_void;
   wire vbw_res = dp_res_valid && res_vic;
@@ -523,18 +547,20 @@ module shn_llc_owner #(
   wire di_keeps = np_dati_flit[DAT_KEEPS_LSB];
   wire [255:0] di_data = np_dati_flit[DAT_DATA_LSB+:256];
 
+  assign oe_di_trk = di_trk;
+
   wire di_payload = (di_op == DAT_PAYLOAD);
   wire di_fwddata = (di_op == DAT_FWDDATA);
-  wire di_ok = di_payload ? tk_pl_ok_all[di_trk] : (di_fwddata && tk_ans_ok_all[di_trk]);
+  wire di_ok = di_payload ? tk_di_pl_ok : (di_fwddata && tk_di_ans_ok);
   // A ReqO tracker gets FwdData only from a line-granular owner's RvkO, whose
   // unnamed words go back to the array.
-  wire di_data_used = di_ok && (di_payload || tk_fmode_all[di_trk]);
-  wire di_vic = tk_vmode_all[di_trk] && !di_payload;
-  wire di_amo = di_payload && (tk_op_all[di_trk*3+:3] == REQ_WTDATA);
+  wire di_data_used = di_ok && (di_payload || tk_di_fmode);
+  wire di_vic = tk_di_vmode && !di_payload;
+  wire di_amo = di_payload && (tk_di_op == REQ_WTDATA);
   // Only a ReqWT payload shares the line buffer with owner data. An atomic
   // operand sits in its own bank, so owner data fills every byte of its words.
-  wire di_wt = (tk_op_all[di_trk*3+:3] == REQ_WT);
-  wire [31:0] di_protect = di_wt ? tk_be_all[di_trk*LINE_BYTES+di_chunk*32+:32] : 32'd0;
+  wire di_wt = (tk_di_op == REQ_WT);
+  wire [31:0] di_protect = di_wt ? tk_di_be[di_chunk*32+:32] : 32'd0;
 
   reg [31:0] di_word_be;
   integer b;
@@ -608,7 +634,7 @@ module shn_llc_owner #(
 
   always @(*) begin
     ms_vbw_valid  = 1'b0;
-    ms_vbw_id     = tk_vb_id_all[dp_res_trk*VB_W+:VB_W];
+    ms_vbw_id     = tk_res_vb_id;
     ms_vbw_wmask  = {WORDS{1'b1}};
     ms_vbw_data   = dp_res_data;
     ms_vbw_poison = res_vic_poison;
@@ -616,13 +642,13 @@ module shn_llc_owner #(
       ms_vbw_valid = 1'b1;
     end else if (vbw_rsp) begin
       ms_vbw_valid  = 1'b1;
-      ms_vbw_id     = tk_vb_id_all[ri_trk*VB_W+:VB_W];
+      ms_vbw_id     = tk_ri_vb_id;
       ms_vbw_wmask  = ri_wmask;
       ms_vbw_data   = {LINE_W{1'b0}};
       ms_vbw_poison = word_gran(ri_wmask);
     end else if (vbw_dat) begin
       ms_vbw_valid  = 1'b1;
-      ms_vbw_id     = tk_vb_id_all[di_trk*VB_W+:VB_W];
+      ms_vbw_id     = tk_di_vb_id;
       ms_vbw_wmask  = di_line_words;
       ms_vbw_data   = {CHUNKS{di_data}};
       ms_vbw_poison = di_line_pois;

@@ -18,13 +18,11 @@ module shn_llc_resp #(
     dp_res_kind,
     dp_res_data,
     dp_res_poison,
-    tk_op_all,
-    tk_src_all,
-    tk_txn_all,
-    tk_wmask_all,
-    tk_be_all,
-    tk_fwd_all,
-    tk_ferr_all,
+    tk_res_op,
+    tk_res_src,
+    tk_res_txn,
+    tk_res_wmask,
+    tk_res_fwd,
     tp_resv_iss,
     tp_resv_drop,
     rs_dat_room,
@@ -52,6 +50,12 @@ module shn_llc_resp #(
     ms_beat_poison,
     ms_beat_err,
     ms_beat_last,
+    tk_beat_op,
+    tk_beat_src,
+    tk_beat_txn,
+    tk_beat_wmask,
+    tk_beat_be,
+    tk_beat_ferr,
     lb_bw_valid,
     lb_bw_gnt,
     lb_bw_trk,
@@ -85,7 +89,6 @@ module shn_llc_resp #(
   `include "shn_cfg.vh"
   `include "shn_core.vh"
 
-  localparam NT = NUM_TRACKERS;
   localparam ENT_W = LINE_W + WORDS + 3 + CLIENT_W + 8 + TRK_W + GRANULES;
   localparam CNT_W = $clog2(RS_DAT_DEPTH + 1);
   localparam SUM_W = CNT_W + 2;
@@ -105,13 +108,11 @@ module shn_llc_resp #(
   input wire [LINE_W-1:0] dp_res_data;
   input wire [GRANULES-1:0] dp_res_poison;
 
-  input wire [NT*3-1:0] tk_op_all;
-  input wire [NT*CLIENT_W-1:0] tk_src_all;
-  input wire [NT*8-1:0] tk_txn_all;
-  input wire [NT*WORDS-1:0] tk_wmask_all;
-  input wire [NT*LINE_BYTES-1:0] tk_be_all;
-  input wire [NT*WORDS-1:0] tk_fwd_all;
-  input wire [NT-1:0] tk_ferr_all;
+  input wire [2:0] tk_res_op;
+  input wire [CLIENT_W-1:0] tk_res_src;
+  input wire [7:0] tk_res_txn;
+  input wire [WORDS-1:0] tk_res_wmask;
+  input wire [WORDS-1:0] tk_res_fwd;
 
   input wire tp_resv_iss;
   input wire tp_resv_drop;
@@ -143,6 +144,12 @@ module shn_llc_resp #(
   input wire [3:0] ms_beat_poison;
   input wire ms_beat_err;
   input wire ms_beat_last;
+  input wire [2:0] tk_beat_op;
+  input wire [CLIENT_W-1:0] tk_beat_src;
+  input wire [7:0] tk_beat_txn;
+  input wire [WORDS-1:0] tk_beat_wmask;
+  input wire [LINE_BYTES-1:0] tk_beat_be;
+  input wire tk_beat_ferr;
   output wire lb_bw_valid;
   input wire lb_bw_gnt;
   output wire [TRK_W-1:0] lb_bw_trk;
@@ -226,9 +233,9 @@ module shn_llc_resp #(
   // ---------------------------------------------------------------------------
   // Data results
   // ---------------------------------------------------------------------------
-  wire [2:0] res_op = tk_op_all[dp_res_trk*3+:3];
-  wire [WORDS-1:0] res_wmask = tk_wmask_all[dp_res_trk*WORDS+:WORDS];
-  wire [WORDS-1:0] res_fwd = tk_fwd_all[dp_res_trk*WORDS+:WORDS];
+  wire [2:0] res_op = tk_res_op;
+  wire [WORDS-1:0] res_wmask = tk_res_wmask;
+  wire [WORDS-1:0] res_fwd = tk_res_fwd;
   wire res_resp = dp_res_valid && (dp_res_kind == DK_RESP);
   wire res_lbuf = dp_res_valid && (dp_res_kind == DK_LBUF);
 
@@ -308,13 +315,7 @@ module shn_llc_resp #(
 
   wire [WORDS-1:0] res_words = (res_op == REQ_S) ? {WORDS{1'b1}} : res_wmask;
   wire [ENT_W-1:0] res_ent = {
-    dp_res_poison,
-    dp_res_trk,
-    tk_txn_all[dp_res_trk*8+:8],
-    tk_src_all[dp_res_trk*CLIENT_W+:CLIENT_W],
-    dat_op_of(res_op),
-    res_words,
-    dp_res_data
+    dp_res_poison, dp_res_trk, tk_res_txn, tk_res_src, dat_op_of(res_op), res_words, dp_res_data
   };
   wire [ENT_W-1:0] lbr_ent = {lbr_info_q, lb_rdata};
 
@@ -485,12 +486,11 @@ module shn_llc_resp #(
   // A ReqV miss is answered from the fill beats as they arrive, ahead of the
   // response queue.
 
-  wire [2:0] b_op = tk_op_all[ms_beat_trk*3+:3];
-  wire [WORDS-1:0] b_wmask = tk_wmask_all[ms_beat_trk*WORDS+:WORDS];
+  wire [2:0] b_op = tk_beat_op;
+  wire [WORDS-1:0] b_wmask = tk_beat_wmask;
   wire [7:0] b_wval = b_wmask[ms_beat_chunk*8+:8];
   wire b_need_flit = (b_op == REQ_V) && (b_wval != 8'd0);
-  wire [31:0] b_protect = (b_op == REQ_WT) ? tk_be_all[ms_beat_trk*LINE_BYTES+ms_beat_chunk*32+:32] :
-                                             32'd0;
+  wire [31:0] b_protect = (b_op == REQ_WT) ? tk_beat_be[ms_beat_chunk*32+:32] : 32'd0;
 
   reg [CHUNKS-1:0] b_has_above;
   integer above_chunk;
@@ -503,7 +503,7 @@ module shn_llc_resp #(
   wire b_resp_last = (b_has_above == {CHUNKS{1'b0}});
 
   // a failed beat fails every later beat of its burst
-  wire b_failed = ms_beat_err || tk_ferr_all[ms_beat_trk];
+  wire b_failed = ms_beat_err || tk_beat_ferr;
 
   // A queue flit that waited for credit keeps the DAT output, so a beat that
   // needs a flit waits behind it instead of replacing it.
@@ -541,9 +541,9 @@ module shn_llc_resp #(
     b_wval,
     {{(MSG_CHUNK_W - CHUNK_IDX_W) {1'b0}}, ms_beat_chunk},
     {{(MSG_TRK_W - TRK_W) {1'b0}}, ms_beat_trk},
-    tk_txn_all[ms_beat_trk*8+:8],
+    tk_beat_txn,
     slice_id,
-    {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, tk_src_all[ms_beat_trk*CLIENT_W+:CLIENT_W]},
+    {{(MSG_CLIENT_W - CLIENT_W) {1'b0}}, tk_beat_src},
     DAT_RSPV
   };
 

@@ -370,22 +370,39 @@ module shn_llc_slice #(
   wire [WORDS-1:0] cm_wmask_t3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // tracker field views
-  wire [NT*3-1:0] tk_op_all;
-  wire [NT*CLIENT_W-1:0] tk_src_all;
+  // tracker field reads
   wire [NT*8-1:0] tk_txn_all;
-  wire [NT*WORDS-1:0] tk_wmask_all;
-  wire [NT*LADDR_W-1:0] tk_laddr_all;
-  wire [NT*LINE_BYTES-1:0] tk_be_all;
-  wire [NT*WORDS-1:0] tk_fwd_all;
-  wire [NT*LADDR_W-1:0] tk_vic_laddr_all;
-  wire [NT*WORDS-1:0] tk_vic_owned_all;
-  wire [NT*VB_W-1:0] tk_vb_id_all;
-  wire [NT-1:0] tk_vmode_all;
-  wire [NT-1:0] tk_ans_ok_all;
-  wire [NT-1:0] tk_pl_ok_all;
-  wire [NT-1:0] tk_fmode_all;
-  wire [NT-1:0] tk_ferr_all;
+  wire [2:0] tk_res_op;
+  wire [CLIENT_W-1:0] tk_res_src;
+  wire [7:0] tk_res_txn;
+  wire [LADDR_W-1:0] tk_res_laddr;
+  wire [WORDS-1:0] tk_res_wmask;
+  wire [WORDS-1:0] tk_res_fwd;
+  wire [LADDR_W-1:0] tk_res_vic_laddr;
+  wire [WORDS-1:0] tk_res_vic_owned;
+  wire [VB_W-1:0] tk_res_vb_id;
+  wire [TRK_W-1:0] oe_head_trk;
+  wire [WORDS-1:0] tk_head_wmask;
+  wire [TRK_W-1:0] oe_ri_trk;
+  wire [2:0] tk_ri_op;
+  wire tk_ri_vmode;
+  wire tk_ri_ans_ok;
+  wire tk_ri_fmode;
+  wire [VB_W-1:0] tk_ri_vb_id;
+  wire [TRK_W-1:0] oe_di_trk;
+  wire [2:0] tk_di_op;
+  wire [LINE_BYTES-1:0] tk_di_be;
+  wire tk_di_vmode;
+  wire tk_di_ans_ok;
+  wire tk_di_pl_ok;
+  wire tk_di_fmode;
+  wire [VB_W-1:0] tk_di_vb_id;
+  wire [2:0] tk_beat_op;
+  wire [CLIENT_W-1:0] tk_beat_src;
+  wire [7:0] tk_beat_txn;
+  wire [WORDS-1:0] tk_beat_wmask;
+  wire [LINE_BYTES-1:0] tk_beat_be;
+  wire tk_beat_ferr;
 
   // responses
   wire tk_rsp_valid;
@@ -938,21 +955,39 @@ module shn_llc_slice #(
       .tk_drsp_txn       (tk_drsp_txn),
       .tk_drsp_wmask     (tk_drsp_wmask),
       .tk_drsp_poison    (tk_drsp_poison),
-      .tk_op_all         (tk_op_all),
-      .tk_src_all        (tk_src_all),
       .tk_txn_all        (tk_txn_all),
-      .tk_wmask_all      (tk_wmask_all),
-      .tk_laddr_all      (tk_laddr_all),
-      .tk_be_all         (tk_be_all),
-      .tk_fwd_all        (tk_fwd_all),
-      .tk_vic_laddr_all  (tk_vic_laddr_all),
-      .tk_vic_owned_all  (tk_vic_owned_all),
-      .tk_vb_id_all      (tk_vb_id_all),
-      .tk_vmode_all      (tk_vmode_all),
-      .tk_ans_ok_all     (tk_ans_ok_all),
-      .tk_pl_ok_all      (tk_pl_ok_all),
-      .tk_fmode_all      (tk_fmode_all),
-      .tk_ferr_all       (tk_ferr_all),
+      .tk_res_op         (tk_res_op),
+      .tk_res_src        (tk_res_src),
+      .tk_res_txn        (tk_res_txn),
+      .tk_res_laddr      (tk_res_laddr),
+      .tk_res_wmask      (tk_res_wmask),
+      .tk_res_fwd        (tk_res_fwd),
+      .tk_res_vic_laddr  (tk_res_vic_laddr),
+      .tk_res_vic_owned  (tk_res_vic_owned),
+      .tk_res_vb_id      (tk_res_vb_id),
+      .oe_head_trk       (oe_head_trk),
+      .tk_head_wmask     (tk_head_wmask),
+      .oe_ri_trk         (oe_ri_trk),
+      .tk_ri_op          (tk_ri_op),
+      .tk_ri_vmode       (tk_ri_vmode),
+      .tk_ri_ans_ok      (tk_ri_ans_ok),
+      .tk_ri_fmode       (tk_ri_fmode),
+      .tk_ri_vb_id       (tk_ri_vb_id),
+      .oe_di_trk         (oe_di_trk),
+      .tk_di_op          (tk_di_op),
+      .tk_di_be          (tk_di_be),
+      .tk_di_vmode       (tk_di_vmode),
+      .tk_di_ans_ok      (tk_di_ans_ok),
+      .tk_di_pl_ok       (tk_di_pl_ok),
+      .tk_di_fmode       (tk_di_fmode),
+      .tk_di_vb_id       (tk_di_vb_id),
+      .ms_beat_trk       (ms_beat_trk),
+      .tk_beat_op        (tk_beat_op),
+      .tk_beat_src       (tk_beat_src),
+      .tk_beat_txn       (tk_beat_txn),
+      .tk_beat_wmask     (tk_beat_wmask),
+      .tk_beat_be        (tk_beat_be),
+      .tk_beat_ferr      (tk_beat_ferr),
       .log_ce_valid      (log_ce_valid),
       .log_ue_valid      (log_ue_valid),
       .log_ecc_laddr     (log_ecc_laddr),
@@ -1161,19 +1196,29 @@ module shn_llc_slice #(
       .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
       .dp_res_vote       (dp_res_vote),
-      .tk_op_all         (tk_op_all),
-      .tk_src_all        (tk_src_all),
-      .tk_laddr_all      (tk_laddr_all),
-      .tk_wmask_all      (tk_wmask_all),
-      .tk_be_all         (tk_be_all),
-      .tk_fwd_all        (tk_fwd_all),
-      .tk_vic_laddr_all  (tk_vic_laddr_all),
-      .tk_vic_owned_all  (tk_vic_owned_all),
-      .tk_vb_id_all      (tk_vb_id_all),
-      .tk_vmode_all      (tk_vmode_all),
-      .tk_ans_ok_all     (tk_ans_ok_all),
-      .tk_pl_ok_all      (tk_pl_ok_all),
-      .tk_fmode_all      (tk_fmode_all),
+      .tk_res_op         (tk_res_op),
+      .tk_res_src        (tk_res_src),
+      .tk_res_laddr      (tk_res_laddr),
+      .tk_res_fwd        (tk_res_fwd),
+      .tk_res_vic_laddr  (tk_res_vic_laddr),
+      .tk_res_vic_owned  (tk_res_vic_owned),
+      .tk_res_vb_id      (tk_res_vb_id),
+      .oe_head_trk       (oe_head_trk),
+      .tk_head_wmask     (tk_head_wmask),
+      .oe_ri_trk         (oe_ri_trk),
+      .tk_ri_op          (tk_ri_op),
+      .tk_ri_vmode       (tk_ri_vmode),
+      .tk_ri_ans_ok      (tk_ri_ans_ok),
+      .tk_ri_fmode       (tk_ri_fmode),
+      .tk_ri_vb_id       (tk_ri_vb_id),
+      .oe_di_trk         (oe_di_trk),
+      .tk_di_op          (tk_di_op),
+      .tk_di_be          (tk_di_be),
+      .tk_di_vmode       (tk_di_vmode),
+      .tk_di_ans_ok      (tk_di_ans_ok),
+      .tk_di_pl_ok       (tk_di_pl_ok),
+      .tk_di_fmode       (tk_di_fmode),
+      .tk_di_vb_id       (tk_di_vb_id),
       .oe_resv           (oe_resv),
       .oe_room           (oe_room),
       .sd_fwd_valid      (sd_fwd_valid),
@@ -1296,13 +1341,11 @@ module shn_llc_slice #(
       .dp_res_kind   (dp_res_kind),
       .dp_res_data   (dp_res_data),
       .dp_res_poison (dp_res_poison),
-      .tk_op_all     (tk_op_all),
-      .tk_src_all    (tk_src_all),
-      .tk_txn_all    (tk_txn_all),
-      .tk_wmask_all  (tk_wmask_all),
-      .tk_be_all     (tk_be_all),
-      .tk_fwd_all    (tk_fwd_all),
-      .tk_ferr_all   (tk_ferr_all),
+      .tk_res_op     (tk_res_op),
+      .tk_res_src    (tk_res_src),
+      .tk_res_txn    (tk_res_txn),
+      .tk_res_wmask  (tk_res_wmask),
+      .tk_res_fwd    (tk_res_fwd),
       .tp_resv_iss   (tp_resv_iss),
       .tp_resv_drop  (tp_resv_drop),
       .rs_dat_room   (rs_dat_room),
@@ -1330,6 +1373,12 @@ module shn_llc_slice #(
       .ms_beat_poison(ms_beat_poison),
       .ms_beat_err   (ms_beat_err),
       .ms_beat_last  (ms_beat_last),
+      .tk_beat_op    (tk_beat_op),
+      .tk_beat_src   (tk_beat_src),
+      .tk_beat_txn   (tk_beat_txn),
+      .tk_beat_wmask (tk_beat_wmask),
+      .tk_beat_be    (tk_beat_be),
+      .tk_beat_ferr  (tk_beat_ferr),
       .lb_bw_valid   (lb_bw_valid),
       .lb_bw_gnt     (lb_bw_gnt),
       .lb_bw_trk     (lb_bw_trk),

@@ -184,21 +184,39 @@ module shn_llc_trk #(
     tk_drsp_txn,
     tk_drsp_wmask,
     tk_drsp_poison,
-    tk_op_all,
-    tk_src_all,
     tk_txn_all,
-    tk_wmask_all,
-    tk_laddr_all,
-    tk_be_all,
-    tk_fwd_all,
-    tk_vic_laddr_all,
-    tk_vic_owned_all,
-    tk_vb_id_all,
-    tk_vmode_all,
-    tk_ans_ok_all,
-    tk_pl_ok_all,
-    tk_fmode_all,
-    tk_ferr_all,
+    tk_res_op,
+    tk_res_src,
+    tk_res_txn,
+    tk_res_laddr,
+    tk_res_wmask,
+    tk_res_fwd,
+    tk_res_vic_laddr,
+    tk_res_vic_owned,
+    tk_res_vb_id,
+    oe_head_trk,
+    tk_head_wmask,
+    oe_ri_trk,
+    tk_ri_op,
+    tk_ri_vmode,
+    tk_ri_ans_ok,
+    tk_ri_fmode,
+    tk_ri_vb_id,
+    oe_di_trk,
+    tk_di_op,
+    tk_di_be,
+    tk_di_vmode,
+    tk_di_ans_ok,
+    tk_di_pl_ok,
+    tk_di_fmode,
+    tk_di_vb_id,
+    ms_beat_trk,
+    tk_beat_op,
+    tk_beat_src,
+    tk_beat_txn,
+    tk_beat_wmask,
+    tk_beat_be,
+    tk_beat_ferr,
     log_ce_valid,
     log_ue_valid,
     log_ecc_laddr,
@@ -404,21 +422,44 @@ module shn_llc_trk #(
   output wire [WORDS-1:0] tk_drsp_wmask;
   output wire [GRANULES-1:0] tk_drsp_poison;
 
-  output wire [NT*3-1:0] tk_op_all;
-  output wire [NT*CLIENT_W-1:0] tk_src_all;
   output wire [NT*8-1:0] tk_txn_all;
-  output wire [NT*WORDS-1:0] tk_wmask_all;
-  output wire [NT*LADDR_W-1:0] tk_laddr_all;
-  output wire [NT*LINE_BYTES-1:0] tk_be_all;
-  output wire [NT*WORDS-1:0] tk_fwd_all;
-  output wire [NT*LADDR_W-1:0] tk_vic_laddr_all;
-  output wire [NT*WORDS-1:0] tk_vic_owned_all;
-  output wire [NT*VB_W-1:0] tk_vb_id_all;
-  output wire [NT-1:0] tk_vmode_all;
-  output wire [NT-1:0] tk_ans_ok_all;
-  output wire [NT-1:0] tk_pl_ok_all;
-  output wire [NT-1:0] tk_fmode_all;
-  output wire [NT-1:0] tk_ferr_all;
+
+  output wire [2:0] tk_res_op;
+  output wire [CLIENT_W-1:0] tk_res_src;
+  output wire [7:0] tk_res_txn;
+  output wire [LADDR_W-1:0] tk_res_laddr;
+  output wire [WORDS-1:0] tk_res_wmask;
+  output wire [WORDS-1:0] tk_res_fwd;
+  output wire [LADDR_W-1:0] tk_res_vic_laddr;
+  output wire [WORDS-1:0] tk_res_vic_owned;
+  output wire [VB_W-1:0] tk_res_vb_id;
+
+  input wire [TRK_W-1:0] oe_head_trk;
+  output wire [WORDS-1:0] tk_head_wmask;
+
+  input wire [TRK_W-1:0] oe_ri_trk;
+  output wire [2:0] tk_ri_op;
+  output wire tk_ri_vmode;
+  output wire tk_ri_ans_ok;
+  output wire tk_ri_fmode;
+  output wire [VB_W-1:0] tk_ri_vb_id;
+
+  input wire [TRK_W-1:0] oe_di_trk;
+  output wire [2:0] tk_di_op;
+  output wire [LINE_BYTES-1:0] tk_di_be;
+  output wire tk_di_vmode;
+  output wire tk_di_ans_ok;
+  output wire tk_di_pl_ok;
+  output wire tk_di_fmode;
+  output wire [VB_W-1:0] tk_di_vb_id;
+
+  input wire [TRK_W-1:0] ms_beat_trk;
+  output wire [2:0] tk_beat_op;
+  output wire [CLIENT_W-1:0] tk_beat_src;
+  output wire [7:0] tk_beat_txn;
+  output wire [WORDS-1:0] tk_beat_wmask;
+  output wire [LINE_BYTES-1:0] tk_beat_be;
+  output wire tk_beat_ferr;
 
   output wire log_ce_valid;
   output wire log_ue_valid;
@@ -475,6 +516,20 @@ module shn_llc_trk #(
   wire [NT-1:0] msw_vec;
   wire [NT-1:0] w_b_vec;
   wire [NT-1:0] mdone_take;
+
+  wire [NT*3-1:0] op_all;
+  wire [NT*CLIENT_W-1:0] src_all;
+  wire [NT*WORDS-1:0] wmask_all;
+  wire [NT*LADDR_W-1:0] laddr_all;
+  wire [NT*LINE_BYTES-1:0] be_all;
+  wire [NT*WORDS-1:0] fwd_all;
+  wire [NT*LADDR_W-1:0] vladdr_all;
+  wire [NT*WORDS-1:0] vowned_all;
+  wire [NT*VB_W-1:0] vb_id_all;
+  wire [NT-1:0] vact_all;
+  wire [NT-1:0] ans_ok_all;
+  wire [NT-1:0] payld_all;
+  wire [NT-1:0] fmode_all;
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -548,9 +603,9 @@ module shn_llc_trk #(
   always @(*) begin
     for (j = 0; j < NT; j = j + 1) begin
       a_cwait[j] = notiss_vec[j] && !iss_sel[j] && !mnt_vec[j] && !alloc_mnt &&
-                   (tk_src_all[j*CLIENT_W+:CLIENT_W] == a_src) &&
-                   (tk_laddr_all[j*LADDR_W+:LADDR_W] == a_laddr) &&
-                   ((tk_wmask_all[j*WORDS+:WORDS] & a_wmask) != {WORDS{1'b0}});
+                   (src_all[j*CLIENT_W+:CLIENT_W] == a_src) &&
+                   (laddr_all[j*LADDR_W+:LADDR_W] == a_laddr) &&
+                   ((wmask_all[j*WORDS+:WORDS] & a_wmask) != {WORDS{1'b0}});
     end
   end
 
@@ -683,14 +738,14 @@ module shn_llc_trk #(
       .vpz_req           (vpz_req),
       .vdone_req         (vdone_req),
       .st_all            (st_all),
-      .op_all            (tk_op_all),
-      .wmask_all         (tk_wmask_all),
-      .laddr_all         (tk_laddr_all),
-      .src_all           (tk_src_all),
+      .op_all            (op_all),
+      .wmask_all         (wmask_all),
+      .laddr_all         (laddr_all),
+      .src_all           (src_all),
       .txn_all           (tk_txn_all),
       .amo_op_all        (amo_op_all),
       .amo_size_all      (amo_size_all),
-      .be_all            (tk_be_all),
+      .be_all            (be_all),
       .reported_all      (reported_all),
       .hold_all          (hold_all),
       .hpark_all         (hpark_all),
@@ -699,7 +754,7 @@ module shn_llc_trk #(
       .way_all           (way_all),
       .rsp_op_all        (rsp_op_all),
       .rsp_err_all       (rsp_err_all),
-      .fwd_all           (tk_fwd_all),
+      .fwd_all           (fwd_all),
       .notown_all        (notown_all),
       .keeps_all         (keeps_all),
       .sown_all          (sown_all),
@@ -708,18 +763,16 @@ module shn_llc_trk #(
       .fpois_all         (fpois_all),
       .dpois_all         (dpois_all),
       .apois_all         (apois_all),
-      .vact_all          (tk_vmode_all),
-      .vladdr_all        (tk_vic_laddr_all),
-      .vowned_all        (tk_vic_owned_all),
+      .vact_all          (vact_all),
+      .vladdr_all        (vladdr_all),
+      .vowned_all        (vowned_all),
       .vmiss_all         (vmiss_all),
-      .vb_id_all         (tk_vb_id_all),
+      .vb_id_all         (vb_id_all),
       .vb_write_all      (vb_write_all),
-      .ans_ok_all        (tk_ans_ok_all),
-      .payld_all         (tk_pl_ok_all),
-      .fmode_all         (tk_fmode_all)
+      .ans_ok_all        (ans_ok_all),
+      .payld_all         (payld_all),
+      .fmode_all         (fmode_all)
   );
-
-  assign tk_ferr_all = fill_err_all;
 
   // ---------------------------------------------------------------------------
   // Issue selection
@@ -748,15 +801,15 @@ module shn_llc_trk #(
       .minv_vec        (minv_vec),
       .msw_vec         (msw_vec),
       .st_all          (st_all),
-      .op_all          (tk_op_all),
-      .wmask_all       (tk_wmask_all),
-      .laddr_all       (tk_laddr_all),
-      .src_all         (tk_src_all),
+      .op_all          (op_all),
+      .wmask_all       (wmask_all),
+      .laddr_all       (laddr_all),
+      .src_all         (src_all),
       .amo_op_all      (amo_op_all),
       .amo_size_all    (amo_size_all),
-      .be_all          (tk_be_all),
+      .be_all          (be_all),
       .reported_all    (reported_all),
-      .fwd_all         (tk_fwd_all),
+      .fwd_all         (fwd_all),
       .notown_all      (notown_all),
       .keeps_all       (keeps_all),
       .sown_all        (sown_all),
@@ -854,12 +907,12 @@ module shn_llc_trk #(
       .tp_t2_wmask    (tp_t2_wmask),
       .t2_older       (t2_older),
       .t2_waits       (t2_waits),
-      .laddr_all      (tk_laddr_all),
-      .op_all         (tk_op_all),
+      .laddr_all      (laddr_all),
+      .op_all         (op_all),
       .hold_all       (hold_all),
       .hpark_all      (hpark_all),
       .hvic_all       (hvic_all),
-      .vladdr_all     (tk_vic_laddr_all),
+      .vladdr_all     (vladdr_all),
       .way_valid_all  (way_valid_all),
       .way_all        (way_all),
       .tk_t2_dep      (tk_t2_dep),
@@ -887,9 +940,9 @@ module shn_llc_trk #(
       .vdone_req       (vdone_req),
       .vpz_req         (vpz_req),
       .st_all          (st_all),
-      .op_all          (tk_op_all),
-      .wmask_all       (tk_wmask_all),
-      .src_all         (tk_src_all),
+      .op_all          (op_all),
+      .wmask_all       (wmask_all),
+      .src_all         (src_all),
       .txn_all         (tk_txn_all),
       .rsp_op_all      (rsp_op_all),
       .rsp_err_all     (rsp_err_all),
@@ -898,7 +951,7 @@ module shn_llc_trk #(
       .dpois_all       (dpois_all),
       .apois_all       (apois_all),
       .vmiss_all       (vmiss_all),
-      .vb_id_all       (tk_vb_id_all),
+      .vb_id_all       (vb_id_all),
       .vb_write_all    (vb_write_all),
       .rsp_take        (rsp_take),
       .drsp_take       (drsp_take),
@@ -930,13 +983,56 @@ module shn_llc_trk #(
   );
 
   // ---------------------------------------------------------------------------
+  // Field read ports
+  // ---------------------------------------------------------------------------
+  // Every port is a plain select of the entry registers, so a reader sees the
+  // same value in the same cycle as with the whole field buses.
+
+  // data result
+  assign tk_res_op        = op_all[dp_res_trk*3+:3];
+  assign tk_res_src       = src_all[dp_res_trk*CLIENT_W+:CLIENT_W];
+  assign tk_res_txn       = tk_txn_all[dp_res_trk*8+:8];
+  assign tk_res_laddr     = laddr_all[dp_res_trk*LADDR_W+:LADDR_W];
+  assign tk_res_wmask     = wmask_all[dp_res_trk*WORDS+:WORDS];
+  assign tk_res_fwd       = fwd_all[dp_res_trk*WORDS+:WORDS];
+  assign tk_res_vic_laddr = vladdr_all[dp_res_trk*LADDR_W+:LADDR_W];
+  assign tk_res_vic_owned = vowned_all[dp_res_trk*WORDS+:WORDS];
+  assign tk_res_vb_id     = vb_id_all[dp_res_trk*VB_W+:VB_W];
+
+  // owner engine head job
+  assign tk_head_wmask    = wmask_all[oe_head_trk*WORDS+:WORDS];
+
+  // owner engine RSP answer
+  assign tk_ri_op         = op_all[oe_ri_trk*3+:3];
+  assign tk_ri_vmode      = vact_all[oe_ri_trk];
+  assign tk_ri_ans_ok     = ans_ok_all[oe_ri_trk];
+  assign tk_ri_fmode      = fmode_all[oe_ri_trk];
+  assign tk_ri_vb_id      = vb_id_all[oe_ri_trk*VB_W+:VB_W];
+
+  // owner engine DAT flit
+  assign tk_di_op         = op_all[oe_di_trk*3+:3];
+  assign tk_di_be         = be_all[oe_di_trk*LINE_BYTES+:LINE_BYTES];
+  assign tk_di_vmode      = vact_all[oe_di_trk];
+  assign tk_di_ans_ok     = ans_ok_all[oe_di_trk];
+  assign tk_di_pl_ok      = payld_all[oe_di_trk];
+  assign tk_di_fmode      = fmode_all[oe_di_trk];
+  assign tk_di_vb_id      = vb_id_all[oe_di_trk*VB_W+:VB_W];
+
+  // fill beat
+  assign tk_beat_op       = op_all[ms_beat_trk*3+:3];
+  assign tk_beat_src      = src_all[ms_beat_trk*CLIENT_W+:CLIENT_W];
+  assign tk_beat_txn      = tk_txn_all[ms_beat_trk*8+:8];
+  assign tk_beat_wmask    = wmask_all[ms_beat_trk*WORDS+:WORDS];
+  assign tk_beat_be       = be_all[ms_beat_trk*LINE_BYTES+:LINE_BYTES];
+  assign tk_beat_ferr     = fill_err_all[ms_beat_trk];
+
+  // ---------------------------------------------------------------------------
   // ECC error log
   // ---------------------------------------------------------------------------
-  assign log_ce_valid = dp_res_valid && dp_res_ce;
-  assign log_ue_valid = dp_res_valid && dp_res_ue;
-  assign log_ecc_laddr = (dp_res_kind == DK_VIC) ? tk_vic_laddr_all[dp_res_trk*LADDR_W+:LADDR_W] :
-                                                   tk_laddr_all[dp_res_trk*LADDR_W+:LADDR_W];
-  assign log_ecc_granule = dp_res_err_granule;
+  assign log_ce_valid     = dp_res_valid && dp_res_ce;
+  assign log_ue_valid     = dp_res_valid && dp_res_ue;
+  assign log_ecc_laddr    = (dp_res_kind == DK_VIC) ? tk_res_vic_laddr : tk_res_laddr;
+  assign log_ecc_granule  = dp_res_err_granule;
   assign log_ecc_syndrome = dp_res_syndrome;
 
 endmodule
