@@ -19,7 +19,6 @@ module shn_llc_owner #(
     dp_res_valid,
     dp_res_trk,
     dp_res_kind,
-    dp_res_data,
     dp_res_poison,
     dp_res_vote,
     tk_res_op,
@@ -102,7 +101,8 @@ module shn_llc_owner #(
     ms_vbw_valid,
     ms_vbw_id,
     ms_vbw_wmask,
-    ms_vbw_data,
+    ms_vbw_res,
+    ms_vbw_dat,
     ms_vbw_poison,
     ev_fwd,
     ev_rvk,
@@ -133,7 +133,6 @@ module shn_llc_owner #(
   input wire dp_res_valid;
   input wire [TRK_W-1:0] dp_res_trk;
   input wire [DK_W-1:0] dp_res_kind;
-  input wire [LINE_W-1:0] dp_res_data;
   input wire [GRANULES-1:0] dp_res_poison;
   input wire [VOTE_W-1:0] dp_res_vote;
 
@@ -230,7 +229,8 @@ module shn_llc_owner #(
   output reg ms_vbw_valid;
   output reg [VB_W-1:0] ms_vbw_id;
   output reg [WORDS-1:0] ms_vbw_wmask;
-  output reg [LINE_W-1:0] ms_vbw_data;
+  output reg ms_vbw_res;
+  output reg ms_vbw_dat;
   output reg [GRANULES-1:0] ms_vbw_poison;
 
   output wire ev_fwd;
@@ -632,11 +632,14 @@ module shn_llc_owner #(
   assign pz_trk   = di_trk;
   assign pz_gran  = di_line_pois;
 
+  // The write data is picked in the slice from the data result or the DAT
+  // flit (lb_nw_data), so neither line passes through this unit.
   always @(*) begin
     ms_vbw_valid  = 1'b0;
     ms_vbw_id     = tk_res_vb_id;
     ms_vbw_wmask  = {WORDS{1'b1}};
-    ms_vbw_data   = dp_res_data;
+    ms_vbw_res    = 1'b1;
+    ms_vbw_dat    = 1'b0;
     ms_vbw_poison = res_vic_poison;
     if (vbw_res) begin
       ms_vbw_valid = 1'b1;
@@ -644,19 +647,20 @@ module shn_llc_owner #(
       ms_vbw_valid  = 1'b1;
       ms_vbw_id     = tk_ri_vb_id;
       ms_vbw_wmask  = ri_wmask;
-      ms_vbw_data   = {LINE_W{1'b0}};
+      ms_vbw_res    = 1'b0;
       ms_vbw_poison = word_gran(ri_wmask);
     end else if (vbw_dat) begin
       ms_vbw_valid  = 1'b1;
       ms_vbw_id     = tk_di_vb_id;
       ms_vbw_wmask  = di_line_words;
-      ms_vbw_data   = {CHUNKS{di_data}};
+      ms_vbw_res    = 1'b0;
+      ms_vbw_dat    = 1'b1;
       ms_vbw_poison = di_line_pois;
     end else if (tk_vpz_valid) begin
       ms_vbw_valid  = 1'b1;
       ms_vbw_id     = tk_vpz_id;
       ms_vbw_wmask  = tk_vpz_words;
-      ms_vbw_data   = {LINE_W{1'b0}};
+      ms_vbw_res    = 1'b0;
       ms_vbw_poison = word_gran(tk_vpz_words);
     end
   end

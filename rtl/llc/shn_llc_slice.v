@@ -564,6 +564,8 @@ module shn_llc_slice #(
   wire ms_vbw_valid;
   wire [VB_W-1:0] ms_vbw_id;
   wire [WORDS-1:0] ms_vbw_wmask;
+  wire ms_vbw_res;
+  wire ms_vbw_dat;
   wire [LINE_W-1:0] ms_vbw_data;
   wire [GRANULES-1:0] ms_vbw_poison;
   wire ms_vb_done_valid;
@@ -1193,7 +1195,6 @@ module shn_llc_slice #(
       .dp_res_valid      (dp_res_valid),
       .dp_res_trk        (dp_res_trk),
       .dp_res_kind       (dp_res_kind),
-      .dp_res_data       (dp_res_data),
       .dp_res_poison     (dp_res_poison),
       .dp_res_vote       (dp_res_vote),
       .tk_res_op         (tk_res_op),
@@ -1276,7 +1277,8 @@ module shn_llc_slice #(
       .ms_vbw_valid      (ms_vbw_valid),
       .ms_vbw_id         (ms_vbw_id),
       .ms_vbw_wmask      (ms_vbw_wmask),
-      .ms_vbw_data       (ms_vbw_data),
+      .ms_vbw_res        (ms_vbw_res),
+      .ms_vbw_dat        (ms_vbw_dat),
       .ms_vbw_poison     (ms_vbw_poison),
       .ev_fwd            (ev_fwd),
       .ev_rvk            (ev_rvk),
@@ -1529,12 +1531,17 @@ module shn_llc_slice #(
   );
 
   // ---------------------------------------------------------------------------
+  // Victim buffer write data
+  // ---------------------------------------------------------------------------
+  assign ms_vbw_data = ms_vbw_res ? dp_res_data : ms_vbw_dat ? {CHUNKS{lb_nw_data}} : {LINE_W{1'b0}};
+
+  // ---------------------------------------------------------------------------
   // AXI error log
   // ---------------------------------------------------------------------------
   // A read and a write error in the same cycle log only the read.
   assign log_axi_valid = ms_rerr_valid || ms_werr_valid;
   assign log_axi_write = !ms_rerr_valid;
-  assign log_axi_resp  = ms_rerr_valid ? ms_rerr_resp : ms_werr_resp;
+  assign log_axi_resp = ms_rerr_valid ? ms_rerr_resp : ms_werr_resp;
   assign log_axi_laddr = ms_rerr_valid ? ms_rerr_laddr : ms_werr_laddr;
 
 endmodule
