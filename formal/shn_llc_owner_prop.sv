@@ -110,6 +110,8 @@ module shn_llc_owner_prop #(
   // ---------------------------------------------------------------------------
   // Unit under proof
   // ---------------------------------------------------------------------------
+  // The tracker fields are free inputs, and every read port of the unit is
+  // answered from them with the index it drives, as the tracker does.
 
   wire                  oe_room;
   wire                  sd_fwd_ready;
@@ -130,6 +132,9 @@ module shn_llc_owner_prop #(
   wire [     TRK_W-1:0] an_dat_trk;
   wire                  lb_nw_valid;
   wire [        NT-1:0] tk_ans_ok_all;
+  wire [     TRK_W-1:0] oe_head_trk;
+  wire [     TRK_W-1:0] oe_ri_trk;
+  wire [     TRK_W-1:0] oe_di_trk;
   reg  [MODEL_W*NT-1:0] count_q;
 
   shn_llc_owner #(
@@ -149,22 +154,31 @@ module shn_llc_owner_prop #(
       .dp_res_valid      (dp_res_valid),
       .dp_res_trk        (dp_res_trk),
       .dp_res_kind       (dp_res_kind),
-      .dp_res_data       ({LINE_W{1'b0}}),
       .dp_res_poison     ({GRANULES{1'b0}}),
       .dp_res_vote       (dp_res_vote),
-      .tk_op_all         (tk_op_all),
-      .tk_src_all        (tk_src_all),
-      .tk_laddr_all      (tk_laddr_all),
-      .tk_wmask_all      (tk_wmask_all),
-      .tk_be_all         ({(NT * LINE_BYTES) {1'b0}}),
-      .tk_fwd_all        (tk_fwd_all),
-      .tk_vic_laddr_all  (tk_vic_laddr_all),
-      .tk_vic_owned_all  (tk_vic_owned_all),
-      .tk_vb_id_all      ({(NT * VB_W) {1'b0}}),
-      .tk_vmode_all      (tk_vmode_all),
-      .tk_ans_ok_all     (tk_ans_ok_all),
-      .tk_pl_ok_all      (tk_pl_ok_all),
-      .tk_fmode_all      (tk_fmode_all),
+      .tk_res_op         (tk_op_all[dp_res_trk*3+:3]),
+      .tk_res_src        (tk_src_all[dp_res_trk*CLIENT_W+:CLIENT_W]),
+      .tk_res_laddr      (tk_laddr_all[dp_res_trk*LADDR_W+:LADDR_W]),
+      .tk_res_fwd        (tk_fwd_all[dp_res_trk*WORDS+:WORDS]),
+      .tk_res_vic_laddr  (tk_vic_laddr_all[dp_res_trk*LADDR_W+:LADDR_W]),
+      .tk_res_vic_owned  (tk_vic_owned_all[dp_res_trk*WORDS+:WORDS]),
+      .tk_res_vb_id      ({VB_W{1'b0}}),
+      .oe_head_trk       (oe_head_trk),
+      .tk_head_wmask     (tk_wmask_all[oe_head_trk*WORDS+:WORDS]),
+      .oe_ri_trk         (oe_ri_trk),
+      .tk_ri_op          (tk_op_all[oe_ri_trk*3+:3]),
+      .tk_ri_vmode       (tk_vmode_all[oe_ri_trk]),
+      .tk_ri_ans_ok      (tk_ans_ok_all[oe_ri_trk]),
+      .tk_ri_fmode       (tk_fmode_all[oe_ri_trk]),
+      .tk_ri_vb_id       ({VB_W{1'b0}}),
+      .oe_di_trk         (oe_di_trk),
+      .tk_di_op          (tk_op_all[oe_di_trk*3+:3]),
+      .tk_di_be          ({LINE_BYTES{1'b0}}),
+      .tk_di_vmode       (tk_vmode_all[oe_di_trk]),
+      .tk_di_ans_ok      (tk_ans_ok_all[oe_di_trk]),
+      .tk_di_pl_ok       (tk_pl_ok_all[oe_di_trk]),
+      .tk_di_fmode       (tk_fmode_all[oe_di_trk]),
+      .tk_di_vb_id       ({VB_W{1'b0}}),
       .oe_resv           (oe_resv),
       .oe_room           (oe_room),
       .sd_fwd_valid      (sd_fwd_valid),
@@ -222,7 +236,8 @@ module shn_llc_owner_prop #(
       .ms_vbw_valid      (),
       .ms_vbw_id         (),
       .ms_vbw_wmask      (),
-      .ms_vbw_data       (),
+      .ms_vbw_res        (),
+      .ms_vbw_dat        (),
       .ms_vbw_poison     (),
       .ev_fwd            (),
       .ev_rvk            (),
