@@ -82,15 +82,10 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# The owner engine has 12,406 ports, which need a die of about 300 um a side
-# at two tracks apart on one layer per edge. Its pins go on two layers per
-# edge and its die is sized for them rather than for its cells.
-CORE_UTILIZATION_shn_llc_owner = 8
-
 # Earlier runs at 40 % utilization and a placement density of 0.60 left
 # 2,000 to 7,000 violations after each detailed router pass of the units
 # over 15,000 cells, so every unit is laid out at 30 % and 0.50.
-export CORE_UTILIZATION     ?= $(or $(CORE_UTILIZATION_$(PNR_TOP)),30)
+export CORE_UTILIZATION     ?= 30
 export IO_PLACER_H          = M4 M6
 export IO_PLACER_V          = M5 M7
 export CORE_ASPECT_RATIO    = 1
