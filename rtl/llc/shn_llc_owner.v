@@ -632,8 +632,8 @@ module shn_llc_owner #(
   assign pz_trk   = di_trk;
   assign pz_gran  = di_line_pois;
 
-  // The write data is picked in the slice from the data result or the DAT
-  // flit (lb_nw_data), so neither line passes through this unit.
+  // The slice applies ms_vbw_res and ms_vbw_dat to the data result and to
+  // lb_nw_data. With neither set the row is written with zeros.
   always @(*) begin
     ms_vbw_valid  = 1'b0;
     ms_vbw_id     = tk_res_vb_id;

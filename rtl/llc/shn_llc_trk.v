@@ -985,8 +985,8 @@ module shn_llc_trk #(
   // ---------------------------------------------------------------------------
   // Field read ports
   // ---------------------------------------------------------------------------
-  // Every port is a plain select of the entry registers, so a reader sees the
-  // same value in the same cycle as with the whole field buses.
+  // Each port is a combinational select of the entry registers. Its fields
+  // are valid in the cycle that the index is driven.
 
   // data result
   assign tk_res_op        = op_all[dp_res_trk*3+:3];
