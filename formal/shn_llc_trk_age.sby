@@ -10,9 +10,10 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -D FORMAL --top shn_llc_trk_age_prop shn_llc_trk_age.v shn_llc_trk_age_prop.sv
+read_slang -D FORMAL -I. --top shn_llc_trk_age_prop shn_llc_trk_age.v shn_llc_trk_age_prop.sv
 prep -top shn_llc_trk_age_prop
 
 [files]
+../rtl/include/shn_age.vh
 ../rtl/llc/shn_llc_trk_age.v
 shn_llc_trk_age_prop.sv

@@ -29,6 +29,7 @@ prep -top shn_llc_trk_iss_prop
 ../rtl/include/shn_msg.vh
 ../rtl/include/shn_cfg.vh
 ../rtl/include/shn_core.vh
+../rtl/include/shn_age.vh
 ../rtl/llc/shn_llc_trk_age.v
 ../rtl/llc/shn_llc_trk_iss.v
 shn_llc_trk_iss_prop.sv

@@ -23,6 +23,8 @@ module shn_llc_trk_age #(
   localparam NT = NUM_TRACKERS;
   localparam TRK_W = $clog2(NUM_TRACKERS);
 
+  `include "shn_age.vh"
+
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
@@ -65,7 +67,7 @@ module shn_llc_trk_age #(
   // entries older than the request in the hold lookup
   assign look_older = older_q[look_idx];
 
-  // every row, for the room waiter wake-up
+  // every row, for the issue pick and the room waiter wake-up
   genvar row;
   generate
     for (row = 0; row < NT; row = row + 1) begin : g_row
@@ -78,17 +80,11 @@ module shn_llc_trk_age #(
   // ---------------------------------------------------------------------------
   // Commit and install passes first, then replays, then new requests.
 
-  reg [NT-1:0] old_pass;
-  reg [NT-1:0] old_replay;
-  reg [NT-1:0] old_new;
-  integer k;
+  wire [NT-1:0] old_pass = shn_age_oldest(cand_pass, older_all);
+  wire [NT-1:0] old_replay = shn_age_oldest(cand_replay, older_all);
+  wire [NT-1:0] old_new = shn_age_oldest(cand_new, older_all);
 
   always @(*) begin
-    for (k = 0; k < NT; k = k + 1) begin
-      old_pass[k]   = cand_pass[k] && ((cand_pass & older_q[k]) == {NT{1'b0}});
-      old_replay[k] = cand_replay[k] && ((cand_replay & older_q[k]) == {NT{1'b0}});
-      old_new[k]    = cand_new[k] && ((cand_new & older_q[k]) == {NT{1'b0}});
-    end
     if (!enable) begin
       iss_sel = {NT{1'b0}};
     end else if (cand_pass != {NT{1'b0}}) begin

@@ -172,6 +172,8 @@ module shn_llc_trk_ent #(
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam CNT_W = 7;
 
+  `include "shn_age.vh"
+
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
@@ -523,15 +525,7 @@ module shn_llc_trk_ent #(
     for (kind = 0; kind < 2; kind = kind + 1) begin : g_room
       reg [NT-1:0] sleep_q;
       reg [NT-1:0] woke_q;
-      reg [NT-1:0] oldest;
-      integer w;
-
-      // oldest sleeper
-      always @(*) begin
-        for (w = 0; w < NT; w = w + 1) begin
-          oldest[w] = sleep_q[w] && ((sleep_q & older_all[w*NT+:NT]) == {NT{1'b0}});
-        end
-      end
+      wire [NT-1:0] oldest = shn_age_oldest(sleep_q, older_all);
 
       // A request that parks in the cycle a slot is freed takes that slot.
       wire park = tp_up_valid && (tp_up_next == NX_PARK) && tp_up_retry_rsc[kind+1];
