@@ -132,6 +132,10 @@ translation units.
      - Contents
    * - shn_fifo
      - Synchronous flop FIFO with count, used for every small queue
+   * - shn_fifo_ram
+     - FIFO held in shn_ram_1r1w, with a head register fed from the RAM
+       read data or straight from a push (section 10), used for the DAT
+       queue
    * - shn_rr_arb
      - Round-robin arbiter
    * - shn_link_credit
@@ -675,14 +679,18 @@ are listed below.
      - NUM_VBUFS rows of one line, with a word write mask (flops with 8
        buffers of 64 bytes, where the store holds 4,096 bits)
 
-The DAT queue keeps whole entries in its RAM. Its head is the RAM read data
-or a head register, which takes the read data once the RAM must read the
-next entry. The RAM read enable and address come from registers only, so a
-pop does not reach the macro pins. A push into an empty queue is also loaded
-straight into the head register, so an unloaded response sees no RAM read
-and the hit path of section 3 keeps its 12 cycles. The bound checker
-shn_llc_resp_chk compares every popped head with a reference copy of the
-queue.
+The DAT queue is an instance of shn_fifo_ram, which keeps whole entries in
+its RAM. Its head is the RAM read data or a head register, which takes the
+read data once the RAM must read the next entry. The RAM read enable and
+address come from registers only, so a pop does not reach the macro pins,
+and push and pop are therefore not gated by the full and empty flags. A
+push into an empty queue is also loaded straight into the head register, so
+an unloaded response sees no RAM read and the hit path of section 3 keeps
+its 12 cycles. A push that meets the pop of the last entry from the RAM read
+data goes through the RAM, and empty then stays asserted for one cycle while
+the count is one. The bound checkers shn_fifo_ram_chk and
+shn_fifo_ram_formal_chk check the use, the stage count and the flags, and
+compare the head with a reference copy of the queue.
 
 10.1 Registered RAM inputs
 --------------------------

@@ -20,9 +20,9 @@ SVA_CORE := rtl/sva/shn_fifo_chk.sv rtl/sva/shn_llc_netport_chk.sv rtl/sva/shn_l
             rtl/sva/shn_llc_regs_chk.sv rtl/sva/shn_llc_core_chk.sv rtl/sva/shn_llc_data_chk.sv \
             rtl/sva/shn_llc_miss_chk.sv rtl/sva/shn_llc_maint_chk.sv rtl/sva/shn_bind_core.sv \
             rtl/sva/shn_bind_edge.sv rtl/sva/shn_bind_maint.sv rtl/sva/shn_llc_tp_ram_chk.sv \
-            rtl/sva/shn_llc_shr_chk.sv rtl/sva/shn_llc_lbuf_chk.sv rtl/sva/shn_llc_resp_chk.sv
+            rtl/sva/shn_llc_shr_chk.sv rtl/sva/shn_llc_lbuf_chk.sv rtl/sva/shn_fifo_ram_chk.sv
 # concurrent forms of the proved properties, with their binds
-SVA_CORE += rtl/sva/shn_fifo_formal_chk.sv rtl/sva/shn_rr_arb_formal_chk.sv \
+SVA_CORE += rtl/sva/shn_fifo_formal_chk.sv rtl/sva/shn_fifo_ram_formal_chk.sv rtl/sva/shn_rr_arb_formal_chk.sv \
             rtl/sva/shn_llc_netport_formal_chk.sv rtl/sva/shn_llc_link_rx_chk.sv \
             rtl/sva/shn_llc_trk_age_formal_chk.sv rtl/sva/shn_llc_trk_iss_chk.sv \
             rtl/sva/shn_llc_trk_hold_chk.sv rtl/sva/shn_llc_tp_formal_chk.sv \

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/shn_rst_sync.v
 rtl/common/shn_fifo.v
+rtl/common/shn_fifo_ram.v
 rtl/common/shn_rr_arb.v
 rtl/common/shn_link_credit.v
 rtl/common/shn_ram_1rw.v

@@ -89,8 +89,6 @@ module shn_llc_resp #(
   localparam ENT_W = LINE_W + WORDS + 3 + CLIENT_W + 8 + TRK_W + GRANULES;
   localparam CNT_W = $clog2(RS_DAT_DEPTH + 1);
   localparam SUM_W = CNT_W + 2;
-  localparam DATQ_PTR_W = $clog2(RS_DAT_DEPTH);
-  localparam [CNT_W-1:0] DATQ_FULL = RS_DAT_DEPTH;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -354,82 +352,25 @@ module shn_llc_resp #(
   // ---------------------------------------------------------------------------
   // DAT queue store
   // ---------------------------------------------------------------------------
-  // Whole entries are kept in one RAM, which maps to macros because the queue
-  // is over 4,096 bits at either line size. The head is the RAM read data
-  // (stage A) or, once A has to make room for the next read, the head
-  // register (stage B). The read is started from registers only, whenever A
-  // is sure to be vacated, so a pop never reaches the macro pins.
-  //
-  // Every push writes the RAM. A push into an empty queue, or one that meets
-  // the pop of the last entry in B, is also loaded straight into B and its
-  // row is skipped, so an unloaded response sees no RAM read.
+  // Whole entries are kept in RAM, which maps to macros because the queue is
+  // over 4,096 bits at either line size. A push into an empty queue reaches
+  // the head without a RAM read, which the unloaded hit latency relies on.
 
-  reg [DATQ_PTR_W-1:0] q_wr_ptr_q;
-  reg [DATQ_PTR_W-1:0] q_rd_ptr_q;
-  reg [CNT_W-1:0] q_count_q;
-  reg [CNT_W-1:0] q_unread_q;
-  reg q_a_valid_q;
-  reg q_b_valid_q;
-  reg [ENT_W-1:0] q_b_q;
-  wire [ENT_W-1:0] q_a_data;
-
-  wire q_re = (q_unread_q != {CNT_W{1'b0}}) && !(q_a_valid_q && q_b_valid_q);
-  wire q_a_vacate = q_a_valid_q && (!q_b_valid_q || q_pop);
-  wire q_b_from_a = q_a_valid_q && (q_b_valid_q ? q_pop : !q_pop);
-  wire q_bypass = q_push && (q_unread_q == {CNT_W{1'b0}}) && !q_a_valid_q &&
-                  (!q_b_valid_q || q_pop);
-
-  shn_ram_1r1w #(
-      .DEPTH  (RS_DAT_DEPTH),
-      .WIDTH  (ENT_W),
-      .WMASK_W(1)
-  ) u_datq_ram (
-      .clk  (clk),
-      .re   (q_re),
-      .raddr(q_rd_ptr_q),
-      .rdata(q_a_data),
-      .we   (q_push),
-      .waddr(q_wr_ptr_q),
-      .wdata(q_in),
-      .wmask(1'b1)
+  shn_fifo_ram #(
+      .DEPTH(RS_DAT_DEPTH),
+      .WIDTH(ENT_W),
+      .CNT_W(CNT_W)
+  ) u_datq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (q_push),
+      .push_data(q_in),
+      .pop      (q_pop),
+      .pop_data (q_head),
+      .full     (q_full),
+      .empty    (q_empty),
+      .count    (count)
   );
-
-  // pointers, counts and stage flags
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_wr_ptr_q  <= {DATQ_PTR_W{1'b0}};
-      q_rd_ptr_q  <= {DATQ_PTR_W{1'b0}};
-      q_count_q   <= {CNT_W{1'b0}};
-      q_unread_q  <= {CNT_W{1'b0}};
-      q_a_valid_q <= 1'b0;
-      q_b_valid_q <= 1'b0;
-    end else begin
-      if (q_push) begin
-        q_wr_ptr_q <= q_wr_ptr_q + 1'b1;
-      end
-      if (q_re || q_bypass) begin
-        q_rd_ptr_q <= q_rd_ptr_q + 1'b1;
-      end
-      q_count_q <= q_count_q + {{(CNT_W - 1) {1'b0}}, q_push} - {{(CNT_W - 1) {1'b0}}, q_pop};
-      q_unread_q <= q_unread_q + {{(CNT_W - 1) {1'b0}}, q_push && !q_bypass}
-                               - {{(CNT_W - 1) {1'b0}}, q_re};
-      q_a_valid_q <= q_re || (q_a_valid_q && !q_a_vacate);
-      q_b_valid_q <= q_b_from_a || q_bypass || (q_b_valid_q && !q_pop);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q_b_from_a) begin
-      q_b_q <= q_a_data;
-    end else if (q_bypass) begin
-      q_b_q <= q_in;
-    end
-  end
-
-  assign q_head  = q_b_valid_q ? q_b_q : q_a_data;
-  assign q_empty = !(q_a_valid_q || q_b_valid_q);
-  assign q_full  = (q_count_q == DATQ_FULL);
-  assign count   = q_count_q;
 
   wire [LINE_W-1:0] h_data = q_head[0+:LINE_W];
   wire [WORDS-1:0] h_words = q_head[LINE_W+:WORDS];

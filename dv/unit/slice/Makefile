@@ -12,7 +12,8 @@ RTL_FILES := $(wildcard $(ROOT)/rtl/common/*.v) $(wildcard $(ROOT)/rtl/llc/*.v)
 SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.sv \
              $(ROOT)/rtl/sva/shn_llc_maint_chk.sv $(ROOT)/rtl/sva/shn_bind_maint.sv \
              $(ROOT)/rtl/sva/shn_llc_tp_ram_chk.sv $(ROOT)/rtl/sva/shn_llc_shr_chk.sv \
-             $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv $(ROOT)/rtl/sva/shn_llc_resp_chk.sv
+             $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv $(ROOT)/rtl/sva/shn_fifo_ram_chk.sv \
+             $(ROOT)/rtl/sva/shn_fifo_ram_formal_chk.sv
 TB_FILES  := tb_slice.sv
 
 # the simulations are short, so the C++ is built without optimization
