@@ -80,9 +80,9 @@ The units of a slice and their files are listed below.
      - Line operations of a maintenance command, the lost-ownership log and
        the match of writebacks of lost words
    * - Register block
-     - shn_llc_regs, shn_llc_regs_log
-     - APB slave, registers, counters, first-error capture, interrupt, one
-       instance in shn_llc for all slices
+     - shn_llc_regs, shn_llc_regs_maint, shn_llc_regs_log
+     - APB slave, registers, maintenance command, counters, first-error
+       capture, interrupt, one instance in shn_llc for all slices
 
 The tracker and the tag pipeline are each split into the modules below. The
 top module of each holds the allocation or the pipeline registers and RAMs,
@@ -520,9 +520,10 @@ table until the B response. The AW carries the buffer index as its ID.
 9 Registers and maintenance
 ===========================
 
-shn_llc_regs holds the global registers, the maintenance command and the
-interrupt. The per-slice counters and capture registers, with their read
-data, sit in its submodule shn_llc_regs_log. Slices report events as
+shn_llc_regs holds the global registers, the interrupt and the read
+multiplexer. The maintenance command registers and the command fan-out sit
+in its submodule shn_llc_regs_maint, and the per-slice counters and capture
+registers, with their read data, in its submodule shn_llc_regs_log. Slices report events as
 one-cycle pulses and errors with their capture fields.
 
 9.1 Command fan-out

@@ -37,6 +37,7 @@ rtl/llc/shn_llc_axi_wr.v
 rtl/llc/shn_llc_maint.v
 rtl/llc/shn_llc_regs.v
 rtl/llc/shn_llc_regs_log.v
+rtl/llc/shn_llc_regs_maint.v
 rtl/llc/shn_llc_slice.v
 rtl/shn_llc.v
 rtl/tu/shn_tu_link.v

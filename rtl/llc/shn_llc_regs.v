@@ -1,5 +1,5 @@
 // ============================================================================
-// shn_llc_regs.v : shared APB registers, maintenance command and interrupt
+// shn_llc_regs.v : shared APB registers, interrupt and read multiplexer
 // ============================================================================
 
 module shn_llc_regs #(
@@ -75,7 +75,6 @@ module shn_llc_regs #(
 
   `include "shn_cfg.vh"
   `include "shn_regs.vh"
-  `include "shn_home.vh"
 
   localparam GRAN_IDX_W = $clog2(GRANULES);
   localparam SYND_W = 8;
@@ -143,7 +142,7 @@ module shn_llc_regs #(
   output wire [NUM_SLICES*WORDS-1:0] rg_lost_words;
   output wire [NUM_SLICES*NUM_CLIENTS-1:0] rg_lost_owners;
 
-  output reg [NUM_SLICES-1:0] mt_start;
+  output wire [NUM_SLICES-1:0] mt_start;
   output wire [1:0] mt_action;
   output wire [1:0] mt_scope;
   output wire [LADDR_W-1:0] mt_laddr;
@@ -155,19 +154,6 @@ module shn_llc_regs #(
   // ---------------------------------------------------------------------------
   // Field layout
   // ---------------------------------------------------------------------------
-
-  localparam MAINT_CMD_W = 4;
-  localparam MAINT_GO_BIT = 31;
-  localparam MAINT_SETWAY_W = 20;
-  localparam MAINT_WAY_LSB = 16;
-  localparam MAINT_ACT_LSB = 0;
-  localparam MAINT_SCOPE_LSB = 2;
-  localparam MST_BUSY = 0;
-  localparam MST_DONE = 1;
-  localparam MST_ERROR = 2;
-  localparam MST_REFUSED = 3;
-  localparam MST_W = 4;
-  localparam ADDR_HI_W = PADDR_WIDTH - 32;
 
   localparam CFG_SLICES_LSB = 0;
   localparam CFG_WAYS_LSB = 8;
@@ -230,10 +216,6 @@ module shn_llc_regs #(
   reg [NUM_CLIENTS-1:0] s_capable_q;
   reg [IRQ_W-1:0] irq_status_q;
   reg [IRQ_W-1:0] irq_enable_q;
-  reg [MAINT_CMD_W-1:0] maint_cmd_q;
-  reg [31:0] maint_addr_lo_q;
-  reg [ADDR_HI_W-1:0] maint_addr_hi_q;
-  reg [MAINT_SETWAY_W-1:0] maint_setway_q;
 
   wire wr_global = wr_en && (apb_paddr[REG_ADDR_W-1:10] == 2'b00);
 
@@ -242,100 +224,45 @@ module shn_llc_regs #(
   // ---------------------------------------------------------------------------
   // Maintenance command
   // ---------------------------------------------------------------------------
-  // A go write is taken only while idle and with defined fields. Any other
-  // write to MAINT_CMD while busy is dropped, so the fields keep the running
-  // command.
 
-  reg [NUM_SLICES-1:0] maint_pend_q;
-  reg maint_busy_q;
-  reg maint_done_q;
-  reg maint_error_q;
-  reg maint_refused_q;
-  reg [1:0] mt_action_q;
-  reg [1:0] mt_scope_q;
-  reg [LADDR_W-1:0] mt_laddr_q;
-  reg [SET_W-1:0] mt_set_q;
-  reg [WAY_W-1:0] mt_way_q;
+  wire maint_busy;
+  wire maint_finish;
+  wire [31:0] maint_rdata;
+  wire maint_mapped;
 
-  wire wr_cmd = wr_global && (reg_addr == REG_MAINT_CMD);
-  wire [MAINT_CMD_W-1:0] cmd_next = (maint_cmd_q & ~wr_bits[MAINT_CMD_W-1:0]) |
-      (apb_pwdata[MAINT_CMD_W-1:0] & wr_bits[MAINT_CMD_W-1:0]);
-  wire [1:0] cmd_action = cmd_next[MAINT_ACT_LSB+:2];
-  wire [1:0] cmd_scope = cmd_next[MAINT_SCOPE_LSB+:2];
-  wire cmd_go = wr_cmd && apb_pwdata[MAINT_GO_BIT] && apb_pstrb[3];
-  wire cmd_legal = ((cmd_action == MAINT_ACT_CLEAN) || (cmd_action == MAINT_ACT_INV)) &&
-      ((cmd_scope == MAINT_SCOPE_ADDR) || (cmd_scope == MAINT_SCOPE_SETWAY) ||
-       (cmd_scope == MAINT_SCOPE_ALL));
-  wire cmd_accept = cmd_go && !maint_busy_q && cmd_legal;
-  wire cmd_refuse = cmd_go && !cmd_accept;
+  shn_llc_regs_maint #(
+      .NUM_SLICES  (NUM_SLICES),
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH)
+  ) u_maint (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_global   (wr_global),
+      .reg_addr    (reg_addr),
+      .wr_bits     (wr_bits),
+      .apb_pwdata  (apb_pwdata),
+      .mt_start    (mt_start),
+      .mt_action   (mt_action),
+      .mt_scope    (mt_scope),
+      .mt_laddr    (mt_laddr),
+      .mt_set      (mt_set),
+      .mt_way      (mt_way),
+      .mt_done     (mt_done),
+      .mt_err      (mt_err),
+      .maint_busy  (maint_busy),
+      .maint_finish(maint_finish),
+      .maint_rdata (maint_rdata),
+      .maint_mapped(maint_mapped)
+  );
 
-  // home slice of the address, for an address command
-  wire [LADDR_W-1:0] cmd_laddr = {maint_addr_hi_q, maint_addr_lo_q[31:LINE_SHIFT]};
-  wire [45:0] cmd_laddr_wide = {{(46 - LADDR_W) {1'b0}}, cmd_laddr};
-  wire [3:0] cmd_home = shn_home_slice(cmd_laddr_wide);
+  // ---------------------------------------------------------------------------
+  // Register writes and interrupt
+  // ---------------------------------------------------------------------------
 
-  reg [NUM_SLICES-1:0] cmd_slices;
-  always @(*) begin : slice_select
-    integer i;
-    for (i = 0; i < NUM_SLICES; i = i + 1) begin
-      cmd_slices[i] = (cmd_scope != MAINT_SCOPE_ADDR) || (cmd_home == i[3:0]);
-    end
-  end
-
-  wire [NUM_SLICES-1:0] maint_pend_next = maint_pend_q & ~mt_done;
-  wire maint_finish = maint_busy_q && (maint_pend_next == {NUM_SLICES{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      maint_pend_q    <= {NUM_SLICES{1'b0}};
-      maint_busy_q    <= 1'b0;
-      maint_done_q    <= 1'b0;
-      maint_error_q   <= 1'b0;
-      maint_refused_q <= 1'b0;
-      mt_start        <= {NUM_SLICES{1'b0}};
-      mt_action_q     <= 2'd0;
-      mt_scope_q      <= 2'd0;
-      mt_laddr_q      <= {LADDR_W{1'b0}};
-      mt_set_q        <= {SET_W{1'b0}};
-      mt_way_q        <= {WAY_W{1'b0}};
-    end else begin
-      mt_start <= cmd_accept ? cmd_slices : {NUM_SLICES{1'b0}};
-      if (cmd_accept) begin
-        maint_pend_q    <= cmd_slices;
-        maint_busy_q    <= 1'b1;
-        maint_done_q    <= 1'b0;
-        maint_error_q   <= 1'b0;
-        maint_refused_q <= 1'b0;
-        mt_action_q     <= cmd_action;
-        mt_scope_q      <= cmd_scope;
-        mt_laddr_q      <= cmd_laddr;
-        mt_set_q        <= maint_setway_q[SET_W-1:0];
-        mt_way_q        <= maint_setway_q[MAINT_WAY_LSB+:WAY_W];
-      end else begin
-        maint_pend_q <= maint_pend_next;
-        maint_error_q <= maint_error_q || (maint_busy_q && ((mt_done & mt_err) != {NUM_SLICES{1'b0}}));
-        if (maint_finish) begin
-          maint_busy_q <= 1'b0;
-          maint_done_q <= 1'b1;
-        end
-        if (cmd_refuse) begin
-          maint_refused_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign mt_action = mt_action_q;
-  assign mt_scope  = mt_scope_q;
-  assign mt_laddr  = mt_laddr_q;
-  assign mt_set    = mt_set_q;
-  assign mt_way    = mt_way_q;
-
-  wire [MST_W-1:0] maint_status;
-  assign maint_status[MST_BUSY]    = maint_busy_q;
-  assign maint_status[MST_DONE]    = maint_done_q;
-  assign maint_status[MST_ERROR]   = maint_error_q;
-  assign maint_status[MST_REFUSED] = maint_refused_q;
   wire [IRQ_W-1:0] irq_bits = wr_bits[IRQ_W-1:0];
 
   // interrupt events, any slice
@@ -354,14 +281,10 @@ module shn_llc_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_capable_q     <= S_CAPABLE_INIT;
-      irq_status_q    <= {IRQ_W{1'b0}};
-      irq_enable_q    <= {IRQ_W{1'b0}};
-      maint_cmd_q     <= {MAINT_CMD_W{1'b0}};
-      maint_addr_lo_q <= 32'd0;
-      maint_addr_hi_q <= {ADDR_HI_W{1'b0}};
-      maint_setway_q  <= {MAINT_SETWAY_W{1'b0}};
-      irq             <= 1'b0;
+      s_capable_q  <= S_CAPABLE_INIT;
+      irq_status_q <= {IRQ_W{1'b0}};
+      irq_enable_q <= {IRQ_W{1'b0}};
+      irq          <= 1'b0;
     end else begin
       if (wr_global && (reg_addr == REG_S_CAPABLE)) begin
         s_capable_q <= (s_capable_q & ~s_capable_bits) |
@@ -369,20 +292,6 @@ module shn_llc_regs #(
       end
       if (wr_global && (reg_addr == REG_IRQ_ENABLE)) begin
         irq_enable_q <= (irq_enable_q & ~irq_bits) | (apb_pwdata[IRQ_W-1:0] & irq_bits);
-      end
-      if (wr_cmd && !maint_busy_q && (!cmd_go || cmd_accept)) begin
-        maint_cmd_q <= cmd_next;
-      end
-      if (wr_global && (reg_addr == REG_MAINT_ADDR_LO)) begin
-        maint_addr_lo_q <= (maint_addr_lo_q & ~wr_bits) | (apb_pwdata & wr_bits);
-      end
-      if (wr_global && (reg_addr == REG_MAINT_ADDR_HI)) begin
-        maint_addr_hi_q <= (maint_addr_hi_q & ~wr_bits[ADDR_HI_W-1:0]) |
-            (apb_pwdata[ADDR_HI_W-1:0] & wr_bits[ADDR_HI_W-1:0]);
-      end
-      if (wr_global && (reg_addr == REG_MAINT_SETWAY)) begin
-        maint_setway_q <= (maint_setway_q & ~wr_bits[MAINT_SETWAY_W-1:0]) |
-            (apb_pwdata[MAINT_SETWAY_W-1:0] & wr_bits[MAINT_SETWAY_W-1:0]);
       end
 
       // a new event wins over a clear in the same cycle
@@ -467,24 +376,22 @@ module shn_llc_regs #(
       rd_mapped = log_mapped;
     end else begin
       case (reg_addr)
-        REG_ID:            rd_value = REG_ID_VALUE;
-        REG_VERSION:       rd_value = REG_VERSION_VALUE;
-        REG_CFG0:          rd_value = CFG0_VALUE;
-        REG_CFG1:          rd_value = CFG1_VALUE;
-        REG_CFG2:          rd_value = CFG2_VALUE;
+        REG_ID:         rd_value = REG_ID_VALUE;
+        REG_VERSION:    rd_value = REG_VERSION_VALUE;
+        REG_CFG0:       rd_value = CFG0_VALUE;
+        REG_CFG1:       rd_value = CFG1_VALUE;
+        REG_CFG2:       rd_value = CFG2_VALUE;
         REG_STATUS: begin
           rd_value[STATUS_INIT_BIT]  = ready_q;
-          rd_value[STATUS_MAINT_BIT] = maint_busy_q;
+          rd_value[STATUS_MAINT_BIT] = maint_busy;
         end
-        REG_S_CAPABLE:     rd_value[NUM_CLIENTS-1:0] = s_capable_q;
-        REG_IRQ_STATUS:    rd_value[IRQ_W-1:0] = irq_status_q;
-        REG_IRQ_ENABLE:    rd_value[IRQ_W-1:0] = irq_enable_q;
-        REG_MAINT_CMD:     rd_value[MAINT_CMD_W-1:0] = maint_cmd_q;
-        REG_MAINT_ADDR_LO: rd_value = maint_addr_lo_q;
-        REG_MAINT_ADDR_HI: rd_value[ADDR_HI_W-1:0] = maint_addr_hi_q;
-        REG_MAINT_SETWAY:  rd_value[MAINT_SETWAY_W-1:0] = maint_setway_q;
-        REG_MAINT_STATUS:  rd_value[MST_W-1:0] = maint_status;
-        default:           rd_mapped = 1'b0;
+        REG_S_CAPABLE:  rd_value[NUM_CLIENTS-1:0] = s_capable_q;
+        REG_IRQ_STATUS: rd_value[IRQ_W-1:0] = irq_status_q;
+        REG_IRQ_ENABLE: rd_value[IRQ_W-1:0] = irq_enable_q;
+        default: begin
+          rd_value  = maint_rdata;
+          rd_mapped = maint_mapped;
+        end
       endcase
     end
   end

@@ -140,8 +140,8 @@ bind shn_llc_regs shn_llc_regs_chk #(
     .irq_event   (irq_event),
     .mt_start    (mt_start),
     .mt_done     (mt_done),
-    .maint_pend_q(maint_pend_q),
-    .maint_busy_q(maint_busy_q),
-    .maint_done_q(maint_done_q),
-    .cmd_accept  (cmd_accept)
+    .maint_pend_q(u_maint.maint_pend_q),
+    .maint_busy_q(u_maint.maint_busy_q),
+    .maint_done_q(u_maint.maint_done_q),
+    .cmd_accept  (u_maint.cmd_accept)
 );

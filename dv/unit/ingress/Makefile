@@ -15,6 +15,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
              $(ROOT)/rtl/llc/shn_llc_ingress.v \
              $(ROOT)/rtl/llc/shn_llc_regs.v \
              $(ROOT)/rtl/llc/shn_llc_regs_log.v \
+             $(ROOT)/rtl/llc/shn_llc_regs_maint.v \
              $(ROOT)/rtl/sva/shn_fifo_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_netport_chk.sv \
              $(ROOT)/rtl/sva/shn_link_credit_chk.sv \
