@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/shn_rst_sync.v
 rtl/common/shn_fifo.v
+rtl/common/shn_fifo_ram.v
 rtl/common/shn_rr_arb.v
 rtl/common/shn_link_credit.v
 rtl/common/shn_ram_1rw.v
@@ -36,6 +37,7 @@ rtl/llc/shn_llc_axi_wr.v
 rtl/llc/shn_llc_maint.v
 rtl/llc/shn_llc_regs.v
 rtl/llc/shn_llc_regs_log.v
+rtl/llc/shn_llc_regs_maint.v
 rtl/llc/shn_llc_slice.v
 rtl/shn_llc.v
 rtl/tu/shn_tu_link.v
