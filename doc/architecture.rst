@@ -727,9 +727,10 @@ flop drives them all. The registers and bypasses are listed below.
      - In the wrappers, byte by byte, for a read in the cycle a write of the
        same tracker lands
    * - Victim buffers
-     - Writes registered with their word mask. The W beat read is not
-       registered, and its enable still follows the W ready input of the
-       same cycle.
+     - Writes registered with their word mask. The W beat read takes its
+       enable and address from registers only. Up to three beats are read
+       ahead of the W channel into the W output register and a prefetch
+       pair, so axi_wready reaches no RAM pin.
      - In the wrapper, word by word, for a W beat read in the cycle after a
        write of the same buffer
 

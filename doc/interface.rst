@@ -2461,7 +2461,8 @@ listed below.
      - One INCR burst per victim write, awaddr the line byte address, awlen
        CHUNKS - 1, awsize 5. awid is the victim buffer index. wstrb is all
        ones. wuser bit g marks granule g of the beat poisoned. W beats follow
-       AW order, as AXI4 requires.
+       AW order, as AXI4 requires. Once the first beat of a burst is valid,
+       wvalid stays high until the last beat is accepted.
    * - Responses
      - rready and bready may be low. Any RRESP or BRESP other than OKAY is an
        error (section 8.5).

@@ -149,7 +149,12 @@ module shn_llc_axi_wr #(
   // ---------------------------------------------------------------------------
   // A buffer enters the W queue when its AW register is loaded, so W data
   // keeps AW order and never waits for awready. The engine reads one chunk
-  // per cycle while the output and skid registers have room for it.
+  // per cycle while fewer than W_ROOM beats are read and not yet accepted.
+
+  // The read enable is taken from registers only, because it drives macro
+  // pins at 128-byte lines and axi_wready arrives late from outside the
+  // slice. Three beats of room keep one read per cycle under a held wready.
+  localparam [1:0] W_ROOM = 2'd3;
 
   wire ms_wq_empty;
   wire ms_wq_full;
@@ -162,18 +167,13 @@ module shn_llc_axi_wr #(
   reg ms_rd_inflight_q;
   reg [VB_W-1:0] ms_rd_id_q;
   reg ms_rd_last_q;
+  reg [1:0] ms_w_beats_q;
 
   reg ms_out_valid_q;
-  reg ms_skid_valid_q;
   reg [BEAT_W-1:0] ms_out_q;
-  reg [BEAT_W-1:0] ms_skid_q;
 
-  // Output, skid and the read in flight hold at most two beats, counted
-  // after this cycle's W transfer. The skid is only ever full behind a full
-  // output register with nothing in flight.
   wire ms_w_take = ms_out_valid_q && axi_wready;
-  wire ms_w_room = !ms_out_valid_q || !(ms_skid_valid_q || ms_rd_inflight_q) || axi_wready;
-  wire ms_rd_go = ms_live_q && ms_w_room && (ms_eng_active_q || !ms_wq_empty);
+  wire ms_rd_go = ms_live_q && (ms_w_beats_q != W_ROOM) && (ms_eng_active_q || !ms_wq_empty);
   wire [VB_W-1:0] ms_rd_id = ms_eng_active_q ? ms_eng_id_q : ms_wq_head;
   wire [CHUNK_IDX_W-1:0] ms_rd_chunk = ms_eng_active_q ? ms_eng_chunk_q : {CHUNK_IDX_W{1'b0}};
   wire ms_rd_last = (ms_rd_chunk == CHUNK_LAST);
@@ -214,39 +214,61 @@ module shn_llc_axi_wr #(
     end
   end
 
+  // beats read and not yet accepted
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_w_beats_q <= 2'd0;
+    end else if (ms_rd_go != ms_w_take) begin
+      ms_w_beats_q <= ms_rd_go ? (ms_w_beats_q + 2'd1) : (ms_w_beats_q - 2'd1);
+    end
+  end
+
   assign ms_wrd_valid = ms_rd_go;
   assign ms_wrd_id    = ms_rd_id;
   assign ms_wrd_chunk = ms_rd_chunk;
 
   // ---------------------------------------------------------------------------
-  // W output and skid
+  // W output and prefetch pair
   // ---------------------------------------------------------------------------
+  // A beat read ahead waits in the prefetch pair behind the output register,
+  // oldest in slot 0. The pair never overflows, because the output, the pair
+  // and the read in flight together hold at most W_ROOM beats.
+
+  reg [1:0] ms_pf_count_q;
+  reg [BEAT_W-1:0] ms_pf0_q;
+  reg [BEAT_W-1:0] ms_pf1_q;
 
   wire [BEAT_W-1:0] ms_rd_beat = {ms_wrd_data, ms_wrd_poison, ms_rd_id_q, ms_rd_last_q};
-  wire              ms_out_open = !ms_out_valid_q || ms_w_take;
+  wire ms_out_open = !ms_out_valid_q || ms_w_take;
+  wire ms_pf_empty = (ms_pf_count_q == 2'd0);
+  wire ms_pf_pop = ms_out_open && !ms_pf_empty;
+  wire ms_pf_push = ms_rd_inflight_q && !(ms_out_open && ms_pf_empty);
+  wire ms_pf0_load = ms_pf_pop || (ms_pf_push && ms_pf_empty);
+  wire ms_pf1_load = ms_pf_push && (ms_pf_pop ? (ms_pf_count_q == 2'd2) : (ms_pf_count_q == 2'd1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_out_valid_q  <= 1'b0;
-      ms_skid_valid_q <= 1'b0;
+      ms_out_valid_q <= 1'b0;
+      ms_pf_count_q  <= 2'd0;
     end else begin
       if (ms_out_open) begin
-        ms_out_valid_q <= ms_skid_valid_q || ms_rd_inflight_q;
+        ms_out_valid_q <= !ms_pf_empty || ms_rd_inflight_q;
       end
-      if (ms_skid_valid_q) begin
-        ms_skid_valid_q <= !ms_out_open;
-      end else begin
-        ms_skid_valid_q <= ms_rd_inflight_q && !ms_out_open;
+      if (ms_pf_pop != ms_pf_push) begin
+        ms_pf_count_q <= ms_pf_push ? (ms_pf_count_q + 2'd1) : (ms_pf_count_q - 2'd1);
       end
     end
   end
 
   always @(posedge clk) begin
     if (ms_out_open) begin
-      ms_out_q <= ms_skid_valid_q ? ms_skid_q : ms_rd_beat;
+      ms_out_q <= ms_pf_empty ? ms_rd_beat : ms_pf0_q;
     end
-    if (ms_rd_inflight_q && !ms_out_open) begin
-      ms_skid_q <= ms_rd_beat;
+    if (ms_pf0_load) begin
+      ms_pf0_q <= (ms_pf_pop && (ms_pf_count_q == 2'd2)) ? ms_pf1_q : ms_rd_beat;
+    end
+    if (ms_pf1_load) begin
+      ms_pf1_q <= ms_rd_beat;
     end
   end
 

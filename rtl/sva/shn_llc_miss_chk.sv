@@ -78,8 +78,10 @@ module shn_llc_miss_chk #(
     input logic awq_full,
     input logic wq_push,
     input logic wq_full,
-    input logic w_skid_valid,
-    input logic w_read_inflight
+    input logic w_out_valid,
+    input logic [1:0] w_prefetch_count,
+    input logic w_read_inflight,
+    input logic [1:0] w_beats
 );
 
   localparam LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
@@ -372,8 +374,34 @@ module shn_llc_miss_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(ms_vb_done_valid && ms_vb_done_write && awq_full) && !(wq_push && wq_full));
 
+  // ---------------------------------------------------------------------------
+  // W read-ahead
+  // ---------------------------------------------------------------------------
+  // The output register, the prefetch pair and the read in flight hold every
+  // beat read and not yet accepted, at most three.
+
   a_w_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(w_skid_valid && w_read_inflight));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(w_beats) == int'(w_out_valid) + int'(w_prefetch_count) +
+                   int'(w_read_inflight));
+
+  a_w_prefetch_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   w_prefetch_count != 2'd0 |-> w_out_valid && w_prefetch_count <= 2'd2);
+
+  a_w_no_bubble_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !axi_wlast |=> axi_wvalid);
+
+  a_w_no_bubble_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   w_fire && (w_prefetch_count != 2'd0 || w_read_inflight) |=> axi_wvalid);
+
+  c_w_ready_toggle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  axi_wvalid && !axi_wready ##1 w_fire ##1 axi_wvalid && !axi_wready ##1 w_fire);
+
+  c_w_ready_held :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire ##1 w_fire ##1 w_fire ##1 w_fire);
 
   // ---------------------------------------------------------------------------
   // Write-pending table
@@ -493,6 +521,8 @@ bind shn_llc_miss shn_llc_miss_chk #(
     .awq_full         (u_axi_wr.ms_awq_full),
     .wq_push          (u_axi_wr.ms_aw_load),
     .wq_full          (u_axi_wr.ms_wq_full),
-    .w_skid_valid     (u_axi_wr.ms_skid_valid_q),
-    .w_read_inflight  (u_axi_wr.ms_rd_inflight_q)
+    .w_out_valid      (u_axi_wr.ms_out_valid_q),
+    .w_prefetch_count (u_axi_wr.ms_pf_count_q),
+    .w_read_inflight  (u_axi_wr.ms_rd_inflight_q),
+    .w_beats          (u_axi_wr.ms_w_beats_q)
 );

@@ -222,10 +222,6 @@ found by a probe, with its reason.
   flops because the unit merges the last fill chunk with the stored line in
   the cycle it arrives, so a RAM read would add a cycle to every fill
   response. Neither store passes the limit in the shipped builds.
-- At 128-byte lines the victim buffer of the miss unit maps to macros. Its
-  write pins now start at flops, but its read enable still comes from the AXI
-  W-channel ready through logic, a path from a unit input to a macro pin. The
-  shipped builds use 64-byte lines, where it is flops.
 - While LOST_INFO is valid, a normal race of a ReqWB that crossed an
   eviction's RvkO is also logged in PROTO_INFO when its client, set and words
   match the log, because the address of the dropped line is not known.
