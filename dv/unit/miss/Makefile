@@ -16,8 +16,9 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
        $(ROOT)/rtl/llc/shn_llc_miss.v \
        $(ROOT)/rtl/sva/shn_llc_miss_chk.sv
 
-TB  := shn_tb_miss_pkg.sv \
-       shn_tb_axi_mem.sv \
+TB  := $(ROOT)/dv/tb/shn_tb_pkg.sv \
+       $(ROOT)/dv/tb/shn_tb_axi_mem.sv \
+       shn_tb_miss_pkg.sv \
        shn_tb_miss.sv
 
 # ----------------------------------------------------------------------------
@@ -33,15 +34,16 @@ CONFIGS := full line128 small onebuf
 
 # config:test:seed
 RUNS := full:basic:1 full:random:1 full:random:2 full:random:3 full:errors:1 full:reset:1 \
-        full:wpt_full:1 full:bandwidth:1 \
+        full:wpt_full:1 full:bandwidth:1 full:w_stream:1 \
         line128:basic:1 line128:random:4 line128:errors:2 line128:reset:2 line128:wpt_full:2 \
-        small:basic:1 small:random:5 small:errors:3 small:reset:3 small:wpt_full:3 \
-        onebuf:basic:1 onebuf:random:6 onebuf:errors:4 onebuf:reset:4 onebuf:wpt_full:4
+        line128:w_stream:2 line128:w_stream:3 \
+        small:basic:1 small:random:5 small:errors:3 small:reset:3 small:wpt_full:3 small:w_stream:3 \
+        onebuf:basic:1 onebuf:random:6 onebuf:errors:4 onebuf:reset:4 onebuf:wpt_full:4 onebuf:w_stream:4
 
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -O2 --x-assign unique --x-initial unique \
-          -I$(ROOT)/rtl/include -Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME \
+          -I$(ROOT)/rtl/include -I$(ROOT)/dv/tb -Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME \
           --top-module shn_tb_miss --timescale 1ns/1ps
 
 # coverage data, one file per run, written only when COVERAGE names a folder

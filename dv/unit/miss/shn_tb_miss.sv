@@ -127,6 +127,7 @@ module shn_tb_miss #(
   int cfg_ar_ready_pct;
   int cfg_aw_ready_pct;
   int cfg_w_ready_pct;
+  bit cfg_w_toggle;
   int cfg_r_valid_pct;
   int cfg_b_valid_pct;
   bit cfg_interleave;
@@ -220,57 +221,75 @@ module shn_tb_miss #(
       .PADDR_WIDTH(PADDR_WIDTH),
       .LINE_BYTES (LINE_BYTES)
   ) u_mem (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_rd_latency  (cfg_rd_latency),
-      .cfg_rd_jitter   (cfg_rd_jitter),
-      .cfg_wr_latency  (cfg_wr_latency),
-      .cfg_wr_jitter   (cfg_wr_jitter),
-      .cfg_ar_ready_pct(cfg_ar_ready_pct),
-      .cfg_aw_ready_pct(cfg_aw_ready_pct),
-      .cfg_w_ready_pct (cfg_w_ready_pct),
-      .cfg_r_valid_pct (cfg_r_valid_pct),
-      .cfg_b_valid_pct (cfg_b_valid_pct),
-      .cfg_interleave  (cfg_interleave),
-      .cfg_rerr_en     (cfg_rerr_en),
-      .cfg_rerr_addr   (cfg_rerr_addr),
-      .cfg_rerr_beat   (cfg_rerr_beat),
-      .cfg_rerr_resp   (cfg_rerr_resp),
-      .cfg_werr_en     (cfg_werr_en),
-      .cfg_werr_addr   (cfg_werr_addr),
-      .cfg_werr_resp   (cfg_werr_resp),
-      .axi_awvalid     (axi_awvalid),
-      .axi_awready     (axi_awready),
-      .axi_awid        (axi_awid),
-      .axi_awaddr      (axi_awaddr),
-      .axi_awlen       (axi_awlen),
-      .axi_awsize      (axi_awsize),
-      .axi_awburst     (axi_awburst),
-      .axi_wvalid      (axi_wvalid),
-      .axi_wready      (axi_wready),
-      .axi_wdata       (axi_wdata),
-      .axi_wstrb       (axi_wstrb),
-      .axi_wlast       (axi_wlast),
-      .axi_wuser       (axi_wuser),
-      .axi_bvalid      (axi_bvalid),
-      .axi_bready      (axi_bready),
-      .axi_bid         (axi_bid),
-      .axi_bresp       (axi_bresp),
-      .axi_arvalid     (axi_arvalid),
-      .axi_arready     (axi_arready),
-      .axi_arid        (axi_arid),
-      .axi_araddr      (axi_araddr),
-      .axi_arlen       (axi_arlen),
-      .axi_arsize      (axi_arsize),
-      .axi_arburst     (axi_arburst),
-      .axi_rvalid      (axi_rvalid),
-      .axi_rready      (axi_rready),
-      .axi_rid         (axi_rid),
-      .axi_rdata       (axi_rdata),
-      .axi_rresp       (axi_rresp),
-      .axi_rlast       (axi_rlast),
-      .axi_ruser       (axi_ruser)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(axi_awvalid),
+      .awready(axi_awready),
+      .awid   (axi_awid),
+      .awaddr (axi_awaddr),
+      .awlen  (axi_awlen),
+      .awsize (axi_awsize),
+      .awburst(axi_awburst),
+      .wvalid (axi_wvalid),
+      .wready (axi_wready),
+      .wdata  (axi_wdata),
+      .wstrb  (axi_wstrb),
+      .wlast  (axi_wlast),
+      .wuser  (axi_wuser),
+      .bvalid (axi_bvalid),
+      .bready (axi_bready),
+      .bid    (axi_bid),
+      .bresp  (axi_bresp),
+      .arvalid(axi_arvalid),
+      .arready(axi_arready),
+      .arid   (axi_arid),
+      .araddr (axi_araddr),
+      .arlen  (axi_arlen),
+      .arsize (axi_arsize),
+      .arburst(axi_arburst),
+      .rvalid (axi_rvalid),
+      .rready (axi_rready),
+      .rid    (axi_rid),
+      .rdata  (axi_rdata),
+      .rresp  (axi_rresp),
+      .rlast  (axi_rlast),
+      .ruser  (axi_ruser)
   );
+
+  // ---------------------------------------------------------------------------
+  // Memory settings
+  // ---------------------------------------------------------------------------
+  // The settings are copied at the falling edge, so the memory sees a change
+  // made by a test before the next rising edge, as it would through a port.
+
+  always @(negedge clk) shn_tb_pkg::cycle++;
+
+  initial begin
+    shn_tb_pkg::cfg_line_bytes = LINE_BYTES;
+    u_mem.use_urandom          = 1'b1;
+    u_mem.rerr_garbage         = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    u_mem.rd_lat       = cfg_rd_latency;
+    u_mem.jitter       = cfg_rd_jitter;
+    u_mem.wr_lat       = cfg_wr_latency;
+    u_mem.wr_jitter    = cfg_wr_jitter;
+    u_mem.ar_ready_pct = cfg_ar_ready_pct;
+    u_mem.aw_ready_pct = cfg_aw_ready_pct;
+    u_mem.w_ready_pct  = cfg_w_ready_pct;
+    u_mem.w_toggle     = cfg_w_toggle;
+    u_mem.r_valid_pct  = cfg_r_valid_pct;
+    u_mem.b_valid_pct  = cfg_b_valid_pct;
+    u_mem.interleave   = cfg_interleave;
+    u_mem.rerr_resp    = cfg_rerr_resp;
+    u_mem.werr_resp    = cfg_werr_resp;
+    shn_tb_pkg::axi_rerr.delete();
+    shn_tb_pkg::axi_werr.delete();
+    if (cfg_rerr_en)
+      shn_tb_pkg::axi_rerr[longint'(cfg_rerr_addr>>LINE_SHIFT)] = 4'(1 << cfg_rerr_beat);
+    if (cfg_werr_en) shn_tb_pkg::axi_werr[longint'(cfg_werr_addr>>LINE_SHIFT)] = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // Reference memory
@@ -284,7 +303,7 @@ module shn_tb_miss #(
   function automatic logic [LINE_W-1:0] ref_line_data(input longint laddr);
     logic [LINE_W-1:0] line;
     if (ref_data.exists(laddr)) return ref_data[laddr];
-    for (int c = 0; c < CHUNKS; c++) line[c*256+:256] = init_beat(laddr * CHUNKS + c);
+    for (int c = 0; c < CHUNKS; c++) line[c*256+:256] = u_mem.peek_data(laddr * CHUNKS + c);
     return line;
   endfunction
 
@@ -929,6 +948,7 @@ module shn_tb_miss #(
     cfg_ar_ready_pct = 100;
     cfg_aw_ready_pct = 100;
     cfg_w_ready_pct  = 100;
+    cfg_w_toggle     = 1'b0;
     cfg_r_valid_pct  = 100;
     cfg_b_valid_pct  = 100;
     cfg_interleave   = 1'b0;
@@ -1093,13 +1113,16 @@ module shn_tb_miss #(
     end
   endtask
 
-  task automatic victim_stream_phase();
+  task automatic victim_stream_phase(input string name, input int ready_pct, input bit toggle,
+                                     input bit no_idle);
     longint start_bytes;
     real    wr_rate;
     bandwidth_setup(1, 1'b0);
-    cfg_wr_latency = 20;
-    k_fill_pct     = 0;
-    k_victim_pct   = 100;
+    cfg_wr_latency  = 20;
+    cfg_w_ready_pct = ready_pct;
+    cfg_w_toggle    = toggle;
+    k_fill_pct      = 0;
+    k_victim_pct    = 100;
     run_cycles(500);
     start_bytes    = wbytes;
     n_w_idle       = 0;
@@ -1108,9 +1131,9 @@ module shn_tb_miss #(
     k_count_w_idle = 1'b0;
     wr_rate = real'(wbytes - start_bytes) / 4000.0;
     drain();
-    $display("BANDWIDTH victim stream         W %6.2f bytes/cycle, %0d idle W cycles in 4000",
-             wr_rate, n_w_idle);
-    if (n_w_idle != 0) fail($sformatf("victim stream: W idle for %0d cycles", n_w_idle));
+    $display("BANDWIDTH %-22s W %6.2f bytes/cycle, %0d idle W cycles in 4000", name, wr_rate,
+             n_w_idle);
+    if (no_idle && n_w_idle != 0) fail($sformatf("%s: W idle for %0d cycles", name, n_w_idle));
   endtask
 
   task automatic test_bandwidth();
@@ -1126,7 +1149,24 @@ module shn_tb_miss #(
     bandwidth_phase("fills", 5, 1'b0, 23.5);
     bandwidth_phase("fills+dirty victims", 5, 1'b1, 23.5);
     bandwidth_phase("unit ceiling", 1, 1'b1, 0.0);
-    victim_stream_phase();
+    victim_stream_phase("victim stream", 100, 1'b0, 1'b1);
+  endtask
+
+  // W beats under random, toggling and held-high wready. With every cycle a
+  // victim, W may never go idle under a toggling or a held-high ready. Below
+  // 16 buffered beats a buffer is not refilled as fast as W drains it, so
+  // those configurations only run the phases.
+  task automatic test_w_stream();
+    bit no_idle;
+    no_idle = (NUM_VBUFS * CHUNKS >= 16);
+    set_backpressure();
+    cfg_w_ready_pct = 50;
+    k_pool          = 32;
+    run_cycles(6000);
+    drain();
+    victim_stream_phase("victim stream random", 50, 1'b0, 1'b0);
+    victim_stream_phase("victim stream toggle", 100, 1'b1, no_idle);
+    victim_stream_phase("victim stream held", 100, 1'b0, no_idle);
   endtask
 
   // Slow write responses fill the write-pending table, so allocation has to
@@ -1175,13 +1215,14 @@ module shn_tb_miss #(
       "reset":     test_reset();
       "bandwidth": test_bandwidth();
       "wpt_full":  test_wpt_full();
+      "w_stream":  test_w_stream();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
       end
     endcase
     drain();
-    if (u_mem.errors != 0) errors += u_mem.errors;
+    errors += int'(shn_tb_pkg::errors);
 
     $display("fills %0d, beats %0d (%0d poisoned, %0d errored, %0d stalled cycles)", n_fills,
              n_beats, n_poison_beats, n_err_beats, n_beat_stalls);

@@ -13,12 +13,12 @@ SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.s
              $(ROOT)/rtl/sva/shn_llc_maint_chk.sv $(ROOT)/rtl/sva/shn_bind_maint.sv \
              $(ROOT)/rtl/sva/shn_llc_tp_ram_chk.sv $(ROOT)/rtl/sva/shn_llc_shr_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv $(ROOT)/rtl/sva/shn_llc_resp_chk.sv
-TB_FILES  := tb_slice.sv
+TB_FILES  := $(ROOT)/dv/tb/shn_tb_pkg.sv $(ROOT)/dv/tb/shn_tb_axi_mem.sv tb_slice.sv
 
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/include --top-module tb_slice -Mdir $(BUILD) -o tb_slice \
+          -I$(ROOT)/rtl/include -I$(ROOT)/dv/tb --top-module tb_slice -Mdir $(BUILD) -o tb_slice \
           --x-assign unique --x-initial unique
 
 # coverage data, one file per run, written only when COVERAGE names a folder

@@ -28,7 +28,6 @@ module tb_slice;
   localparam NUM_CLIENTS = 4;
   localparam NUM_TRACKERS = 8;
 `endif
-  int mem_latency = 20;
   localparam TIMEOUT = 5000;
 
   `include "shn_msg.vh"
@@ -79,23 +78,26 @@ module tb_slice;
   wire [31:0] axi_wstrb;
   wire axi_wlast;
   wire [3:0] axi_wuser;
-  logic axi_bvalid = 1'b0;
+  wire axi_awready;
+  wire axi_wready;
+  wire axi_bvalid;
   wire axi_bready;
-  logic [5:0] axi_bid = '0;
-  logic [1:0] axi_bresp = '0;
+  wire [5:0] axi_bid;
+  wire [1:0] axi_bresp;
   wire axi_arvalid;
   wire [5:0] axi_arid;
   wire [PADDR_WIDTH-1:0] axi_araddr;
   wire [7:0] axi_arlen;
   wire [2:0] axi_arsize;
   wire [1:0] axi_arburst;
-  logic axi_rvalid = 1'b0;
+  wire axi_arready;
+  wire axi_rvalid;
   wire axi_rready;
-  logic [5:0] axi_rid = '0;
-  logic [255:0] axi_rdata = '0;
-  logic [1:0] axi_rresp = '0;
-  logic axi_rlast = 1'b0;
-  logic [3:0] axi_ruser = '0;
+  wire [5:0] axi_rid;
+  wire [255:0] axi_rdata;
+  wire [1:0] axi_rresp;
+  wire axi_rlast;
+  wire [3:0] axi_ruser;
 
   wire init_done;
   wire ev_hit, ev_miss, ev_rvk, ev_inv, ev_fwd, ev_rej;
@@ -170,14 +172,14 @@ module tb_slice;
       .lnk_dato_flit   (lnk_dato_flit),
       .lnk_dato_crd    (lnk_dato_crd),
       .axi_awvalid     (axi_awvalid),
-      .axi_awready     (1'b1),
+      .axi_awready     (axi_awready),
       .axi_awid        (axi_awid),
       .axi_awaddr      (axi_awaddr),
       .axi_awlen       (axi_awlen),
       .axi_awsize      (axi_awsize),
       .axi_awburst     (axi_awburst),
       .axi_wvalid      (axi_wvalid),
-      .axi_wready      (1'b1),
+      .axi_wready      (axi_wready),
       .axi_wdata       (axi_wdata),
       .axi_wstrb       (axi_wstrb),
       .axi_wlast       (axi_wlast),
@@ -187,7 +189,7 @@ module tb_slice;
       .axi_bid         (axi_bid),
       .axi_bresp       (axi_bresp),
       .axi_arvalid     (axi_arvalid),
-      .axi_arready     (1'b1),
+      .axi_arready     (axi_arready),
       .axi_arid        (axi_arid),
       .axi_araddr      (axi_araddr),
       .axi_arlen       (axi_arlen),
@@ -721,95 +723,106 @@ module tb_slice;
   // ---------------------------------------------------------------------------
   // AXI memory
   // ---------------------------------------------------------------------------
-  line_t mem[logic [LADDR_W-1:0]];
-  logic [GRANULES-1:0] mem_poison[logic [LADDR_W-1:0]];
-  typedef struct {
-    int ready_at;
-    logic [5:0] id;
-    logic [LADDR_W-1:0] la;
-  } rd_t;
-  rd_t rd_q[$];
-  logic [LADDR_W-1:0] aw_q[$];
-  logic [5:0] awid_q[$];
-  logic [5:0] b_q[$];
-  bit hold_b = 1'b0;
-  int r_beat = 0;
-  int r_beats = 0;
-  logic [LADDR_W-1:0] err_line = '1;
-  logic [1:0] err_resp = AXI_RESP_SLVERR;
-  line_t w_line;
-  logic [GRANULES-1:0] w_poison;
-  int w_beat = 0;
+  // Reads and write responses leave in request order, at a fixed latency and
+  // with every ready held high.
+
+  shn_tb_axi_mem #(
+      .PADDR_WIDTH(PADDR_WIDTH),
+      .LINE_BYTES (LINE_BYTES)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(axi_awvalid),
+      .awready(axi_awready),
+      .awid   (axi_awid),
+      .awaddr (axi_awaddr),
+      .awlen  (axi_awlen),
+      .awsize (axi_awsize),
+      .awburst(axi_awburst),
+      .wvalid (axi_wvalid),
+      .wready (axi_wready),
+      .wdata  (axi_wdata),
+      .wstrb  (axi_wstrb),
+      .wlast  (axi_wlast),
+      .wuser  (axi_wuser),
+      .bvalid (axi_bvalid),
+      .bready (axi_bready),
+      .bid    (axi_bid),
+      .bresp  (axi_bresp),
+      .arvalid(axi_arvalid),
+      .arready(axi_arready),
+      .arid   (axi_arid),
+      .araddr (axi_araddr),
+      .arlen  (axi_arlen),
+      .arsize (axi_arsize),
+      .arburst(axi_arburst),
+      .rvalid (axi_rvalid),
+      .rready (axi_rready),
+      .rid    (axi_rid),
+      .rdata  (axi_rdata),
+      .rresp  (axi_rresp),
+      .rlast  (axi_rlast),
+      .ruser  (axi_ruser)
+  );
+
+  always @(negedge clk) shn_tb_pkg::cycle++;
+
+  initial begin
+    shn_tb_pkg::cfg_line_bytes = LINE_BYTES;
+    u_mem.rd_lat               = 20;
+    u_mem.wr_lat               = 0;
+    u_mem.jitter               = 0;
+    u_mem.ready_pct            = 100;
+    u_mem.in_order             = 1'b1;
+  end
 
   function automatic line_t mem_line(input logic [LADDR_W-1:0] la);
     line_t l;
-    if (mem.exists(la)) return mem[la];
-    for (int w = 0; w < WORDS; w++) l[w*32+:32] = {16'(la), 8'hA0, 8'(w)};
+    for (int c = 0; c < CHUNKS; c++) l[c*256+:256] = u_mem.peek_data(longint'(la) * CHUNKS + c);
     return l;
   endfunction
 
   // WUSER marks as written by the last write of the line
   function automatic logic [GRANULES-1:0] mem_granule_poison(input logic [LADDR_W-1:0] la);
-    return mem_poison.exists(la) ? mem_poison[la] : '0;
+    logic [GRANULES-1:0] g;
+    for (int c = 0; c < CHUNKS; c++) g[c*4+:4] = u_mem.peek_poison(longint'(la) * CHUNKS + c);
+    return g;
   endfunction
 
-  always @(posedge clk) begin
-    if (axi_arvalid) begin
-      axi_reads++;
-      rd_q.push_back('{ready_at: cycle + mem_latency - 1, id: axi_arid,
-                     la: LADDR_W'(axi_araddr >> LINE_SHIFT)});
-    end
-    if (axi_rvalid && axi_rready) begin
-      r_beats++;
-      if (axi_rlast) begin
-        void'(rd_q.pop_front());
-        r_beat = 0;
-      end else begin
-        r_beat++;
-      end
-    end
-    axi_rvalid <= 1'b0;
-    if (axi_rvalid && !axi_rready) begin
-      axi_rvalid <= 1'b1;
-    end else if (rd_q.size() > 0 && rd_q[0].ready_at <= cycle) begin
-      automatic line_t l = mem_line(rd_q[0].la);
-      axi_rvalid <= 1'b1;
-      axi_rid <= rd_q[0].id;
-      axi_rdata <= l[r_beat*256+:256];
-      axi_rlast <= (r_beat == CHUNKS - 1);
-      axi_ruser <= mem_granule_poison(rd_q[0].la) [r_beat*4+:4];
-      axi_rresp <= (rd_q[0].la == err_line && r_beat == CHUNKS - 1) ? err_resp : AXI_RESP_OKAY;
-    end
+  // fill error on the last beat of one line
+  task automatic set_fill_error(input logic [LADDR_W-1:0] la, input logic [1:0] resp);
+    shn_tb_pkg::axi_rerr[longint'(la)] = 4'(1 << (CHUNKS - 1));
+    u_mem.rerr_resp = resp;
+  endtask
 
-    if (axi_awvalid) begin
-      aw_q.push_back(LADDR_W'(axi_awaddr >> LINE_SHIFT));
-      awid_q.push_back(axi_awid);
-    end
-    if (axi_wvalid && axi_wuser != 4'd0) poison_beats++;
-    if (axi_wvalid) begin
+  task automatic clear_fill_error(input logic [LADDR_W-1:0] la);
+    shn_tb_pkg::axi_rerr.delete(longint'(la));
+    u_mem.rerr_resp = AXI_RESP_SLVERR;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI traffic counts
+  // ---------------------------------------------------------------------------
+  // A write is counted at its last W beat. Its AW may come later, so the
+  // line is taken once both are seen.
+
+  logic [LADDR_W-1:0] aw_lines[$];
+  int r_beats = 0;
+  int w_lasts = 0;
+
+  always @(posedge clk) begin
+    if (axi_arvalid && axi_arready) axi_reads++;
+    if (axi_rvalid && axi_rready) r_beats++;
+    if (axi_awvalid && axi_awready) aw_lines.push_back(LADDR_W'(axi_awaddr >> LINE_SHIFT));
+    if (axi_wvalid && axi_wready) begin
       if (axi_wstrb != '1) fail($sformatf("AXI write beat with wstrb %h", axi_wstrb));
-      for (int b = 0; b < 32; b++) begin
-        if (axi_wstrb[b]) w_line[w_beat*256+b*8+:8] = axi_wdata[b*8+:8];
-      end
-      w_poison[w_beat*4+:4] = axi_wuser;
-      w_beat++;
-      if (axi_wlast) begin
-        automatic logic [LADDR_W-1:0] la = aw_q.pop_front();
-        automatic line_t old = mem_line(la);
-        for (int b = 0; b < LINE_BYTES; b++) old[b*8+:8] = w_line[b*8+:8];
-        mem[la] = old;
-        mem_poison[la] = w_poison;
-        written_lines.push_back(la);
-        b_q.push_back(awid_q.pop_front());
-        w_beat = 0;
-        axi_writes++;
-      end
+      if (axi_wuser != 4'd0) poison_beats++;
+      if (axi_wlast) w_lasts++;
     end
-    if (axi_bvalid && axi_bready) axi_bvalid <= 1'b0;
-    if ((!axi_bvalid || axi_bready) && b_q.size() > 0 && !hold_b) begin
-      axi_bvalid <= 1'b1;
-      axi_bid    <= b_q.pop_front();
-      axi_bresp  <= AXI_RESP_OKAY;
+    while (w_lasts > 0 && aw_lines.size() > 0) begin
+      written_lines.push_back(aw_lines.pop_front());
+      axi_writes++;
+      w_lasts--;
     end
   end
 
@@ -1251,7 +1264,7 @@ module tb_slice;
     // 17: fill read errors
     begin
       logic [LADDR_W-1:0] li = 'h109;
-      err_line = li;
+      set_fill_error(li, AXI_RESP_SLVERR);
       do_req(1, REQ_O, li, wbit(1), '0, '0, r);
       if (r.rsp_op !== RSP_ERR || r.err !== ERR_FILL) fail("fill error: ReqO not refused");
       else $display("[%0d] ok   fill error refuses ReqO", cycle);
@@ -1259,7 +1272,7 @@ module tb_slice;
       if (!r.is_dat || r.poison[0] !== 1'b0 || r.poison[6] !== 1'b1)
         fail($sformatf("fill error: RspV poison %b", r.poison));
       else $display("[%0d] ok   fill error poisons the failed chunk only", cycle);
-      err_line = '1;
+      clear_fill_error(li);
       expect_word(0, li, 1, mem_line(li) [1*32+:32], "refill after a fill error");
     end
 
@@ -1268,12 +1281,10 @@ module tb_slice;
       logic [LADDR_W-1:0] lk = 'h10C;
       int logs0;
       logs0 = rd_err_logs;
-      err_line = lk;
-      err_resp = AXI_RESP_DECERR;
+      set_fill_error(lk, AXI_RESP_DECERR);
       do_req(1, REQ_O, lk, wbit(1), '0, '0, r);
       repeat (5) @(posedge clk);
-      err_line = '1;
-      err_resp = AXI_RESP_SLVERR;
+      clear_fill_error(lk);
       if (r.rsp_op !== RSP_ERR || r.err !== ERR_FILL) fail("DECERR fill: ReqO not refused");
       if (rd_err_logs != logs0 + 1)
         fail($sformatf("DECERR fill: %0d read logs", rd_err_logs - logs0));
@@ -1344,7 +1355,7 @@ module tb_slice;
       int parks0;
       parks0 = wpt_parks;
       write_word(0, lx, 2, 32'h7777_0002, 4'hF);
-      hold_b  = 1'b1;
+      u_mem.b_hold = 1'b1;
       writes0 = axi_writes;
       // the set also holds a dirty line from the atomic case, so both go
       for (int k = 2; k < 10 && axi_writes < writes0 + 2; k++) begin
@@ -1356,7 +1367,7 @@ module tb_slice;
       if (results.exists(key(0, txn)) && results[key(0, txn)].done)
         fail("write-pending: miss completed before the write response");
       if (wpt_parks == parks0) fail("write-pending: miss did not park");
-      hold_b = 1'b0;
+      u_mem.b_hold = 1'b0;
       wait_result(0, txn, r);
       if (word_of(r.data, 2) !== 32'h7777_0002)
         fail($sformatf("write-pending: read %08h", word_of(r.data, 2)));
@@ -1419,11 +1430,20 @@ module tb_slice;
       reads1 = axi_reads;
       do_req(2, REQ_V, lv, wbit(0) | wbit(1), '0, '0, r);
       if (axi_reads != reads1 + 1) fail("short victim FwdData: line not filled from memory");
-      if (!r.is_dat || !r.got[0] || !r.got[1]) fail("short victim FwdData: no data for the granule");
-      else if (r.poison[0] !== 1'b1) fail("short victim FwdData: granule poison not returned by the fill");
+      if (!r.is_dat || !r.got[0] || !r.got[1])
+        fail("short victim FwdData: no data for the granule");
+      else if (r.poison[0] !== 1'b1)
+        fail("short victim FwdData: granule poison not returned by the fill");
       else if (word_of(r.data, 0) !== 32'hA000_0000 || word_of(r.data, 1) !== 32'd0)
-        fail($sformatf("short victim FwdData: granule written back as %08h %08h", word_of(r.data, 0),
-                       word_of(r.data, 1)));
+        fail($sformatf(
+             "short victim FwdData: granule written back as %08h %08h",
+             word_of(
+                 r.data, 0
+             ),
+             word_of(
+                 r.data, 1
+             )
+             ));
       else $display("[%0d] ok   short victim FwdData writes its granule back poisoned", cycle);
     end
 
@@ -1686,14 +1706,14 @@ module tb_slice;
       bit err;
       int took;
       write_word(0, lb2, 0, 32'hB0FF_0000, 4'hF);
-      hold_b = 1'b1;
+      u_mem.b_hold = 1'b1;
       fork
         maint(M_CLEAN, M_ADDR, lb2, 0, 0, err, took);
         begin
           repeat (300) @(posedge clk);
           if (writes_of(lb2) != 1) fail("clean under held B: no write");
           if (mt_done) fail("clean reported done before its B response");
-          hold_b = 1'b0;
+          u_mem.b_hold = 1'b0;
         end
       join
       if (took < 300) fail($sformatf("clean finished after %0d cycles with B held", took));
@@ -2093,7 +2113,8 @@ module tb_slice;
       if (!r.is_dat || r.dat_op != DAT_RSPODATA || !r.got[2] || !r.got[3])
         fail("short FwdData to ReqO+data: no RspO+data with both words");
       else if (word_of(r.data, 2) !== 32'h7E71_0002) fail("short FwdData to ReqO+data: wrong data");
-      else if (r.poison[1] !== 1'b1) fail("short FwdData to ReqO+data: granule left out not poisoned");
+      else if (r.poison[1] !== 1'b1)
+        fail("short FwdData to ReqO+data: granule left out not poisoned");
       owned_data[2][ly][2] = 32'h7E72_0002;
       owned_data[2][ly][3] = 32'h7E72_0003;
       f0 = fwd_count[FWD_REQV];
@@ -2151,8 +2172,10 @@ module tb_slice;
       fwd_ack = 1'b0;
       if (r.rsp_op !== RSP_RSPWT) fail("FwdAck to a ReqWT: no RspWT");
       do_req(0, REQ_V, lw, wbit(8) | wbit(9) | wbit(12), '0, '0, r);
-      if (!r.is_dat || !r.got[8] || !r.got[9] || !r.got[12]) fail("read after short answers to ReqWT: words missing");
-      else if (r.poison[4] !== 1'b1) fail("short FwdData to a ReqWT: word written in part not poisoned");
+      if (!r.is_dat || !r.got[8] || !r.got[9] || !r.got[12])
+        fail("read after short answers to ReqWT: words missing");
+      else if (r.poison[4] !== 1'b1)
+        fail("short FwdData to a ReqWT: word written in part not poisoned");
       else if (r.poison[6] !== 1'b0 || word_of(r.data, 12) !== 32'h7A90_000C)
         fail("FwdAck to a ReqWT: word written in full not kept");
 
@@ -2221,6 +2244,7 @@ module tb_slice;
           $sformatf(
           "%0d hits and %0d misses counted for %0d commit reports", hit_events, miss_events, commits
           ));
+    errors += int'(shn_tb_pkg::errors);
     if (errors == 0) begin
       $display("PASS: tb_slice");
     end else begin
@@ -2439,7 +2463,7 @@ module tb_slice;
     if (pend.num() != 0) fail($sformatf("%0d requests never completed", pend.num()));
 
     // ReqV misses to fresh lines at 120-cycle memory latency
-    mem_latency = 120;
+    u_mem.rd_lat = 120;
     begin
       int next_line = 'h40000;
       int beats0;
@@ -2460,7 +2484,7 @@ module tb_slice;
           send_req(c, REQ_V, la, wbit(0), '0, '0, 3'd0, 1'b0, txn);
           pend[key(c, txn)] = '{client: c, op: REQ_V, la: la, word: 0};
         end
-        if (t >= 1000 && rd_q.size() > max_out) max_out = rd_q.size();
+        if (t >= 1000 && u_mem.rd_out > max_out) max_out = u_mem.rd_out;
         @(posedge clk);
       end
       $display("[%0d] info miss stream: %0.2f fill bytes per cycle, %0d reads outstanding at most",
@@ -2475,6 +2499,7 @@ module tb_slice;
       if (pend.num() != 0) fail($sformatf("%0d misses never completed", pend.num()));
     end
 
+    errors += int'(shn_tb_pkg::errors);
     if (errors == 0) $display("PASS: tb_slice perf");
     else $display("FAIL: tb_slice perf, %0d errors", errors);
     $finish;

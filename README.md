@@ -269,7 +269,3 @@ found by a probe, with its reason.
   owner engine's proof only, and the reference model does not follow them
   there. No build has a NUM_CLIENTS that is not a power of two, so the test
   makes such a vote by inverting a word's ID copies.
-- The top-level testbench and the miss unit's testbench each define a module
-  named shn_tb_axi_mem (dv/tb and dv/unit/miss), with different features,
-  and the slice testbench has an AXI memory of its own. They are not one
-  model.
