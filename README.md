@@ -222,6 +222,11 @@ found by a probe, with its reason.
   flops because the unit merges the last fill chunk with the stored line in
   the cycle it arrives, so a RAM read would add a cycle to every fill
   response. Neither store passes the limit in the shipped builds.
+- acc test_r11_dirty_victim_bandwidth with +axi_w_toggle=1 fails the issue
+  wait bound of the tracker (a_wait_total). Victim writes drain at half rate
+  behind a WREADY that inverts every cycle, and one tracker loses 129 cycles
+  in one wait against 2 x NUM_TRACKERS = 128. The same run fails in the same
+  cycle with the W read path of the previous revision.
 - While LOST_INFO is valid, a normal race of a ReqWB that crossed an
   eviction's RvkO is also logged in PROTO_INFO when its client, set and words
   match the log, because the address of the dropped line is not known.
