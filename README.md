@@ -222,10 +222,11 @@ found by a probe, with its reason.
   flops because the unit merges the last fill chunk with the stored line in
   the cycle it arrives, so a RAM read would add a cycle to every fill
   response. Neither store passes the limit in the shipped builds.
-- At 128-byte lines the victim buffer of the miss unit maps to macros. Its
-  write pins now start at flops, but its read enable still comes from the AXI
-  W-channel ready through logic, a path from a unit input to a macro pin. The
-  shipped builds use 64-byte lines, where it is flops.
+- acc test_r11_dirty_victim_bandwidth with +axi_w_toggle=1 fails the issue
+  wait bound of the tracker (a_wait_total). Victim writes drain at half rate
+  behind a WREADY that inverts every cycle, and one tracker loses 129 cycles
+  in one wait against 2 x NUM_TRACKERS = 128. The same run fails in the same
+  cycle with the W read path of the previous revision.
 - While LOST_INFO is valid, a normal race of a ReqWB that crossed an
   eviction's RvkO is also logged in PROTO_INFO when its client, set and words
   match the log, because the address of the dropped line is not known.
@@ -273,7 +274,3 @@ found by a probe, with its reason.
   owner engine's proof only, and the reference model does not follow them
   there. No build has a NUM_CLIENTS that is not a power of two, so the test
   makes such a vote by inverting a word's ID copies.
-- The top-level testbench and the miss unit's testbench each define a module
-  named shn_tb_axi_mem (dv/tb and dv/unit/miss), with different features,
-  and the slice testbench has an AXI memory of its own. They are not one
-  model.
