@@ -241,6 +241,16 @@ module shn_llc_tp_dec #(
     end
   endfunction
 
+  function automatic [GRANULES-1:0] full_gran;
+    input [LINE_BYTES-1:0] bytes;
+    integer g;
+    begin
+      for (g = 0; g < GRANULES; g = g + 1) begin
+        full_gran[g] = &bytes[8*g+:8];
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Line and victim views
   // ---------------------------------------------------------------------------
@@ -696,7 +706,7 @@ module shn_llc_tp_dec #(
             dp_cmd_valid   = 1'b1;
             dp_cmd_wmask   = t3_wmask | t3_fwd;
             dp_cmd_be      = t3_be | word_bytes(t3_fwd);
-            dp_cmd_wpoison = word_gran(t3_notown);
+            dp_cmd_wpoison = word_gran(t3_notown) & ~full_gran(t3_be);
             tp_up_next     = NX_RSP;
             tp_up_rsp_op   = RSP_RSPWT;
           end

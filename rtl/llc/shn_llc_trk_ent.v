@@ -412,6 +412,16 @@ module shn_llc_trk_ent #(
     end
   endfunction
 
+  function automatic [GRANULES-1:0] full_gran;
+    input [LINE_BYTES-1:0] bytes;
+    integer g;
+    begin
+      for (g = 0; g < GRANULES; g = g + 1) begin
+        full_gran[g] = &bytes[8*g+:8];
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Entry status vectors
   // ---------------------------------------------------------------------------
@@ -419,6 +429,7 @@ module shn_llc_trk_ent #(
   reg [WORDS-1:0] fwd_miss[0:NT-1];
   reg [WORDS-1:0] fwd_nodata[0:NT-1];
   reg [GRANULES-1:0] short_gran[0:NT-1];
+  reg [GRANULES-1:0] pz_add[0:NT-1];
   reg [NT-1:0] vic_done;
   reg [NT-1:0] main_done;
   integer s;
@@ -450,6 +461,16 @@ module shn_llc_trk_ent #(
       short_gran[s] = word_gran(fwd_miss[s] & ~fwd_nodata[s]);
       if (mnt_vec[s] || err_owned_q[s]) begin
         short_gran[s] = {GRANULES{1'b0}};
+      end
+      // Owner poison is dropped on a granule that the ReqWT payload covers in
+      // every byte, because the commit replaces all of its data.
+      pz_add[s] = {GRANULES{1'b0}};
+      if (pz_valid && (pz_trk == s[TRK_W-1:0])) begin
+        if ((pl_valid && (pl_trk == s[TRK_W-1:0])) || (op_q[s] != REQ_WT)) begin
+          pz_add[s] = pz_gran;
+        end else begin
+          pz_add[s] = pz_gran & ~full_gran(be_q[s]);
+        end
       end
       inst_now[s] = (st_q[s] == TS_INSTALL) ||
                     (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
@@ -698,8 +719,7 @@ module shn_llc_trk_ent #(
         end
 
         // poisoned payload and owner data, and words an answer left out
-        apois_q[i] <= apois_q[i] | ((pz_valid && (pz_trk == i[TRK_W-1:0])) ? pz_gran : {GRANULES{1'b0}}) |
-                      (main_done[i] ? short_gran[i] : {GRANULES{1'b0}});
+        apois_q[i] <= apois_q[i] | pz_add[i] | (main_done[i] ? short_gran[i] : {GRANULES{1'b0}});
 
         // fill beats
         if (bt_valid && (bt_trk == i[TRK_W-1:0])) begin
@@ -731,8 +751,8 @@ module shn_llc_trk_ent #(
 
         // waits complete
         // A forwarded word that no answer carried counts as answered. Its
-        // granule is poisoned, because the line buffer still holds an older
-        // request's word there. A maintenance revocation treats it as NotOwner.
+        // granule is poisoned, and the line buffer holds zeros for it. A
+        // maintenance revocation treats it as NotOwner.
         if (main_done[i] && mnt_vec[i] && !err_owned_q[i] && (fwd_miss[i] != {WORDS{1'b0}})) begin
           notown_q[i] <= notown_q[i] | fwd_miss[i];
         end
