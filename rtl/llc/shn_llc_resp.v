@@ -231,6 +231,7 @@ module shn_llc_resp #(
   wire [WORDS-1:0] res_fwd = tk_fwd_all[dp_res_trk*WORDS+:WORDS];
   wire res_resp = dp_res_valid && (dp_res_kind == DK_RESP);
   wire res_lbuf = dp_res_valid && (dp_res_kind == DK_LBUF);
+  wire res_own = dp_res_valid && (dp_res_kind == DK_OWN);
 
   // ---------------------------------------------------------------------------
   // Line buffer write of a data result
@@ -239,34 +240,52 @@ module shn_llc_resp #(
   // network flits, which reach tracker issue, do not depend on the data
   // result. The tracker reads the line no earlier than two cycles after the
   // result, one cycle after this write.
+  //
+  // Forwarded words are cleared to zero ahead of the answers, so a word that
+  // no answer carries never returns or stores an older request's data. The
+  // array holds owner IDs there, so the zeros are written explicitly. The
+  // bytes of a ReqWT payload are kept.
   reg dpw_valid_q;
   reg [TRK_W-1:0] dpw_trk_q;
-  reg [WORDS-1:0] dpw_words_q;
+  reg [LINE_BYTES-1:0] dpw_be_q;
   reg [LINE_W-1:0] dpw_data_q;
+
+  wire [LINE_BYTES-1:0] res_protect = (res_op == REQ_WT) ? tk_be_all[dp_res_trk*LINE_BYTES+:LINE_BYTES] :
+                                                          {LINE_BYTES{1'b0}};
+  wire [LINE_BYTES-1:0] res_keep = res_lbuf ? word_bytes(res_wmask & ~res_fwd) : {LINE_BYTES{1'b0}};
+  wire [LINE_BYTES-1:0] res_zero = word_bytes(res_fwd) & ~res_protect;
+
+  reg [LINE_W-1:0] res_data_kept;
+  integer keep_byte;
+  always @(*) begin
+    for (keep_byte = 0; keep_byte < LINE_BYTES; keep_byte = keep_byte + 1) begin
+      res_data_kept[keep_byte*8+:8] = res_keep[keep_byte] ? dp_res_data[keep_byte*8+:8] : 8'd0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dpw_valid_q <= 1'b0;
       dpw_trk_q   <= {TRK_W{1'b0}};
-      dpw_words_q <= {WORDS{1'b0}};
+      dpw_be_q    <= {LINE_BYTES{1'b0}};
     end else begin
-      dpw_valid_q <= res_lbuf;
-      if (res_lbuf) begin
-        dpw_trk_q   <= dp_res_trk;
-        dpw_words_q <= res_wmask & ~res_fwd;
+      dpw_valid_q <= res_lbuf || res_own;
+      if (res_lbuf || res_own) begin
+        dpw_trk_q <= dp_res_trk;
+        dpw_be_q  <= res_keep | res_zero;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (res_lbuf) begin
-      dpw_data_q <= dp_res_data;
+    if (res_lbuf || res_own) begin
+      dpw_data_q <= res_data_kept;
     end
   end
 
   assign lb_dpw_valid = dpw_valid_q;
   assign lb_dpw_trk   = dpw_trk_q;
-  assign lb_dpw_be    = word_bytes(dpw_words_q);
+  assign lb_dpw_be    = dpw_be_q;
   assign lb_dpw_data  = dpw_data_q;
 
   // ---------------------------------------------------------------------------
