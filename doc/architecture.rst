@@ -411,12 +411,17 @@ answer, and neither case is logged. The tracker records only the words that
 FwdData carried or NotOwner gave up (rx_q), so a FwdAck or InvAck to a forward
 that needed data leaves its words missing. When its waits complete, the
 granules of the missing words join the answer poison (apois_q), except the
-named words of a ReqO and the words that a ReqWT writes in full. The line
-buffer still holds an older request's word there, and the poison keeps it out
-of the response and of the commit pass as good data. An eviction instead
-writes the missing words of its victim buffer as zero and poisoned (the vpz
-request to the owner engine), as it does for NotOwner. The revocations of a
-maintenance operation treat such a word as NotOwner.
+named words of a ReqO and the words that a ReqWT writes in full. The DK_LBUF
+or DK_OWN result writes zeros into the forwarded words of the line buffer
+before any answer can arrive, keeping the bytes of a ReqWT payload. A missing
+or NotOwner word therefore reaches the response and the commit pass as zeros
+under its poison, and the owner IDs that the array holds there are never
+copied. Poison from an owner's FwdData is not recorded for a granule that the
+ReqWT payload covers in every byte, and the commit pass of a ReqWT does not
+store NotOwner poison there, because the write replaces the whole granule. An
+eviction instead writes the missing words of its victim buffer as zero and
+poisoned (the vpz request to the owner engine), as it does for NotOwner. The
+revocations of a maintenance operation treat such a word as NotOwner.
 
 The engine keeps all five bits of each voted owner ID (dp_res_vote), because
 an ID cut to CLIENT_W bits would name a wrong client or none. Owned words
@@ -485,8 +490,8 @@ head that waits.
 
 The result leaves the data unit from its result register and reaches the
 tracker, the owner engine and the response builder in that cycle. A DK_LBUF
-result is written into the line buffer one cycle later, from a register in the
-response builder. The line buffer's grants to fill beats and network flits
+or DK_OWN result is written into the line buffer one cycle later, from a
+register in the response builder. The line buffer's grants to fill beats and network flits
 feed tracker issue in the cycle they are given, so a grant that waited on the
 data result would chain the result register through issue, the tag pipeline
 and the response builder in one cycle. The tracker reads that line no earlier

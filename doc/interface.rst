@@ -2230,7 +2230,8 @@ handled as listed below. The flit is always consumed and its credit returned.
        poisoned (section 8.4) by the commit pass that writes data into the
        granule or by the eviction that writes the line back. After a
        forwarded ReqV the owner keeps the word, so only the response is
-       poisoned.
+       poisoned. A lost word is returned and stored as zeros under the
+       poison, apart from the bytes that a ReqWT writes in it.
 
 An owned word whose owner ID votes for no client is handled as answered with
 NotOwner, although no client is asked (section 8.4).
@@ -2252,8 +2253,18 @@ stays poisoned after any further single-bit upset. A read of stored poison is
 counted and captured like any other uncorrectable error. Poison is stored by
 an uncorrectable granule that is only partly written, by a poisoned payload or
 FwdData granule, by a fill beat with RUSER set, by a NotOwner answer and by a
-word lost from an owner's answer (section 8.3). A write that covers every byte
-of a granule with good data clears it.
+word lost from an owner's answer (section 8.3). A word given up by NotOwner or
+lost from an answer holds zeros under the poison, in the response and in the
+array, apart from the bytes that the request itself writes. It never carries
+data of another line.
+
+A write that covers every byte of a granule with good data clears its poison.
+This also holds for poison that an owner's answer or a NotOwner brought to
+the same request, so a ReqWT whose payload covers a revoked granule in every
+byte, without poison, stores it unpoisoned. The owner IDs that a ReqO or
+ReqO+data writes into both words of a granule count as such a write. A
+granule that the request writes only in part stays poisoned, and an atomic
+never clears poison (section 4.8).
 
 An owner-ID word holds its owner's ID five times and is read by majority vote,
 so a double error in its granule never loses the owner. The error is still

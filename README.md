@@ -243,15 +243,10 @@ found by a probe, with its reason.
   measured on its own. A line operation parked on the write-pending table
   wakes on the release of any entry, so it can replay more than once under
   heavy write traffic.
-- A word that a FwdData leaves out, or that a wrong-kind answer stands for,
-  is returned and stored poisoned (section 8.3 of the specification).
-  Outside an eviction, the data bits under that poison are whatever the
-  tracker's line buffer still holds, possibly a word of another line. Only a
-  client that breaks the protocol can cause it.
-- A granule that an owner's FwdData marks poisoned stays poisoned when the
-  ReqWT that revoked it writes it whole, where section 8.4 of the
-  specification says a whole write clears it. The data is good but reads as
-  poisoned. No test covers the case.
+- test_fwd_notowner_commit fails on main and acc. Its reference model
+  expects a word given up by NotOwner to come back in RspO+data with the
+  value it had before, while section 8.4 of the specification gives it as
+  zeros under poison. The model, not the design, is to be changed.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
