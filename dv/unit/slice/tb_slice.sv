@@ -275,6 +275,7 @@ module tb_slice;
   int wpt_parks = 0;
   int fwd_drop_word = -1;
   bit fwd_ack = 1'b0;
+  logic [3:0] fwd_poison = 4'd0;
   logic [3:0] payload_poison = 4'd0;
   logic [LADDR_W-1:0] watch_line = '1;
   int watch_word = 0;
@@ -597,6 +598,7 @@ module tb_slice;
         d[DAT_BE_LSB+:32] = word_bytes(words) [ch*32+:32];
         d[DAT_LAST_LSB] = (ch == last_c);
         d[DAT_KEEPS_LSB] = keeps;
+        d[DAT_POISON_LSB+:4] = fwd_poison;
         if (fwd_drop_word >= ch * 8 && fwd_drop_word < ch * 8 + 8) begin
           d[DAT_WVAL_LSB+fwd_drop_word-ch*8] = 1'b0;
         end
@@ -2212,6 +2214,116 @@ module tb_slice;
             cycle,
             dato_starved - starved0
         );
+    end
+
+    // 48: an owner's poison on a granule that a ReqWT writes in every byte is
+    // cleared, and a word that no answer carried reads as zeros under poison
+    begin
+      logic [LADDR_W-1:0] lp = 'h8A1;
+      logic [LADDR_W-1:0] lq = 'h8B2;
+      logic [LADDR_W-1:0] ls = 'h8C3;
+      line_t wd;
+      logic [LINE_BYTES-1:0] wbe;
+      int e0;
+      e0 = errors;
+
+      // poisoned FwdData to a ReqWT: granule 2 written whole, granule 3 in part
+      take_owner(1, lp, 4, 32'h8A11_0004);
+      take_owner(1, lp, 5, 32'h8A11_0005);
+      take_owner(1, lp, 6, 32'h8A11_0006);
+      wd  = '0;
+      wbe = '0;
+      for (int w = 4; w < 7; w++) begin
+        wd[w*32+:32] = 32'h8A10_0000 + w;
+        wbe[w*4+:4]  = 4'hF;
+      end
+      fwd_poison = 4'b1100;
+      do_req(0, REQ_WT, lp, wbit(4) | wbit(5) | wbit(6), wd, wbe, r);
+      fwd_poison = 4'd0;
+      if (r.rsp_op !== RSP_RSPWT) fail("poisoned FwdData to a ReqWT: no RspWT");
+      do_req(0, REQ_V, lp, wbit(4) | wbit(5) | wbit(6) | wbit(7), '0, '0, r);
+      if (!r.is_dat || r.got[7:4] !== 4'hF) fail("poisoned FwdData to a ReqWT: read lacks words");
+      else if (r.poison[2] !== 1'b0) fail("poisoned FwdData to a ReqWT: whole granule still poisoned");
+      else if (word_of(r.data, 4) !== 32'h8A10_0004 || word_of(r.data, 5) !== 32'h8A10_0005)
+        fail("poisoned FwdData to a ReqWT: written words lost");
+      else if (r.poison[3] !== 1'b1) fail("poisoned FwdData to a ReqWT: partial granule not poisoned");
+
+      // NotOwner to a ReqWT that writes the granule in every byte
+      take_owner(1, lp, 8, 32'h8A11_0008);
+      take_owner(1, lp, 9, 32'h8A11_0009);
+      owned_data[1][lp].delete(8);
+      owned_data[1][lp].delete(9);
+      wd  = '0;
+      wbe = '0;
+      wd[8*32+:32] = 32'h8A10_0008;
+      wd[9*32+:32] = 32'h8A10_0009;
+      wbe[8*4+:8]  = 8'hFF;
+      do_req(0, REQ_WT, lp, wbit(8) | wbit(9), wd, wbe, r);
+      if (r.rsp_op !== RSP_RSPWT) fail("NotOwner to a ReqWT: no RspWT");
+      do_req(0, REQ_V, lp, wbit(8) | wbit(9), '0, '0, r);
+      if (!r.is_dat || r.poison[4] !== 1'b0) fail("NotOwner to a ReqWT: whole granule still poisoned");
+      else if (word_of(r.data, 8) !== 32'h8A10_0008 || word_of(r.data, 9) !== 32'h8A10_0009)
+        fail("NotOwner to a ReqWT: written words lost");
+
+      // Each forward below follows a miss to another line, which leaves that
+      // line's data in the tracker's line buffer.
+      take_owner(1, lq, 4, 32'h8B21_0004);
+      take_owner(1, lq, 5, 32'h8B21_0005);
+      expect_word(0, 'h8D4, 5, mem_line('h8D4) [5*32+:32], "miss ahead of a short FwdData");
+      fwd_drop_word = 5;
+      do_req(0, REQ_V, lq, wbit(4) | wbit(5), '0, '0, r);
+      fwd_drop_word = -1;
+      if (!r.is_dat || !r.got[4] || !r.got[5]) fail("short FwdData to ReqV: words missing");
+      else if (word_of(r.data, 4) !== 32'h8B21_0004) fail("short FwdData to ReqV: carried word lost");
+      else if (word_of(r.data, 5) !== 32'd0 || r.poison[2] !== 1'b1)
+        fail($sformatf("short FwdData to ReqV: word left out %08h, poison %b", word_of(r.data, 5),
+                       r.poison[2]));
+
+      expect_word(0, 'h8E5, 4, mem_line('h8E5) [4*32+:32], "miss ahead of a FwdAck");
+      fwd_ack = 1'b1;
+      do_req(0, REQ_V, lq, wbit(4), '0, '0, r);
+      fwd_ack = 1'b0;
+      if (!r.is_dat || !r.got[4]) fail("FwdAck to ReqV: word missing");
+      else if (word_of(r.data, 4) !== 32'd0 || r.poison[2] !== 1'b1)
+        fail($sformatf("FwdAck to ReqV: word %08h, poison %b", word_of(r.data, 4), r.poison[2]));
+
+      take_owner(1, ls, 2, 32'h8C31_0002);
+      take_owner(1, ls, 3, 32'h8C31_0003);
+      expect_word(0, 'h8F6, 3, mem_line('h8F6) [3*32+:32], "miss ahead of a short FwdData");
+      fwd_drop_word = 3;
+      do_req(2, REQ_ODATA, ls, wbit(2) | wbit(3), '0, '0, r);
+      fwd_drop_word = -1;
+      if (!r.is_dat || r.dat_op != DAT_RSPODATA || !r.got[2] || !r.got[3])
+        fail("short FwdData to ReqO+data: words missing");
+      else if (word_of(r.data, 2) !== 32'h8C31_0002) fail("short FwdData to ReqO+data: carried word lost");
+      else if (word_of(r.data, 3) !== 32'd0 || r.poison[1] !== 1'b1)
+        fail($sformatf("short FwdData to ReqO+data: word left out %08h, poison %b", word_of(r.data, 3),
+                       r.poison[1]));
+
+      // a ReqWT writes bytes 0 and 1 of the word left out, the rest is zero
+      take_owner(1, ls, 10, 32'h8C31_000A);
+      take_owner(1, ls, 11, 32'h8C31_000B);
+      expect_word(0, 'h8A7, 3, mem_line('h8A7) [3*32+:32], "miss ahead of a short FwdData");
+      wd  = '0;
+      wbe = '0;
+      wd[10*32+:32] = 32'h8C30_000A;
+      wd[11*32+:32] = 32'h8C30_BEEF;
+      wbe[10*4+:4]  = 4'hF;
+      wbe[11*4+:4]  = 4'h3;
+      fwd_drop_word = 11;
+      do_req(0, REQ_WT, ls, wbit(10) | wbit(11), wd, wbe, r);
+      fwd_drop_word = -1;
+      if (r.rsp_op !== RSP_RSPWT) fail("short FwdData to a ReqWT: no RspWT");
+      do_req(0, REQ_V, ls, wbit(10) | wbit(11), '0, '0, r);
+      if (!r.is_dat || !r.got[10] || !r.got[11]) fail("short FwdData to a ReqWT: read lacks words");
+      else if (word_of(r.data, 10) !== 32'h8C30_000A) fail("short FwdData to a ReqWT: written word lost");
+      else if (word_of(r.data, 11) !== 32'h0000_BEEF || r.poison[5] !== 1'b1)
+        fail($sformatf("short FwdData to a ReqWT: stored word %08h, poison %b", word_of(r.data, 11),
+                       r.poison[5]));
+
+      if (errors == e0) $display("[%0d] ok   owner poison cleared by a whole write, lost words zero", cycle);
+      owned_data[1][lq].delete(4);
+      owned_data[1][lq].delete(5);
     end
 
     // every commit report counts once as a hit or a miss
