@@ -2230,8 +2230,7 @@ handled as listed below. The flit is always consumed and its credit returned.
        poisoned (section 8.4) by the commit pass that writes data into the
        granule or by the eviction that writes the line back. After a
        forwarded ReqV the owner keeps the word, so only the response is
-       poisoned. A lost word is returned and stored as zeros under the
-       poison, apart from the bytes that a ReqWT writes in it.
+       poisoned. A lost word reads as zeros under the poison (section 8.4).
 
 An owned word whose owner ID votes for no client is handled as answered with
 NotOwner, although no client is asked (section 8.4).
