@@ -731,7 +731,7 @@ module shn_llc_tp_dec #(
             dp_cmd_valid    = 1'b1;
             dp_cmd_wmask    = t3_wmask | t3_fwd;
             dp_cmd_be       = word_bytes(t3_fwd & ~t3_wmask);
-            dp_cmd_wpoison  = word_gran(t3_notown & ~t3_wmask);
+            dp_cmd_wpoison  = word_gran(t3_notown & ~t3_wmask) | (t3_apois & word_gran(t3_wmask));
             dp_cmd_own_mask = t3_wmask;
             tp_up_next      = (t3_op == REQ_O) ? NX_RSP : NX_DRSP;
             tp_up_rsp_op    = RSP_RSPO;

@@ -412,6 +412,16 @@ module shn_llc_trk_ent #(
     end
   endfunction
 
+  function automatic [GRANULES-1:0] pair_gran;
+    input [WORDS-1:0] words;
+    integer g;
+    begin
+      for (g = 0; g < GRANULES; g = g + 1) begin
+        pair_gran[g] = words[2*g] & words[2*g+1];
+      end
+    end
+  endfunction
+
   function automatic [GRANULES-1:0] full_gran;
     input [LINE_BYTES-1:0] bytes;
     integer g;
@@ -430,6 +440,9 @@ module shn_llc_trk_ent #(
   reg [WORDS-1:0] fwd_nodata[0:NT-1];
   reg [GRANULES-1:0] short_gran[0:NT-1];
   reg [GRANULES-1:0] pz_add[0:NT-1];
+  reg [GRANULES-1:0] short_add[0:NT-1];
+  reg [GRANULES-1:0] apois_add[0:NT-1];
+  reg [GRANULES-1:0] dpois_add[0:NT-1];
   reg [NT-1:0] vic_done;
   reg [NT-1:0] main_done;
   integer s;
@@ -471,6 +484,23 @@ module shn_llc_trk_ent #(
         end else begin
           pz_add[s] = pz_gran & ~full_gran(be_q[s]);
         end
+      end
+
+      // answer poison for the commit pass and the response
+      // A ReqO or ReqO+data writes owner IDs into its named words. Owner
+      // poison is therefore not stored in a granule it names whole, and a
+      // named lost word poisons the array only with a revoked unnamed word
+      // of its granule. The response still carries all of it.
+      short_add[s] = main_done[s] ? short_gran[s] : {GRANULES{1'b0}};
+      apois_add[s] = pz_add[s] | short_add[s];
+      dpois_add[s] = {GRANULES{1'b0}};
+      if ((op_q[s] == REQ_O) || (op_q[s] == REQ_ODATA)) begin
+        apois_add[s] = pz_add[s] & ~pair_gran(wmask_q[s]);
+        apois_add[s] = apois_add[s] | (short_add[s] & word_gran(fwd_q[s] & ~wmask_q[s]));
+        dpois_add[s] = pz_add[s] | short_add[s];
+      end
+      if (dp_res_valid && (dp_res_trk == s[TRK_W-1:0]) && (dp_res_kind == DK_LBUF)) begin
+        dpois_add[s] = dpois_add[s] | (dp_res_poison & word_gran(wmask_q[s] & ~fwd_q[s]));
       end
       inst_now[s] = (st_q[s] == TS_INSTALL) ||
                     (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
@@ -699,11 +729,7 @@ module shn_llc_trk_ent #(
         // data results
         if (dp_res_valid && (dp_res_trk == i[TRK_W-1:0])) begin
           case (dp_res_kind)
-            DK_LBUF: begin
-              w_dp_q[i]  <= 1'b0;
-              dpois_q[i] <= dpois_q[i] | (dp_res_poison & word_gran(wmask_q[i] & ~fwd_q[i]));
-            end
-            DK_OWN, DK_LOST: w_dp_q[i] <= 1'b0;
+            DK_LBUF, DK_OWN, DK_LOST: w_dp_q[i] <= 1'b0;
             DK_WB: begin
               // only a stale ReqWB needs the commit pass
               w_dp_q[i]   <= 1'b0;
@@ -719,7 +745,8 @@ module shn_llc_trk_ent #(
         end
 
         // poisoned payload and owner data, and words an answer left out
-        apois_q[i] <= apois_q[i] | pz_add[i] | (main_done[i] ? short_gran[i] : {GRANULES{1'b0}});
+        apois_q[i] <= apois_q[i] | apois_add[i];
+        dpois_q[i] <= dpois_q[i] | dpois_add[i];
 
         // fill beats
         if (bt_valid && (bt_trk == i[TRK_W-1:0])) begin
