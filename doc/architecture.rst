@@ -418,7 +418,10 @@ or NotOwner word therefore reaches the response and the commit pass as zeros
 under its poison, and the owner IDs that the array holds there are never
 copied. Poison from an owner's FwdData is not recorded for a granule that the
 ReqWT payload covers in every byte, and the commit pass of a ReqWT does not
-store NotOwner poison there, because the write replaces the whole granule. An
+store NotOwner poison there, because the write replaces the whole granule.
+For a ReqO or ReqO+data the owner poison of a granule whose words are both
+named, and a named lost word without a revoked unnamed word in its granule,
+go to dpois_q, which reaches the response but not the array. An
 eviction instead writes the missing words of its victim buffer as zero and
 poisoned (the vpz request to the owner engine), as it does for NotOwner. The
 revocations of a maintenance operation treat such a word as NotOwner.

@@ -2260,10 +2260,12 @@ data of another line.
 A write that covers every byte of a granule with good data clears its poison.
 This also holds for poison that an owner's answer or a NotOwner brought to
 the same request, so a ReqWT whose payload covers a revoked granule in every
-byte, without poison, stores it unpoisoned. The owner IDs that a ReqO or
-ReqO+data writes into both words of a granule count as such a write. A
-granule that the request writes only in part stays poisoned, and an atomic
-never clears poison (section 4.8).
+byte, without poison, stores it unpoisoned, while one that it covers in part
+stays poisoned. A ReqO or ReqO+data writes owner IDs into its named words,
+which covers a granule when both of its words are named. The poison of an
+owner's answer is therefore stored in a granule of which the request names
+one word and not in a granule that it names whole, and RspO+data returns it
+in both cases. An atomic never clears poison (section 4.8).
 
 An owner-ID word holds its owner's ID five times and is read by majority vote,
 so a double error in its granule never loses the owner. The error is still
