@@ -2321,6 +2321,29 @@ module tb_slice;
         fail($sformatf("short FwdData to a ReqWT: stored word %08h, poison %b", word_of(r.data, 11),
                        r.poison[5]));
 
+      // poisoned FwdData to a ReqO+data: owner IDs cover granule 6 whole and
+      // granule 7 in part
+      take_owner(1, 'h8B8, 12, 32'h8B81_000C);
+      take_owner(1, 'h8B8, 13, 32'h8B81_000D);
+      take_owner(1, 'h8B8, 14, 32'h8B81_000E);
+      fwd_poison = 4'b1100;
+      do_req(2, REQ_ODATA, 'h8B8, wbit(12) | wbit(13) | wbit(14), '0, '0, r);
+      fwd_poison = 4'd0;
+      if (!r.is_dat || r.dat_op != DAT_RSPODATA || r.poison[7:6] !== 2'b11)
+        fail($sformatf("poisoned FwdData to ReqO+data: response poison %b", r.poison));
+      owned_data[2]['h8B8][13] = 32'h8B82_000D;
+      owned_data[2]['h8B8][14] = 32'h8B82_000E;
+      wd = '0;
+      wd[12*32+:32] = 32'h8B82_000C;
+      do_req(2, REQ_WB, 'h8B8, wbit(12), wd, word_bytes(wbit(12)), r);
+      if (r.rsp_op !== RSP_RSPWB) fail("ReqWB after a poisoned ReqO+data: no RspWB");
+      do_req(0, REQ_V, 'h8B8, wbit(12) | wbit(15), '0, '0, r);
+      if (!r.is_dat || !r.got[12] || !r.got[15]) fail("read after a poisoned ReqO+data: words missing");
+      else if (r.poison[6] !== 1'b0 || word_of(r.data, 12) !== 32'h8B82_000C)
+        fail($sformatf("poisoned ReqO+data: granule named whole reads %08h, poison %b",
+                       word_of(r.data, 12), r.poison[6]));
+      else if (r.poison[7] !== 1'b1) fail("poisoned ReqO+data: granule named in part not poisoned");
+
       if (errors == e0) $display("[%0d] ok   owner poison cleared by a whole write, lost words zero", cycle);
       owned_data[1][lq].delete(4);
       owned_data[1][lq].delete(5);
