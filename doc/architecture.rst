@@ -421,9 +421,9 @@ ReqWT payload covers in every byte, and the commit pass of a ReqWT does not
 store NotOwner poison there, because the write replaces the whole granule.
 For a ReqO or ReqO+data the owner poison of a granule whose words are both
 named, and a named lost word without a revoked unnamed word in its granule,
-go to dpois_q, which reaches the response but not the array. An
-eviction instead writes the missing words of its victim buffer as zero and
-poisoned (the vpz request to the owner engine), as it does for NotOwner. The
+go to dpois_q, which reaches the response but not the array. An eviction
+instead writes the missing words of its victim buffer as zero and poisoned
+(the vpz request to the owner engine), as it does for NotOwner. The
 revocations of a maintenance operation treat such a word as NotOwner.
 
 The engine keeps all five bits of each voted owner ID (dp_res_vote), because
@@ -494,13 +494,13 @@ head that waits.
 The result leaves the data unit from its result register and reaches the
 tracker, the owner engine and the response builder in that cycle. A DK_LBUF
 or DK_OWN result is written into the line buffer one cycle later, from a
-register in the response builder. The line buffer's grants to fill beats and network flits
-feed tracker issue in the cycle they are given, so a grant that waited on the
-data result would chain the result register through issue, the tag pipeline
-and the response builder in one cycle. The tracker reads that line no earlier
-than two cycles after the result, so the read always follows the write, and
-no fill beat or owner data can be written to the line at that time. The core
-checker asserts both.
+register in the response builder. The line buffer's grants to fill beats and
+network flits feed tracker issue in the cycle they are given, so a grant that
+waited on the data result would chain the result register through issue, the
+tag pipeline and the response builder in one cycle. The tracker reads that
+line no earlier than two cycles after the result, so the read always follows
+the write, and no fill beat or owner data can be written to the line at that
+time. The core checker asserts both.
 
 8 Miss unit
 ===========
