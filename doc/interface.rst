@@ -2230,7 +2230,7 @@ handled as listed below. The flit is always consumed and its credit returned.
        poisoned (section 8.4) by the commit pass that writes data into the
        granule or by the eviction that writes the line back. After a
        forwarded ReqV the owner keeps the word, so only the response is
-       poisoned.
+       poisoned. A lost word reads as zeros under the poison (section 8.4).
 
 An owned word whose owner ID votes for no client is handled as answered with
 NotOwner, although no client is asked (section 8.4).
@@ -2252,8 +2252,20 @@ stays poisoned after any further single-bit upset. A read of stored poison is
 counted and captured like any other uncorrectable error. Poison is stored by
 an uncorrectable granule that is only partly written, by a poisoned payload or
 FwdData granule, by a fill beat with RUSER set, by a NotOwner answer and by a
-word lost from an owner's answer (section 8.3). A write that covers every byte
-of a granule with good data clears it.
+word lost from an owner's answer (section 8.3). A word given up by NotOwner or
+lost from an answer holds zeros under the poison, in the response and in the
+array, apart from the bytes that the request itself writes. It never carries
+data of another line.
+
+A write that covers every byte of a granule with good data clears its poison.
+This also holds for poison that an owner's answer or a NotOwner brought to
+the same request, so a ReqWT whose payload covers a revoked granule in every
+byte, without poison, stores it unpoisoned, while one that it covers in part
+stays poisoned. A ReqO or ReqO+data writes owner IDs into its named words,
+which covers a granule when both of its words are named. The poison of an
+owner's answer is therefore stored in a granule of which the request names
+one word and not in a granule that it names whole, and RspO+data returns it
+in both cases. An atomic never clears poison (section 4.8).
 
 An owner-ID word holds its owner's ID five times and is read by majority vote,
 so a double error in its granule never loses the owner. The error is still

@@ -378,6 +378,7 @@ module shn_llc_slice #(
   wire [LADDR_W-1:0] tk_res_laddr;
   wire [WORDS-1:0] tk_res_wmask;
   wire [WORDS-1:0] tk_res_fwd;
+  wire [LINE_BYTES-1:0] tk_res_be;
   wire [LADDR_W-1:0] tk_res_vic_laddr;
   wire [WORDS-1:0] tk_res_vic_owned;
   wire [VB_W-1:0] tk_res_vb_id;
@@ -964,6 +965,7 @@ module shn_llc_slice #(
       .tk_res_laddr      (tk_res_laddr),
       .tk_res_wmask      (tk_res_wmask),
       .tk_res_fwd        (tk_res_fwd),
+      .tk_res_be         (tk_res_be),
       .tk_res_vic_laddr  (tk_res_vic_laddr),
       .tk_res_vic_owned  (tk_res_vic_owned),
       .tk_res_vb_id      (tk_res_vb_id),
@@ -1348,6 +1350,7 @@ module shn_llc_slice #(
       .tk_res_txn    (tk_res_txn),
       .tk_res_wmask  (tk_res_wmask),
       .tk_res_fwd    (tk_res_fwd),
+      .tk_res_be     (tk_res_be),
       .tp_resv_iss   (tp_resv_iss),
       .tp_resv_drop  (tp_resv_drop),
       .rs_dat_room   (rs_dat_room),

@@ -191,6 +191,7 @@ module shn_llc_trk #(
     tk_res_laddr,
     tk_res_wmask,
     tk_res_fwd,
+    tk_res_be,
     tk_res_vic_laddr,
     tk_res_vic_owned,
     tk_res_vb_id,
@@ -430,6 +431,7 @@ module shn_llc_trk #(
   output wire [LADDR_W-1:0] tk_res_laddr;
   output wire [WORDS-1:0] tk_res_wmask;
   output wire [WORDS-1:0] tk_res_fwd;
+  output wire [LINE_BYTES-1:0] tk_res_be;
   output wire [LADDR_W-1:0] tk_res_vic_laddr;
   output wire [WORDS-1:0] tk_res_vic_owned;
   output wire [VB_W-1:0] tk_res_vb_id;
@@ -995,6 +997,7 @@ module shn_llc_trk #(
   assign tk_res_laddr     = laddr_all[dp_res_trk*LADDR_W+:LADDR_W];
   assign tk_res_wmask     = wmask_all[dp_res_trk*WORDS+:WORDS];
   assign tk_res_fwd       = fwd_all[dp_res_trk*WORDS+:WORDS];
+  assign tk_res_be        = be_all[dp_res_trk*LINE_BYTES+:LINE_BYTES];
   assign tk_res_vic_laddr = vladdr_all[dp_res_trk*LADDR_W+:LADDR_W];
   assign tk_res_vic_owned = vowned_all[dp_res_trk*WORDS+:WORDS];
   assign tk_res_vb_id     = vb_id_all[dp_res_trk*VB_W+:VB_W];
