@@ -41,7 +41,8 @@ lint-slang:
 	slang --quiet -f $(FULL_F) --top shn_gpu_tu
 
 lint-format:
-	@set -e; for f in $$(sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F) $(ACCEL_F) | sort -u) rtl/sva/*.sv; do \
+	@set -e; for f in $$(sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F) $(ACCEL_F) | sort -u) rtl/sva/*.sv \
+	  $$(find dv formal syn/tb -name '*.sv' -o -name '*.svh' -o -name '*.v' | sort); do \
 	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "lint-format: $$f is not formatted"; exit 1; }; \
 	done; echo "lint-format: clean"
 

@@ -462,8 +462,8 @@ module shn_llc_owner_prop #(
         ready_cycles_q <= ready_cycles_q + 1'b1;
       end
       if (advance) begin
-        steps_q  <= steps_q + 1'b1;
-        stall_q  <= {STEP_W{1'b0}};
+        steps_q <= steps_q + 1'b1;
+        stall_q <= {STEP_W{1'b0}};
         if (u_dut.cur_void) begin
           void_q <= 1'b1;
         end else begin

@@ -260,13 +260,13 @@ module shn_llc_tp_prop #(
   // ReqS or line operation of another tracker commits on the held line,
   // because either would have held the whole line before the ReqWB pass.
 
-  reg                 wb_live_q;
-  reg                 wb_done_q;
-  reg                 wb_cpend_q;
-  reg [    TRK_W-1:0] wb_trk_q;
-  reg [  LADDR_W-1:0] wb_laddr_q;
-  reg [    WORDS-1:0] wb_words_q;
-  reg [    WAY_W-1:0] wb_way_q;
+  reg wb_live_q;
+  reg wb_done_q;
+  reg wb_cpend_q;
+  reg [TRK_W-1:0] wb_trk_q;
+  reg [LADDR_W-1:0] wb_laddr_q;
+  reg [WORDS-1:0] wb_words_q;
+  reg [WAY_W-1:0] wb_way_q;
 
   wire t3_valid = u_dut.u_t3.t3_valid;
   wire [TRK_W-1:0] t3_trk = u_dut.u_t3.t3_trk;

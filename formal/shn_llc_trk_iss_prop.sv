@@ -283,7 +283,7 @@ module shn_llc_trk_iss_prop #(
                         (is_pass | is_replay | (is_new & older));
   wire ahead_iss = !forced_cyc && ((iss_sel & ahead) != {NT{1'b0}});
 
-  reg       waiting_q;
+  reg waiting_q;
   reg [1:0] credit_q;
 
   wire [2:0] credit_in = (waiting_q ? {1'b0, credit_q} : 3'd1) + ((ahead_iss || forced_cyc) ? 3'd2 : 3'd0);

@@ -7,38 +7,38 @@ module shn_tb_acc #(
     parameter int LINE_BYTES = 64,
     parameter int RX_DEPTH   = 8
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    output logic          lnk_rdy_o,
-    input  logic          lnk_rdy_i,
-    output logic          lnk_req_valid,
-    output logic [98:0]   lnk_req_flit,
-    input  logic          lnk_req_crd_gen,
-    input  logic          lnk_req_crd_wb,
-    output logic          lnk_rspo_valid,
-    output logic [62:0]   lnk_rspo_flit,
-    input  logic          lnk_rspo_crd,
-    output logic          lnk_dato_valid,
-    output logic [329:0]  lnk_dato_flit,
-    input  logic          lnk_dato_crd,
-    input  logic          lnk_fwd_valid,
-    input  logic [95:0]   lnk_fwd_flit,
-    output logic          lnk_fwd_crd,
-    input  logic          lnk_rspi_valid,
-    input  logic [62:0]   lnk_rspi_flit,
-    output logic          lnk_rspi_crd,
-    input  logic          lnk_dati_valid,
-    input  logic [329:0]  lnk_dati_flit,
-    output logic          lnk_dati_crd
+    input  logic         clk,
+    input  logic         rst_n,
+    output logic         lnk_rdy_o,
+    input  logic         lnk_rdy_i,
+    output logic         lnk_req_valid,
+    output logic [ 98:0] lnk_req_flit,
+    input  logic         lnk_req_crd_gen,
+    input  logic         lnk_req_crd_wb,
+    output logic         lnk_rspo_valid,
+    output logic [ 62:0] lnk_rspo_flit,
+    input  logic         lnk_rspo_crd,
+    output logic         lnk_dato_valid,
+    output logic [329:0] lnk_dato_flit,
+    input  logic         lnk_dato_crd,
+    input  logic         lnk_fwd_valid,
+    input  logic [ 95:0] lnk_fwd_flit,
+    output logic         lnk_fwd_crd,
+    input  logic         lnk_rspi_valid,
+    input  logic [ 62:0] lnk_rspi_flit,
+    output logic         lnk_rspi_crd,
+    input  logic         lnk_dati_valid,
+    input  logic [329:0] lnk_dati_flit,
+    output logic         lnk_dati_crd
 );
 
   import shn_tb_pkg::*;
 
   acc_model m = new(CLIENT, LINE_BYTES);
-  int    crd_gen, crd_wb, crd_rsp, crd_dat;
-  int    owe_fwd, owe_rsp, owe_dat;
-  bit    up_q, up_qq;
-  bit    rdy_en = 1;
+  int crd_gen, crd_wb, crd_rsp, crd_dat;
+  int owe_fwd, owe_rsp, owe_dat;
+  bit up_q, up_qq;
+  bit rdy_en = 1;
 
   initial void'($value$plusargs("acc_fwd_delay=%d", m.fwd_delay));
 
@@ -54,8 +54,13 @@ module shn_tb_acc #(
       lnk_rspi_crd   <= 0;
       lnk_dati_crd   <= 0;
       m.reset();
-      crd_gen = 0; crd_wb = 0; crd_rsp = 0; crd_dat = 0;
-      owe_fwd = 0; owe_rsp = 0; owe_dat = 0;
+      crd_gen = 0;
+      crd_wb = 0;
+      crd_rsp = 0;
+      crd_dat = 0;
+      owe_fwd = 0;
+      owe_rsp = 0;
+      owe_dat = 0;
       up_q = 0;
       up_qq = 0;
     end else begin
@@ -83,7 +88,10 @@ module shn_tb_acc #(
       if (lnk_rspo_crd) crd_rsp++;
       if (lnk_dato_crd) crd_dat++;
       if (!up) begin
-        crd_gen = 0; crd_wb = 0; crd_rsp = 0; crd_dat = 0;
+        crd_gen = 0;
+        crd_wb  = 0;
+        crd_rsp = 0;
+        crd_dat = 0;
       end
       if (up && up_q && !up_qq) begin
         owe_fwd = RX_DEPTH;
@@ -91,17 +99,28 @@ module shn_tb_acc #(
         owe_dat = RX_DEPTH;
       end
       up_qq = up_q;
-      up_q = up;
+      up_q  = up;
       lnk_fwd_crd  <= 0;
       lnk_rspi_crd <= 0;
       lnk_dati_crd <= 0;
       if (up && up_qq) begin
-        if (owe_fwd > 0 && !m.stall()) begin lnk_fwd_crd <= 1; owe_fwd--; end
-        if (owe_rsp > 0 && !m.stall()) begin lnk_rspi_crd <= 1; owe_rsp--; end
-        if (owe_dat > 0 && !m.stall()) begin lnk_dati_crd <= 1; owe_dat--; end
+        if (owe_fwd > 0 && !m.stall()) begin
+          lnk_fwd_crd <= 1;
+          owe_fwd--;
+        end
+        if (owe_rsp > 0 && !m.stall()) begin
+          lnk_rspi_crd <= 1;
+          owe_rsp--;
+        end
+        if (owe_dat > 0 && !m.stall()) begin
+          lnk_dati_crd <= 1;
+          owe_dat--;
+        end
       end
       if (!up) begin
-        owe_fwd = 0; owe_rsp = 0; owe_dat = 0;
+        owe_fwd = 0;
+        owe_rsp = 0;
+        owe_dat = 0;
       end
 
       // send

@@ -10,8 +10,8 @@ module shn_tb_apb (
     output logic        pwrite,
     output logic [11:0] paddr,
     output logic [31:0] pwdata,
-    output logic [3:0]  pstrb,
-    output logic [2:0]  pprot,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
     input  logic [31:0] prdata,
     input  logic        pready,
     input  logic        pslverr
@@ -27,8 +27,8 @@ module shn_tb_apb (
     pprot   = 0;
   end
 
-  task automatic xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata, output logic [31:0] rdata,
-                      output bit slverr);
+  task automatic xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                      output logic [31:0] rdata, output bit slverr);
     @(posedge clk);
     psel    <= 1;
     penable <= 0;

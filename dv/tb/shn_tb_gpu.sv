@@ -8,40 +8,40 @@ module shn_tb_gpu #(
     parameter int LINE_BYTES  = 64,
     parameter int PADDR_WIDTH = 48
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    output logic          lnk_rdy_o,
-    input  logic          lnk_rdy_i,
-    output logic          lnk_req_valid,
-    output logic [98:0]   lnk_req_flit,
-    input  logic          lnk_req_crd_gen,
-    input  logic          lnk_req_crd_wb,
-    output logic          lnk_rspo_valid,
-    output logic [62:0]   lnk_rspo_flit,
-    input  logic          lnk_rspo_crd,
-    output logic          lnk_dato_valid,
-    output logic [329:0]  lnk_dato_flit,
-    input  logic          lnk_dato_crd,
-    input  logic          lnk_fwd_valid,
-    input  logic [95:0]   lnk_fwd_flit,
-    output logic          lnk_fwd_crd,
-    input  logic          lnk_rspi_valid,
-    input  logic [62:0]   lnk_rspi_flit,
-    output logic          lnk_rspi_crd,
-    input  logic          lnk_dati_valid,
-    input  logic [329:0]  lnk_dati_flit,
-    output logic          lnk_dati_crd,
-    output logic          proto_err
+    input  logic         clk,
+    input  logic         rst_n,
+    output logic         lnk_rdy_o,
+    input  logic         lnk_rdy_i,
+    output logic         lnk_req_valid,
+    output logic [ 98:0] lnk_req_flit,
+    input  logic         lnk_req_crd_gen,
+    input  logic         lnk_req_crd_wb,
+    output logic         lnk_rspo_valid,
+    output logic [ 62:0] lnk_rspo_flit,
+    input  logic         lnk_rspo_crd,
+    output logic         lnk_dato_valid,
+    output logic [329:0] lnk_dato_flit,
+    input  logic         lnk_dato_crd,
+    input  logic         lnk_fwd_valid,
+    input  logic [ 95:0] lnk_fwd_flit,
+    output logic         lnk_fwd_crd,
+    input  logic         lnk_rspi_valid,
+    input  logic [ 62:0] lnk_rspi_flit,
+    output logic         lnk_rspi_crd,
+    input  logic         lnk_dati_valid,
+    input  logic [329:0] lnk_dati_flit,
+    output logic         lnk_dati_crd,
+    output logic         proto_err
 );
 
   import shn_tb_pkg::*;
 
   rand_stream rng = new($sformatf("gpu%0d", CLIENT));
 
-  localparam int WORDS      = LINE_BYTES / 4;
-  localparam int LINE_W     = LINE_BYTES * 8;
+  localparam int WORDS = LINE_BYTES / 4;
+  localparam int LINE_W = LINE_BYTES * 8;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
-  localparam int LADDR_W    = PADDR_WIDTH - LINE_SHIFT;
+  localparam int LADDR_W = PADDR_WIDTH - LINE_SHIFT;
 
   localparam [2:0] OP_LOAD = 3'd0, OP_STORE = 3'd1, OP_ATOMIC = 3'd2, OP_ACQUIRE = 3'd3, OP_RELEASE = 3'd4;
 
@@ -50,19 +50,19 @@ module shn_tb_gpu #(
   // ---------------------------------------------------------------------------
   logic                  l1_acc_valid;
   logic                  l1_acc_ready;
-  logic [2:0]            l1_acc_op;
-  logic [LADDR_W-1:0]    l1_acc_laddr;
-  logic [WORDS-1:0]      l1_acc_wmask;
+  logic [           2:0] l1_acc_op;
+  logic [   LADDR_W-1:0] l1_acc_laddr;
+  logic [     WORDS-1:0] l1_acc_wmask;
   logic [LINE_BYTES-1:0] l1_acc_be;
-  logic [LINE_W-1:0]     l1_acc_data;
-  logic [2:0]            l1_acc_amo_op;
+  logic [    LINE_W-1:0] l1_acc_data;
+  logic [           2:0] l1_acc_amo_op;
   logic                  l1_acc_amo_size;
-  logic [7:0]            l1_acc_id;
+  logic [           7:0] l1_acc_id;
   logic                  l1_rsp_valid;
-  logic [7:0]            l1_rsp_id;
-  logic [2:0]            l1_rsp_op;
-  logic [LINE_W-1:0]     l1_rsp_data;
-  logic [WORDS-1:0]      l1_rsp_wmask;
+  logic [           7:0] l1_rsp_id;
+  logic [           2:0] l1_rsp_op;
+  logic [    LINE_W-1:0] l1_rsp_data;
+  logic [     WORDS-1:0] l1_rsp_wmask;
   logic                  l1_rsp_install;
   logic                  l1_rsp_err;
   logic                  l1_rsp_poison;
@@ -70,77 +70,77 @@ module shn_tb_gpu #(
   logic                  l1_inv_ready;
 
   shn_gpu_tu #(
-      .CLIENT_ID   (CLIENT),
-      .NUM_SLICES  (NUM_SLICES),
-      .LINE_BYTES  (LINE_BYTES),
-      .PADDR_WIDTH (PADDR_WIDTH)
+      .CLIENT_ID  (CLIENT),
+      .NUM_SLICES (NUM_SLICES),
+      .LINE_BYTES (LINE_BYTES),
+      .PADDR_WIDTH(PADDR_WIDTH)
   ) u_tu (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .l1_acc_valid    (l1_acc_valid),
-      .l1_acc_ready    (l1_acc_ready),
-      .l1_acc_op       (l1_acc_op),
-      .l1_acc_laddr    (l1_acc_laddr),
-      .l1_acc_wmask    (l1_acc_wmask),
-      .l1_acc_be       (l1_acc_be),
-      .l1_acc_data     (l1_acc_data),
-      .l1_acc_amo_op   (l1_acc_amo_op),
-      .l1_acc_amo_size (l1_acc_amo_size),
-      .l1_acc_id       (l1_acc_id),
-      .l1_rsp_valid    (l1_rsp_valid),
-      .l1_rsp_id       (l1_rsp_id),
-      .l1_rsp_op       (l1_rsp_op),
-      .l1_rsp_data     (l1_rsp_data),
-      .l1_rsp_wmask    (l1_rsp_wmask),
-      .l1_rsp_install  (l1_rsp_install),
-      .l1_rsp_err      (l1_rsp_err),
-      .l1_rsp_poison   (l1_rsp_poison),
-      .l1_inv_valid    (l1_inv_valid),
-      .l1_inv_ready    (l1_inv_ready),
-      .gtu_proto_err   (proto_err),
-      .lnk_rdy_o       (lnk_rdy_o),
-      .lnk_rdy_i       (lnk_rdy_i),
-      .lnk_req_valid   (lnk_req_valid),
-      .lnk_req_flit    (lnk_req_flit),
-      .lnk_req_crd_gen (lnk_req_crd_gen),
-      .lnk_req_crd_wb  (lnk_req_crd_wb),
-      .lnk_rspo_valid  (lnk_rspo_valid),
-      .lnk_rspo_flit   (lnk_rspo_flit),
-      .lnk_rspo_crd    (lnk_rspo_crd),
-      .lnk_dato_valid  (lnk_dato_valid),
-      .lnk_dato_flit   (lnk_dato_flit),
-      .lnk_dato_crd    (lnk_dato_crd),
-      .lnk_fwd_valid   (lnk_fwd_valid),
-      .lnk_fwd_flit    (lnk_fwd_flit),
-      .lnk_fwd_crd     (lnk_fwd_crd),
-      .lnk_rspi_valid  (lnk_rspi_valid),
-      .lnk_rspi_flit   (lnk_rspi_flit),
-      .lnk_rspi_crd    (lnk_rspi_crd),
-      .lnk_dati_valid  (lnk_dati_valid),
-      .lnk_dati_flit   (lnk_dati_flit),
-      .lnk_dati_crd    (lnk_dati_crd)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .l1_acc_valid   (l1_acc_valid),
+      .l1_acc_ready   (l1_acc_ready),
+      .l1_acc_op      (l1_acc_op),
+      .l1_acc_laddr   (l1_acc_laddr),
+      .l1_acc_wmask   (l1_acc_wmask),
+      .l1_acc_be      (l1_acc_be),
+      .l1_acc_data    (l1_acc_data),
+      .l1_acc_amo_op  (l1_acc_amo_op),
+      .l1_acc_amo_size(l1_acc_amo_size),
+      .l1_acc_id      (l1_acc_id),
+      .l1_rsp_valid   (l1_rsp_valid),
+      .l1_rsp_id      (l1_rsp_id),
+      .l1_rsp_op      (l1_rsp_op),
+      .l1_rsp_data    (l1_rsp_data),
+      .l1_rsp_wmask   (l1_rsp_wmask),
+      .l1_rsp_install (l1_rsp_install),
+      .l1_rsp_err     (l1_rsp_err),
+      .l1_rsp_poison  (l1_rsp_poison),
+      .l1_inv_valid   (l1_inv_valid),
+      .l1_inv_ready   (l1_inv_ready),
+      .gtu_proto_err  (proto_err),
+      .lnk_rdy_o      (lnk_rdy_o),
+      .lnk_rdy_i      (lnk_rdy_i),
+      .lnk_req_valid  (lnk_req_valid),
+      .lnk_req_flit   (lnk_req_flit),
+      .lnk_req_crd_gen(lnk_req_crd_gen),
+      .lnk_req_crd_wb (lnk_req_crd_wb),
+      .lnk_rspo_valid (lnk_rspo_valid),
+      .lnk_rspo_flit  (lnk_rspo_flit),
+      .lnk_rspo_crd   (lnk_rspo_crd),
+      .lnk_dato_valid (lnk_dato_valid),
+      .lnk_dato_flit  (lnk_dato_flit),
+      .lnk_dato_crd   (lnk_dato_crd),
+      .lnk_fwd_valid  (lnk_fwd_valid),
+      .lnk_fwd_flit   (lnk_fwd_flit),
+      .lnk_fwd_crd    (lnk_fwd_crd),
+      .lnk_rspi_valid (lnk_rspi_valid),
+      .lnk_rspi_flit  (lnk_rspi_flit),
+      .lnk_rspi_crd   (lnk_rspi_crd),
+      .lnk_dati_valid (lnk_dati_valid),
+      .lnk_dati_flit  (lnk_dati_flit),
+      .lnk_dati_crd   (lnk_dati_crd)
   );
 
   // ---------------------------------------------------------------------------
   // L1 state: V copies only
   // ---------------------------------------------------------------------------
-  bit [31:0] vmask [longint];
-  bit [31:0] vdata [longint][32];
+  bit [31:0] vmask[longint];
+  bit [31:0] vdata[longint] [32];
 
   typedef struct {
-    bit        valid;
-    bit [2:0]  op;
-    cmd_t      c;
-    longint    t;
-    longint    t_acq;
+    bit       valid;
+    bit [2:0] op;
+    cmd_t     c;
+    longint   t;
+    longint   t_acq;
   } acc_t;
-  acc_t acc [256];
-  acc_t pend [$];
-  int   next_id = 0;
-  int   n_out = 0;
+  acc_t acc[256];
+  acc_t pend[$];
+  int next_id = 0;
+  int n_out = 0;
   int unsigned max_out = 24;
   int unsigned inv_ready_pct = 70;
-  bit   cache_en = 1;
+  bit cache_en = 1;
 
   // statistics for the atomic-rate target
   longint unsigned n_amo_rsp = 0;
@@ -204,7 +204,7 @@ module shn_tb_gpu #(
       fail($sformatf("GPU client %0d response for idle id %0d", CLIENT, id));
       return;
     end
-    a = acc[id];
+    a   = acc[id];
     key = longint'(a.c.laddr);
     if (log_en) begin
       seen_t e;
@@ -221,21 +221,31 @@ module shn_tb_gpu #(
     acc[id].valid = 0;
     n_out--;
     busy[CLIENT]--;
-    if (l1_rsp_op != a.op) fail($sformatf("GPU client %0d response op %0d to access op %0d", CLIENT, l1_rsp_op, a.op));
+    if (l1_rsp_op != a.op)
+      fail($sformatf("GPU client %0d response op %0d to access op %0d", CLIENT, l1_rsp_op, a.op));
     if (l1_rsp_err) return;
     case (a.op)
       OP_LOAD, OP_ATOMIC: begin
         // a load taken before an acquire may return what held before it
         longint t0 = (a.op == OP_ATOMIC) ? a.t : a.t_acq;
         if (a.op == OP_LOAD && l1_rsp_wmask != a.c.wmask[WORDS-1:0] && (l1_rsp_wmask & a.c.wmask[WORDS-1:0]) != a.c.wmask[WORDS-1:0])
-          fail($sformatf("GPU client %0d load response words %0h, asked %0h", CLIENT, l1_rsp_wmask, a.c.wmask));
+          fail($sformatf(
+               "GPU client %0d load response words %0h, asked %0h", CLIENT, l1_rsp_wmask, a.c.wmask
+               ));
         for (int w = 0; w < WORDS; w++) begin
           if (a.c.wmask[w] && !l1_rsp_poison) begin
-            bit [31:0] v = l1_rsp_data[32*w +: 32];
+            bit [31:0] v = l1_rsp_data[32*w+:32];
             checks++;
             if (!hist_ok(a.c.laddr, w, v, t0))
-              fail($sformatf("GPU client %0d %s line %0h word %0d = %08h, never current since cycle %0d", CLIENT,
-                             a.op == OP_LOAD ? "load" : "atomic", a.c.laddr, w, v, t0));
+              fail($sformatf(
+                   "GPU client %0d %s line %0h word %0d = %08h, never current since cycle %0d",
+                   CLIENT,
+                   a.op == OP_LOAD ? "load" : "atomic",
+                   a.c.laddr,
+                   w,
+                   v,
+                   t0
+                   ));
           end
         end
         if (a.op == OP_ATOMIC) n_amo_rsp++;
@@ -244,7 +254,7 @@ module shn_tb_gpu #(
           for (int w = 0; w < WORDS; w++) begin
             if (l1_rsp_wmask[w]) begin
               vmask[key][w] = 1'b1;
-              vdata[key][w] = l1_rsp_data[32*w +: 32];
+              vdata[key][w] = l1_rsp_data[32*w+:32];
             end
           end
         end
@@ -291,11 +301,12 @@ module shn_tb_gpu #(
         automatic int id = -1;
         bit [LINE_W-1:0] d;
         bit [LINE_BYTES-1:0] be;
-        for (int i = 0; i < 256 && id < 0; i++) if (!acc[(next_id + i) % 256].valid) id = (next_id + i) % 256;
+        for (int i = 0; i < 256 && id < 0; i++)
+        if (!acc[(next_id+i)%256].valid) id = (next_id + i) % 256;
         next_id = (id + 1) % 256;
         for (int w = 0; w < WORDS; w++) begin
-          d[32*w +: 32] = pend[0].c.data[w];
-          be[4*w +: 4] = pend[0].c.wmask[w] ? pend[0].c.be[w] : 4'h0;
+          d[32*w+:32] = pend[0].c.data[w];
+          be[4*w+:4]  = pend[0].c.wmask[w] ? pend[0].c.be[w] : 4'h0;
         end
         l1_acc_valid    <= 1;
         l1_acc_op       <= pend[0].op;

@@ -8,41 +8,41 @@ module shn_tb_mesi #(
     parameter int LINE_BYTES  = 64,
     parameter int PADDR_WIDTH = 48
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    output logic          lnk_rdy_o,
-    input  logic          lnk_rdy_i,
-    output logic          lnk_req_valid,
-    output logic [98:0]   lnk_req_flit,
-    input  logic          lnk_req_crd_gen,
-    input  logic          lnk_req_crd_wb,
-    output logic          lnk_rspo_valid,
-    output logic [62:0]   lnk_rspo_flit,
-    input  logic          lnk_rspo_crd,
-    output logic          lnk_dato_valid,
-    output logic [329:0]  lnk_dato_flit,
-    input  logic          lnk_dato_crd,
-    input  logic          lnk_fwd_valid,
-    input  logic [95:0]   lnk_fwd_flit,
-    output logic          lnk_fwd_crd,
-    input  logic          lnk_rspi_valid,
-    input  logic [62:0]   lnk_rspi_flit,
-    output logic          lnk_rspi_crd,
-    input  logic          lnk_dati_valid,
-    input  logic [329:0]  lnk_dati_flit,
-    output logic          lnk_dati_crd,
-    output logic          proto_err
+    input  logic         clk,
+    input  logic         rst_n,
+    output logic         lnk_rdy_o,
+    input  logic         lnk_rdy_i,
+    output logic         lnk_req_valid,
+    output logic [ 98:0] lnk_req_flit,
+    input  logic         lnk_req_crd_gen,
+    input  logic         lnk_req_crd_wb,
+    output logic         lnk_rspo_valid,
+    output logic [ 62:0] lnk_rspo_flit,
+    input  logic         lnk_rspo_crd,
+    output logic         lnk_dato_valid,
+    output logic [329:0] lnk_dato_flit,
+    input  logic         lnk_dato_crd,
+    input  logic         lnk_fwd_valid,
+    input  logic [ 95:0] lnk_fwd_flit,
+    output logic         lnk_fwd_crd,
+    input  logic         lnk_rspi_valid,
+    input  logic [ 62:0] lnk_rspi_flit,
+    output logic         lnk_rspi_crd,
+    input  logic         lnk_dati_valid,
+    input  logic [329:0] lnk_dati_flit,
+    output logic         lnk_dati_crd,
+    output logic         proto_err
 );
 
   import shn_tb_pkg::*;
 
   rand_stream rng = new($sformatf("mesi%0d", CLIENT));
 
-  localparam int WORDS      = LINE_BYTES / 4;
-  localparam int LINE_W     = LINE_BYTES * 8;
+  localparam int WORDS = LINE_BYTES / 4;
+  localparam int LINE_W = LINE_BYTES * 8;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
-  localparam int LADDR_W    = PADDR_WIDTH - LINE_SHIFT;
-  localparam int GRANULES   = LINE_BYTES / 8;
+  localparam int LADDR_W = PADDR_WIDTH - LINE_SHIFT;
+  localparam int GRANULES = LINE_BYTES / 8;
 
   localparam [1:0] OP_GETS = 2'd0, OP_GETM = 2'd1, OP_UPGRADE = 2'd2, OP_PUTM = 2'd3;
   localparam [1:0] RSP_S = 2'd0, RSP_M = 2'd1, RSP_PUT = 2'd2;
@@ -51,90 +51,90 @@ module shn_tb_mesi #(
   // ---------------------------------------------------------------------------
   // Translation unit
   // ---------------------------------------------------------------------------
-  logic               l1_req_valid;
-  logic               l1_req_ready;
-  logic [1:0]         l1_req_op;
-  logic [LADDR_W-1:0] l1_req_laddr;
-  logic [7:0]         l1_req_id;
-  logic [LINE_W-1:0]  l1_req_data;
+  logic                l1_req_valid;
+  logic                l1_req_ready;
+  logic [         1:0] l1_req_op;
+  logic [ LADDR_W-1:0] l1_req_laddr;
+  logic [         7:0] l1_req_id;
+  logic [  LINE_W-1:0] l1_req_data;
   logic [GRANULES-1:0] l1_req_poison;
-  logic               l1_rsp_valid;
-  logic [7:0]         l1_rsp_id;
-  logic [1:0]         l1_rsp_op;
-  logic [LINE_W-1:0]  l1_rsp_data;
-  logic               l1_rsp_install;
-  logic               l1_rsp_err;
+  logic                l1_rsp_valid;
+  logic [         7:0] l1_rsp_id;
+  logic [         1:0] l1_rsp_op;
+  logic [  LINE_W-1:0] l1_rsp_data;
+  logic                l1_rsp_install;
+  logic                l1_rsp_err;
   logic [GRANULES-1:0] l1_rsp_poison;
-  logic               l1_snp_valid;
-  logic               l1_snp_ready;
-  logic [1:0]         l1_snp_op;
-  logic [LADDR_W-1:0] l1_snp_laddr;
-  logic               l1_sna_valid;
-  logic               l1_sna_had;
-  logic [LINE_W-1:0]  l1_sna_data;
+  logic                l1_snp_valid;
+  logic                l1_snp_ready;
+  logic [         1:0] l1_snp_op;
+  logic [ LADDR_W-1:0] l1_snp_laddr;
+  logic                l1_sna_valid;
+  logic                l1_sna_had;
+  logic [  LINE_W-1:0] l1_sna_data;
   logic [GRANULES-1:0] l1_sna_poison;
 
   shn_mesi_tu #(
-      .CLIENT_ID   (CLIENT),
-      .NUM_SLICES  (NUM_SLICES),
-      .LINE_BYTES  (LINE_BYTES),
-      .PADDR_WIDTH (PADDR_WIDTH)
+      .CLIENT_ID  (CLIENT),
+      .NUM_SLICES (NUM_SLICES),
+      .LINE_BYTES (LINE_BYTES),
+      .PADDR_WIDTH(PADDR_WIDTH)
   ) u_tu (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .l1_req_valid    (l1_req_valid),
-      .l1_req_ready    (l1_req_ready),
-      .l1_req_op       (l1_req_op),
-      .l1_req_laddr    (l1_req_laddr),
-      .l1_req_id       (l1_req_id),
-      .l1_req_data     (l1_req_data),
-      .l1_req_poison   (l1_req_poison),
-      .l1_rsp_valid    (l1_rsp_valid),
-      .l1_rsp_id       (l1_rsp_id),
-      .l1_rsp_op       (l1_rsp_op),
-      .l1_rsp_data     (l1_rsp_data),
-      .l1_rsp_install  (l1_rsp_install),
-      .l1_rsp_err      (l1_rsp_err),
-      .l1_rsp_poison   (l1_rsp_poison),
-      .l1_snp_valid    (l1_snp_valid),
-      .l1_snp_ready    (l1_snp_ready),
-      .l1_snp_op       (l1_snp_op),
-      .l1_snp_laddr    (l1_snp_laddr),
-      .l1_sna_valid    (l1_sna_valid),
-      .l1_sna_had      (l1_sna_had),
-      .l1_sna_data     (l1_sna_data),
-      .l1_sna_poison   (l1_sna_poison),
-      .mtu_proto_err   (proto_err),
-      .lnk_rdy_o       (lnk_rdy_o),
-      .lnk_rdy_i       (lnk_rdy_i),
-      .lnk_req_valid   (lnk_req_valid),
-      .lnk_req_flit    (lnk_req_flit),
-      .lnk_req_crd_gen (lnk_req_crd_gen),
-      .lnk_req_crd_wb  (lnk_req_crd_wb),
-      .lnk_rspo_valid  (lnk_rspo_valid),
-      .lnk_rspo_flit   (lnk_rspo_flit),
-      .lnk_rspo_crd    (lnk_rspo_crd),
-      .lnk_dato_valid  (lnk_dato_valid),
-      .lnk_dato_flit   (lnk_dato_flit),
-      .lnk_dato_crd    (lnk_dato_crd),
-      .lnk_fwd_valid   (lnk_fwd_valid),
-      .lnk_fwd_flit    (lnk_fwd_flit),
-      .lnk_fwd_crd     (lnk_fwd_crd),
-      .lnk_rspi_valid  (lnk_rspi_valid),
-      .lnk_rspi_flit   (lnk_rspi_flit),
-      .lnk_rspi_crd    (lnk_rspi_crd),
-      .lnk_dati_valid  (lnk_dati_valid),
-      .lnk_dati_flit   (lnk_dati_flit),
-      .lnk_dati_crd    (lnk_dati_crd)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .l1_req_valid   (l1_req_valid),
+      .l1_req_ready   (l1_req_ready),
+      .l1_req_op      (l1_req_op),
+      .l1_req_laddr   (l1_req_laddr),
+      .l1_req_id      (l1_req_id),
+      .l1_req_data    (l1_req_data),
+      .l1_req_poison  (l1_req_poison),
+      .l1_rsp_valid   (l1_rsp_valid),
+      .l1_rsp_id      (l1_rsp_id),
+      .l1_rsp_op      (l1_rsp_op),
+      .l1_rsp_data    (l1_rsp_data),
+      .l1_rsp_install (l1_rsp_install),
+      .l1_rsp_err     (l1_rsp_err),
+      .l1_rsp_poison  (l1_rsp_poison),
+      .l1_snp_valid   (l1_snp_valid),
+      .l1_snp_ready   (l1_snp_ready),
+      .l1_snp_op      (l1_snp_op),
+      .l1_snp_laddr   (l1_snp_laddr),
+      .l1_sna_valid   (l1_sna_valid),
+      .l1_sna_had     (l1_sna_had),
+      .l1_sna_data    (l1_sna_data),
+      .l1_sna_poison  (l1_sna_poison),
+      .mtu_proto_err  (proto_err),
+      .lnk_rdy_o      (lnk_rdy_o),
+      .lnk_rdy_i      (lnk_rdy_i),
+      .lnk_req_valid  (lnk_req_valid),
+      .lnk_req_flit   (lnk_req_flit),
+      .lnk_req_crd_gen(lnk_req_crd_gen),
+      .lnk_req_crd_wb (lnk_req_crd_wb),
+      .lnk_rspo_valid (lnk_rspo_valid),
+      .lnk_rspo_flit  (lnk_rspo_flit),
+      .lnk_rspo_crd   (lnk_rspo_crd),
+      .lnk_dato_valid (lnk_dato_valid),
+      .lnk_dato_flit  (lnk_dato_flit),
+      .lnk_dato_crd   (lnk_dato_crd),
+      .lnk_fwd_valid  (lnk_fwd_valid),
+      .lnk_fwd_flit   (lnk_fwd_flit),
+      .lnk_fwd_crd    (lnk_fwd_crd),
+      .lnk_rspi_valid (lnk_rspi_valid),
+      .lnk_rspi_flit  (lnk_rspi_flit),
+      .lnk_rspi_crd   (lnk_rspi_crd),
+      .lnk_dati_valid (lnk_dati_valid),
+      .lnk_dati_flit  (lnk_dati_flit),
+      .lnk_dati_crd   (lnk_dati_crd)
   );
 
   // ---------------------------------------------------------------------------
   // L1 state
   // ---------------------------------------------------------------------------
   localparam int ST_S = 1, ST_M = 2;
-  int        st    [longint];
-  bit [31:0] data  [longint][32];
-  bit [15:0] marks [longint];
+  int        st   [longint];
+  bit [31:0] data [longint] [32];
+  bit [15:0] marks[longint];
 
   typedef struct {
     bit        valid;
@@ -143,11 +143,11 @@ module shn_tb_mesi #(
     cmd_t      c;
     longint    t;
   } req_t;
-  req_t   req [256];
-  int     line_busy [longint];
-  req_t   pend [$];
-  int     next_id = 0;
-  int     n_out = 0;
+  req_t        req                [256];
+  int          line_busy          [longint];
+  req_t        pend               [  $];
+  int          next_id = 0;
+  int          n_out = 0;
   int unsigned snp_ready_pct = 80;
   int unsigned max_out = 4;
 
@@ -164,7 +164,7 @@ module shn_tb_mesi #(
     bit [LINE_W-1:0] data;
   } seen_t;
   localparam int SEEN_RSP = 0, SEEN_SNP = 1, SEEN_REQ = 2, SEEN_OFFER = 3;
-  seen_t       seen_q [$];
+  seen_t       seen_q            [$];
   bit          log_en = 0;
   int unsigned sna_extra = 0;
   // present the next request of a line while its PutM is outstanding
@@ -172,15 +172,15 @@ module shn_tb_mesi #(
 
   typedef struct {
     bit        had;
-    bit [31:0] d [32];
+    bit [31:0] d[32];
     bit [15:0] p;
     longint    t;
   } sna_t;
-  sna_t sna_q [$];
+  sna_t sna_q[$];
 
   function automatic bit [LINE_W-1:0] pack(bit [31:0] d[32]);
     bit [LINE_W-1:0] x;
-    for (int w = 0; w < WORDS; w++) x[32*w +: 32] = d[w];
+    for (int w = 0; w < WORDS; w++) x[32*w+:32] = d[w];
     return x;
   endfunction
 
@@ -199,8 +199,9 @@ module shn_tb_mesi #(
     for (int w = 0; w < WORDS; w++) begin
       if (c.wmask[w]) begin
         if (c.kind == CMD_AMO) begin
-          bit [63:0] nv = amo_apply(c.amo_op, AMO_SIZE_32, {32'd0, data[key][w]}, {32'd0, c.data[w]},
-                                    {32'd0, c.data[w ^ 4]});
+          bit [63:0] nv = amo_apply(
+              c.amo_op, AMO_SIZE_32, {32'd0, data[key][w]}, {32'd0, c.data[w]}, {32'd0, c.data[w^4]}
+          );
           data[key][w] = nv[31:0];
         end else begin
           data[key][w] = be_merge(data[key][w], c.data[w], c.be[w]);
@@ -211,8 +212,8 @@ module shn_tb_mesi #(
 
     // a write of every byte of a granule clears its mark
     for (int g = 0; g < GRANULES; g++)
-      if (c.kind != CMD_AMO && c.wmask[2*g] && c.wmask[2*g+1] && c.be[2*g] == 4'hF && c.be[2*g+1] == 4'hF)
-        marks[key][g] = 1'b0;
+    if (c.kind != CMD_AMO && c.wmask[2*g] && c.wmask[2*g+1] && c.be[2*g] == 4'hF && c.be[2*g+1] == 4'hF)
+      marks[key][g] = 1'b0;
   endfunction
 
   // returns 1 when the command was consumed
@@ -227,7 +228,7 @@ module shn_tb_mesi #(
       CMD_READ, CMD_SHARE: begin
         if (present) begin
           for (int w = 0; w < WORDS; w++)
-            if (c.wmask[w]) local_read(CLIENT, c.laddr, w, data[key][w], st[key] == ST_M ? "M" : "S");
+          if (c.wmask[w]) local_read(CLIENT, c.laddr, w, data[key][w], st[key] == ST_M ? "M" : "S");
           return 1;
         end
         op = OP_GETS;
@@ -249,7 +250,7 @@ module shn_tb_mesi #(
         if (c.kind == CMD_DROP_S) return 1;
         op = OP_PUTM;
       end
-      default: return 1;
+      default:   return 1;
     endcase
     if (n_out + pend.size() >= int'(max_out)) return 0;
     r.valid = 1;
@@ -275,16 +276,23 @@ module shn_tb_mesi #(
     int id = int'(l1_rsp_id);
     req_t r;
     longint key;
-    bit [31:0] d [32];
+    bit [31:0] d[32];
     if (!req[id].valid) begin
       fail($sformatf("MESI client %0d response for idle id %0d", CLIENT, id));
       return;
     end
-    r = req[id];
+    r   = req[id];
     key = longint'(r.laddr);
-    note($sformatf("MESI client %0d response op%0d id %0d line %0h err %0d install %0d", CLIENT, l1_rsp_op, id,
-                   r.laddr, l1_rsp_err, l1_rsp_install));
-    for (int w = 0; w < 32; w++) d[w] = (w < WORDS) ? l1_rsp_data[32*w +: 32] : 32'd0;
+    note($sformatf(
+         "MESI client %0d response op%0d id %0d line %0h err %0d install %0d",
+         CLIENT,
+         l1_rsp_op,
+         id,
+         r.laddr,
+         l1_rsp_err,
+         l1_rsp_install
+         ));
+    for (int w = 0; w < 32; w++) d[w] = (w < WORDS) ? l1_rsp_data[32*w+:32] : 32'd0;
     if (log_en) begin
       seen_t e;
       e.t = longint'(cycle);
@@ -306,12 +314,15 @@ module shn_tb_mesi #(
     // a refused PutM hands the line back, to be installed again in M when
     // no forward took it from the writeback copy
     if (l1_rsp_err && r.op == OP_PUTM && l1_rsp_op == RSP_PUT && l1_rsp_install) begin
-      if (st.exists(key)) fail($sformatf("MESI client %0d refused PutM of line %0h, which it holds again", CLIENT, key));
+      if (st.exists(key))
+        fail($sformatf("MESI client %0d refused PutM of line %0h, which it holds again", CLIENT, key
+             ));
       st[key] = ST_M;
       for (int w = 0; w < 32; w++) data[key][w] = d[w];
       marks[key] = 16'(l1_rsp_poison);
       bel_set_own(CLIENT, r.laddr, line_mask());
-      for (int w = 0; w < WORDS; w++) if (!marks[key][w / 2]) local_read(CLIENT, r.laddr, w, d[w], "returned M");
+      for (int w = 0; w < WORDS; w++)
+      if (!marks[key][w/2]) local_read(CLIENT, r.laddr, w, d[w], "returned M");
       return;
     end
     if (l1_rsp_err) return;
@@ -324,28 +335,35 @@ module shn_tb_mesi #(
           marks[key] = 16'(l1_rsp_poison);
           bel_set_s(CLIENT, r.laddr);
           for (int w = 0; w < WORDS; w++)
-            if (!l1_rsp_poison[w / 2]) local_read(CLIENT, r.laddr, w, d[w], "installed S");
+          if (!l1_rsp_poison[w/2]) local_read(CLIENT, r.laddr, w, d[w], "installed S");
         end else begin
           for (int w = 0; w < WORDS; w++)
-            if (!l1_rsp_poison[w / 2] && !hist_ok(r.laddr, w, d[w], r.t))
-              fail($sformatf("MESI client %0d uninstalled S data line %0h word %0d = %08h never current", CLIENT,
-                             r.laddr, w, d[w]));
+          if (!l1_rsp_poison[w/2] && !hist_ok(r.laddr, w, d[w], r.t))
+            fail($sformatf(
+                 "MESI client %0d uninstalled S data line %0h word %0d = %08h never current",
+                 CLIENT,
+                 r.laddr,
+                 w,
+                 d[w]
+                 ));
         end
       end
       RSP_M: begin
-        if (r.op != OP_GETM && r.op != OP_UPGRADE) fail($sformatf("MESI client %0d M response to op %0d", CLIENT, r.op));
+        if (r.op != OP_GETM && r.op != OP_UPGRADE)
+          fail($sformatf("MESI client %0d M response to op %0d", CLIENT, r.op));
         if (st.exists(key) && st[key] == ST_S) bel_clr_s(CLIENT, r.laddr);
         marks[key] = 16'(l1_rsp_poison);
         st[key] = ST_M;
         for (int w = 0; w < 32; w++) data[key][w] = d[w];
         bel_set_own(CLIENT, r.laddr, line_mask());
         for (int w = 0; w < WORDS; w++) begin
-          if (marks[key][w / 2]) owner_write(CLIENT, r.laddr, w, d[w]);
+          if (marks[key][w/2]) owner_write(CLIENT, r.laddr, w, d[w]);
           else local_read(CLIENT, r.laddr, w, d[w], "installed M");
         end
         if (r.c.kind == CMD_WRITE || r.c.kind == CMD_AMO) do_write(r.c);
       end
-      RSP_PUT: if (r.op != OP_PUTM) fail($sformatf("MESI client %0d PUT response to op %0d", CLIENT, r.op));
+      RSP_PUT:
+      if (r.op != OP_PUTM) fail($sformatf("MESI client %0d PUT response to op %0d", CLIENT, r.op));
       default: fail($sformatf("MESI client %0d response op %0d", CLIENT, l1_rsp_op));
     endcase
   endfunction
@@ -355,7 +373,7 @@ module shn_tb_mesi #(
     bit [45:0] la = 46'(l1_snp_laddr);
     sna_t a;
     a.had = st.exists(key);
-    a.t = longint'(cycle) + longint'(rng.range(3)) + longint'(sna_extra);
+    a.t   = longint'(cycle) + longint'(rng.range(3)) + longint'(sna_extra);
     note($sformatf("MESI client %0d snoop op%0d line %0h, held %0d", CLIENT, l1_snp_op, la, a.had));
     if (log_en) begin
       seen_t e;
@@ -374,7 +392,8 @@ module shn_tb_mesi #(
     a.p = a.had ? marks[key] : 16'd0;
     case (l1_snp_op)
       SNP_INV: begin
-        if (a.had && st[key] == ST_M) fail($sformatf("MESI client %0d Inv snoop for M line %0h", CLIENT, la));
+        if (a.had && st[key] == ST_M)
+          fail($sformatf("MESI client %0d Inv snoop for M line %0h", CLIENT, la));
         drop_line(la);
       end
       SNP_READ: ;
@@ -386,7 +405,7 @@ module shn_tb_mesi #(
         end
       end
       SNP_TAKE: drop_line(la);
-      default: ;
+      default:  ;
     endcase
     sna_q.push_back(a);
   endfunction
@@ -411,7 +430,7 @@ module shn_tb_mesi #(
 
       // request handshake
       if (l1_req_valid && l1_req_ready) begin
-        req[int'(l1_req_id)] = pend.pop_front();
+        req[int'(l1_req_id)]   = pend.pop_front();
         req[int'(l1_req_id)].t = longint'(cycle);
         if (log_en) begin
           seen_t e;
@@ -446,7 +465,8 @@ module shn_tb_mesi #(
 
       if ((!l1_req_valid || l1_req_ready) && pend.size() > 0 && !(l1_req_valid && l1_req_ready)) begin
         automatic int id = -1;
-        for (int i = 0; i < 256 && id < 0; i++) if (!req[(next_id + i) % 256].valid) id = (next_id + i) % 256;
+        for (int i = 0; i < 256 && id < 0; i++)
+        if (!req[(next_id+i)%256].valid) id = (next_id + i) % 256;
         next_id = (id + 1) % 256;
         if (log_en) begin
           seen_t e;
@@ -462,11 +482,17 @@ module shn_tb_mesi #(
           seen_q.push_back(e);
         end
         l1_req_valid <= 1;
-        l1_req_op    <= pend[0].op;
+        l1_req_op <= pend[0].op;
         l1_req_laddr <= LADDR_W'(pend[0].laddr);
-        l1_req_id    <= 8'(id);
-        l1_req_data  <= st.exists(longint'(pend[0].laddr)) ? pack(data[longint'(pend[0].laddr)]) : '0;
-        l1_req_poison <= st.exists(longint'(pend[0].laddr)) ? GRANULES'(marks[longint'(pend[0].laddr)]) : '0;
+        l1_req_id <= 8'(id);
+        l1_req_data <= st.exists(
+            longint'(pend[0].laddr)
+        ) ? pack(
+            data[longint'(pend[0].laddr)]
+        ) : '0;
+        l1_req_poison <= st.exists(
+            longint'(pend[0].laddr)
+        ) ? GRANULES'(marks[longint'(pend[0].laddr)]) : '0;
       end
 
       // snoop answers, in order
@@ -474,8 +500,8 @@ module shn_tb_mesi #(
       if (sna_q.size() > 0 && sna_q[0].t <= longint'(cycle)) begin
         automatic sna_t a = sna_q.pop_front();
         l1_sna_valid <= 1;
-        l1_sna_had   <= a.had;
-        l1_sna_data  <= pack(a.d);
+        l1_sna_had <= a.had;
+        l1_sna_data <= pack(a.d);
         l1_sna_poison <= GRANULES'(a.p);
       end
       l1_snp_ready <= rng.chance(snp_ready_pct);

@@ -7,76 +7,76 @@ module shn_tb_net #(
     parameter int NUM_CLIENTS = 4,
     parameter int RX_DEPTH    = 8
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // slice side
-    input  logic [NUM_SLICES-1:0]           s_rdy_o,
-    output logic [NUM_SLICES-1:0]           s_rdy_i,
-    output logic [NUM_SLICES-1:0]           s_req_valid,
-    output logic [NUM_SLICES*99-1:0]        s_req_flit,
-    input  logic [NUM_SLICES-1:0]           s_req_crd_gen,
-    input  logic [NUM_SLICES-1:0]           s_req_crd_wb,
-    output logic [NUM_SLICES-1:0]           s_rspi_valid,
-    output logic [NUM_SLICES*63-1:0]        s_rspi_flit,
-    input  logic [NUM_SLICES-1:0]           s_rspi_crd,
-    output logic [NUM_SLICES-1:0]           s_dati_valid,
-    output logic [NUM_SLICES*330-1:0]       s_dati_flit,
-    input  logic [NUM_SLICES-1:0]           s_dati_crd,
-    input  logic [NUM_SLICES-1:0]           s_fwd_valid,
-    input  logic [NUM_SLICES*96-1:0]        s_fwd_flit,
-    output logic [NUM_SLICES-1:0]           s_fwd_crd,
-    input  logic [NUM_SLICES-1:0]           s_rspo_valid,
-    input  logic [NUM_SLICES*63-1:0]        s_rspo_flit,
-    output logic [NUM_SLICES-1:0]           s_rspo_crd,
-    input  logic [NUM_SLICES-1:0]           s_dato_valid,
-    input  logic [NUM_SLICES*330-1:0]       s_dato_flit,
-    output logic [NUM_SLICES-1:0]           s_dato_crd,
+    input  logic [    NUM_SLICES-1:0] s_rdy_o,
+    output logic [    NUM_SLICES-1:0] s_rdy_i,
+    output logic [    NUM_SLICES-1:0] s_req_valid,
+    output logic [ NUM_SLICES*99-1:0] s_req_flit,
+    input  logic [    NUM_SLICES-1:0] s_req_crd_gen,
+    input  logic [    NUM_SLICES-1:0] s_req_crd_wb,
+    output logic [    NUM_SLICES-1:0] s_rspi_valid,
+    output logic [ NUM_SLICES*63-1:0] s_rspi_flit,
+    input  logic [    NUM_SLICES-1:0] s_rspi_crd,
+    output logic [    NUM_SLICES-1:0] s_dati_valid,
+    output logic [NUM_SLICES*330-1:0] s_dati_flit,
+    input  logic [    NUM_SLICES-1:0] s_dati_crd,
+    input  logic [    NUM_SLICES-1:0] s_fwd_valid,
+    input  logic [ NUM_SLICES*96-1:0] s_fwd_flit,
+    output logic [    NUM_SLICES-1:0] s_fwd_crd,
+    input  logic [    NUM_SLICES-1:0] s_rspo_valid,
+    input  logic [ NUM_SLICES*63-1:0] s_rspo_flit,
+    output logic [    NUM_SLICES-1:0] s_rspo_crd,
+    input  logic [    NUM_SLICES-1:0] s_dato_valid,
+    input  logic [NUM_SLICES*330-1:0] s_dato_flit,
+    output logic [    NUM_SLICES-1:0] s_dato_crd,
 
     // client side
-    input  logic [NUM_CLIENTS-1:0]          c_rdy_o,
-    output logic [NUM_CLIENTS-1:0]          c_rdy_i,
-    input  logic [NUM_CLIENTS-1:0]          c_req_valid,
-    input  logic [NUM_CLIENTS*99-1:0]       c_req_flit,
-    output logic [NUM_CLIENTS-1:0]          c_req_crd_gen,
-    output logic [NUM_CLIENTS-1:0]          c_req_crd_wb,
-    input  logic [NUM_CLIENTS-1:0]          c_rspo_valid,
-    input  logic [NUM_CLIENTS*63-1:0]       c_rspo_flit,
-    output logic [NUM_CLIENTS-1:0]          c_rspo_crd,
-    input  logic [NUM_CLIENTS-1:0]          c_dato_valid,
-    input  logic [NUM_CLIENTS*330-1:0]      c_dato_flit,
-    output logic [NUM_CLIENTS-1:0]          c_dato_crd,
-    output logic [NUM_CLIENTS-1:0]          c_fwd_valid,
-    output logic [NUM_CLIENTS*96-1:0]       c_fwd_flit,
-    input  logic [NUM_CLIENTS-1:0]          c_fwd_crd,
-    output logic [NUM_CLIENTS-1:0]          c_rspi_valid,
-    output logic [NUM_CLIENTS*63-1:0]       c_rspi_flit,
-    input  logic [NUM_CLIENTS-1:0]          c_rspi_crd,
-    output logic [NUM_CLIENTS-1:0]          c_dati_valid,
-    output logic [NUM_CLIENTS*330-1:0]      c_dati_flit,
-    input  logic [NUM_CLIENTS-1:0]          c_dati_crd
+    input  logic [    NUM_CLIENTS-1:0] c_rdy_o,
+    output logic [    NUM_CLIENTS-1:0] c_rdy_i,
+    input  logic [    NUM_CLIENTS-1:0] c_req_valid,
+    input  logic [ NUM_CLIENTS*99-1:0] c_req_flit,
+    output logic [    NUM_CLIENTS-1:0] c_req_crd_gen,
+    output logic [    NUM_CLIENTS-1:0] c_req_crd_wb,
+    input  logic [    NUM_CLIENTS-1:0] c_rspo_valid,
+    input  logic [ NUM_CLIENTS*63-1:0] c_rspo_flit,
+    output logic [    NUM_CLIENTS-1:0] c_rspo_crd,
+    input  logic [    NUM_CLIENTS-1:0] c_dato_valid,
+    input  logic [NUM_CLIENTS*330-1:0] c_dato_flit,
+    output logic [    NUM_CLIENTS-1:0] c_dato_crd,
+    output logic [    NUM_CLIENTS-1:0] c_fwd_valid,
+    output logic [ NUM_CLIENTS*96-1:0] c_fwd_flit,
+    input  logic [    NUM_CLIENTS-1:0] c_fwd_crd,
+    output logic [    NUM_CLIENTS-1:0] c_rspi_valid,
+    output logic [ NUM_CLIENTS*63-1:0] c_rspi_flit,
+    input  logic [    NUM_CLIENTS-1:0] c_rspi_crd,
+    output logic [    NUM_CLIENTS-1:0] c_dati_valid,
+    output logic [NUM_CLIENTS*330-1:0] c_dati_flit,
+    input  logic [    NUM_CLIENTS-1:0] c_dati_crd
 );
 
   import shn_tb_pkg::*;
 
-`include "shn_home.vh"
+  `include "shn_home.vh"
 
   // ---------------------------------------------------------------------------
   // Knobs
   // ---------------------------------------------------------------------------
-  int unsigned stall_pct  = 10;
-  int unsigned crd_pct    = 10;
-  int unsigned max_lat    = 4;
-  bit          observe    = 1;
-  bit          net_rdy_s [NUM_SLICES];
-  bit          net_rdy_c [NUM_CLIENTS];
-  int          misroute  [NUM_CLIENTS];
+  int unsigned     stall_pct = 10;
+  int unsigned     crd_pct = 10;
+  int unsigned     max_lat = 4;
+  bit              observe = 1;
+  bit              net_rdy_s      [ NUM_SLICES];
+  bit              net_rdy_c      [NUM_CLIENTS];
+  int              misroute       [NUM_CLIENTS];
 
   // measurement
-  longint unsigned req_to_slice [NUM_SLICES];
-  longint unsigned req_op_to_slice [NUM_SLICES][8];
-  longint unsigned req_crd_wait [NUM_SLICES][2];
-  longint unsigned req_none [NUM_SLICES];
+  longint unsigned req_to_slice   [ NUM_SLICES];
+  longint unsigned req_op_to_slice[ NUM_SLICES] [8];
+  longint unsigned req_crd_wait   [ NUM_SLICES] [2];
+  longint unsigned req_none       [ NUM_SLICES];
 
   // ---------------------------------------------------------------------------
   // Test hooks
@@ -85,13 +85,13 @@ module shn_tb_net #(
   // fwd_crd_period paces the FWD credits returned to a slice, and swallow
   // takes a client's forward answers off the network unobserved, for
   // forwards that a test injected at its link.
-  bit          hold_c [NUM_CLIENTS][3];
-  bit          hold_s [NUM_SLICES][4];
-  int unsigned fwd_crd_period [NUM_SLICES];
-  bit          swallow [NUM_CLIENTS];
-  int          park_rsp_op [NUM_CLIENTS];
-  flit_t       parked [NUM_CLIENTS][$];
-  bit          log_en [NUM_CLIENTS];
+  bit              hold_c         [NUM_CLIENTS] [3];
+  bit              hold_s         [ NUM_SLICES] [4];
+  int unsigned     fwd_crd_period [ NUM_SLICES];
+  bit              swallow        [NUM_CLIENTS];
+  int              park_rsp_op    [NUM_CLIENTS];
+  flit_t           parked         [NUM_CLIENTS] [$];
+  bit              log_en         [NUM_CLIENTS];
 
   typedef struct {
     longint t;
@@ -99,9 +99,9 @@ module shn_tb_net #(
     bit     to_client;
     flit_t  f;
   } log_t;
-  log_t        log_q [NUM_CLIENTS][$];
-  flit_t       swallowed [NUM_CLIENTS][$];
-  longint unsigned delivered [NUM_CLIENTS][3];
+  log_t            log_q    [NUM_CLIENTS][$];
+  flit_t           swallowed[NUM_CLIENTS][$];
+  longint unsigned delivered[NUM_CLIENTS][3];
 
   // ---------------------------------------------------------------------------
   // Queues toward each endpoint
@@ -112,23 +112,23 @@ module shn_tb_net #(
   } item_t;
 
   // slice classes 0 REQ general, 1 REQ writeback, 2 RSP, 3 DAT
-  item_t sq [NUM_SLICES][4][$];
+  item_t sq[NUM_SLICES][4][$];
   // client classes 0 FWD, 1 RSP, 2 DAT
-  item_t cq [NUM_CLIENTS][3][$];
+  item_t cq[NUM_CLIENTS][3][$];
 
-  int s_tx_crd [NUM_SLICES][4];
-  int c_tx_crd [NUM_CLIENTS][3];
+  int s_tx_crd[NUM_SLICES][4];
+  int c_tx_crd[NUM_CLIENTS][3];
 
   // receive side: credits owed to the sender and credits it still holds
-  int s_owed [NUM_SLICES][3];
-  int s_held [NUM_SLICES][3];
-  int c_owed [NUM_CLIENTS][4];
-  int c_held [NUM_CLIENTS][4];
+  int s_owed[NUM_SLICES][3];
+  int s_held[NUM_SLICES][3];
+  int c_owed[NUM_CLIENTS][4];
+  int c_held[NUM_CLIENTS][4];
 
-  bit s_up_q [NUM_SLICES];
-  bit c_up_q [NUM_CLIENTS];
-  bit s_up_qq [NUM_SLICES];
-  bit c_up_qq [NUM_CLIENTS];
+  bit s_up_q[NUM_SLICES];
+  bit c_up_q[NUM_CLIENTS];
+  bit s_up_qq[NUM_SLICES];
+  bit c_up_qq[NUM_CLIENTS];
 
   initial begin
     void'($value$plusargs("net_stall=%d", stall_pct));
@@ -186,7 +186,7 @@ module shn_tb_net #(
   // forward answers of a swallowing client: every RSP and FwdData
   function automatic bit take_answer(int c, int cls, flit_t f);
     if (!swallow[c]) return 0;
-    if (cls == 3 && f[DAT_OP_LSB +: 3] != DAT_FWDDATA) return 0;
+    if (cls == 3 && f[DAT_OP_LSB+:3] != DAT_FWDDATA) return 0;
     swallowed[c].push_back(f);
     return 1;
   endfunction
@@ -208,7 +208,7 @@ module shn_tb_net #(
     it.t = due();
     // only RspErr ERR_SRC can name a client that does not exist, and it is dropped
     if (c >= NUM_CLIENTS) begin
-      if (cls != 1 || f[RSP_OP_LSB +: 4] != RSP_ERR || f[RSP_ERR_LSB +: 4] != ERR_SRC)
+      if (cls != 1 || f[RSP_OP_LSB+:4] != RSP_ERR || f[RSP_ERR_LSB+:4] != ERR_SRC)
         fail($sformatf("flit class %0d to client %0d, outside the client range", cls, c));
       return;
     end
@@ -253,7 +253,7 @@ module shn_tb_net #(
       for (int s = 0; s < NUM_SLICES; s++) for (int k = 0; k < 4; k++) sq[s][k].delete();
       for (int c = 0; c < NUM_CLIENTS; c++) for (int k = 0; k < 3; k++) cq[c][k].delete();
       for (int s = 0; s < NUM_SLICES; s++) begin
-        s_up_q[s] = 0;
+        s_up_q[s]  = 0;
         s_up_qq[s] = 0;
         for (int k = 0; k < 4; k++) s_tx_crd[s][k] = 0;
         for (int k = 0; k < 3; k++) begin
@@ -262,7 +262,7 @@ module shn_tb_net #(
         end
       end
       for (int c = 0; c < NUM_CLIENTS; c++) begin
-        c_up_q[c] = 0;
+        c_up_q[c]  = 0;
         c_up_qq[c] = 0;
         for (int k = 0; k < 3; k++) c_tx_crd[c][k] = 0;
         for (int k = 0; k < 4; k++) begin
@@ -271,38 +271,55 @@ module shn_tb_net #(
         end
       end
     end else begin
-      logic [NUM_SLICES-1:0]  v_req, v_rspi, v_dati, k_fwd, k_rspo, k_dato;
+      logic [NUM_SLICES-1:0] v_req, v_rspi, v_dati, k_fwd, k_rspo, k_dato;
       logic [NUM_CLIENTS-1:0] v_fwd, v_rspi_c, v_dati_c, k_gen, k_wb, k_rspo_c, k_dato_c;
-      v_req = '0; v_rspi = '0; v_dati = '0; k_fwd = '0; k_rspo = '0; k_dato = '0;
-      v_fwd = '0; v_rspi_c = '0; v_dati_c = '0; k_gen = '0; k_wb = '0; k_rspo_c = '0; k_dato_c = '0;
+      v_req = '0;
+      v_rspi = '0;
+      v_dati = '0;
+      k_fwd = '0;
+      k_rspo = '0;
+      k_dato = '0;
+      v_fwd = '0;
+      v_rspi_c = '0;
+      v_dati_c = '0;
+      k_gen = '0;
+      k_wb = '0;
+      k_rspo_c = '0;
+      k_dato_c = '0;
 
       // receive from slices
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (s_fwd_valid[s]) begin
-          automatic flit_t f = flit_t'(s_fwd_flit[s*96 +: 96]);
-          if (!s_up(s) || s_held[s][0] == 0) fail($sformatf("slice %0d sent FWD without a credit", s));
+          automatic flit_t f = flit_t'(s_fwd_flit[s*96+:96]);
+          if (!s_up(s) || s_held[s][0] == 0)
+            fail($sformatf("slice %0d sent FWD without a credit", s));
           else s_held[s][0]--;
-          if (int'(f[FWD_SLICE_LSB +: 4]) != s) fail($sformatf("slice %0d FWD names slice %0d", s, f[FWD_SLICE_LSB +: 4]));
+          if (int'(f[FWD_SLICE_LSB+:4]) != s)
+            fail($sformatf("slice %0d FWD names slice %0d", s, f[FWD_SLICE_LSB+:4]));
           if (observe) obs_fwd(s, f);
-          push_client(int'(f[FWD_DST_LSB +: 5]), 0, f);
+          push_client(int'(f[FWD_DST_LSB+:5]), 0, f);
           s_owed[s][0]++;
         end
         if (s_rspo_valid[s]) begin
-          automatic flit_t f = flit_t'(s_rspo_flit[s*63 +: 63]);
-          if (!s_up(s) || s_held[s][1] == 0) fail($sformatf("slice %0d sent RSP without a credit", s));
+          automatic flit_t f = flit_t'(s_rspo_flit[s*63+:63]);
+          if (!s_up(s) || s_held[s][1] == 0)
+            fail($sformatf("slice %0d sent RSP without a credit", s));
           else s_held[s][1]--;
-          if (int'(f[RSP_SLICE_LSB +: 4]) != s) fail($sformatf("slice %0d RSP names slice %0d", s, f[RSP_SLICE_LSB +: 4]));
+          if (int'(f[RSP_SLICE_LSB+:4]) != s)
+            fail($sformatf("slice %0d RSP names slice %0d", s, f[RSP_SLICE_LSB+:4]));
           if (observe) obs_home_rsp(s, f);
-          push_client(int'(f[RSP_CLIENT_LSB +: 5]), 1, f);
+          push_client(int'(f[RSP_CLIENT_LSB+:5]), 1, f);
           s_owed[s][1]++;
         end
         if (s_dato_valid[s]) begin
-          automatic flit_t f = flit_t'(s_dato_flit[s*330 +: 330]);
-          if (!s_up(s) || s_held[s][2] == 0) fail($sformatf("slice %0d sent DAT without a credit", s));
+          automatic flit_t f = flit_t'(s_dato_flit[s*330+:330]);
+          if (!s_up(s) || s_held[s][2] == 0)
+            fail($sformatf("slice %0d sent DAT without a credit", s));
           else s_held[s][2]--;
-          if (int'(f[DAT_SLICE_LSB +: 4]) != s) fail($sformatf("slice %0d DAT names slice %0d", s, f[DAT_SLICE_LSB +: 4]));
+          if (int'(f[DAT_SLICE_LSB+:4]) != s)
+            fail($sformatf("slice %0d DAT names slice %0d", s, f[DAT_SLICE_LSB+:4]));
           if (observe) obs_home_dat(s, f);
-          push_client(int'(f[DAT_CLIENT_LSB +: 5]), 2, f);
+          push_client(int'(f[DAT_CLIENT_LSB+:5]), 2, f);
           s_owed[s][2]++;
         end
       end
@@ -310,25 +327,28 @@ module shn_tb_net #(
       // receive from clients
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         if (c_req_valid[c]) begin
-          automatic flit_t f = flit_t'(c_req_flit[c*99 +: 99]);
-          automatic bit wb = (f[REQ_OP_LSB +: 3] == REQ_WB);
-          automatic int dst = int'(shn_home_slice(f[REQ_LADDR_LSB +: 46]));
-          if (dst != home_of(f[REQ_LADDR_LSB +: 46])) fail("home function disagrees with the reference");
+          automatic flit_t f = flit_t'(c_req_flit[c*99+:99]);
+          automatic bit wb = (f[REQ_OP_LSB+:3] == REQ_WB);
+          automatic int dst = int'(shn_home_slice(f[REQ_LADDR_LSB+:46]));
+          if (dst != home_of(f[REQ_LADDR_LSB+:46]))
+            fail("home function disagrees with the reference");
           if (misroute[c] >= 0) begin
             dst = misroute[c];
             misroute[c] = -1;
           end
-          if (!c_up(c) || c_held[c][wb ? 1 : 0] == 0) fail($sformatf("client %0d sent REQ without a credit", c));
-          else c_held[c][wb ? 1 : 0]--;
+          if (!c_up(c) || c_held[c][wb?1 : 0] == 0)
+            fail($sformatf("client %0d sent REQ without a credit", c));
+          else c_held[c][wb?1 : 0]--;
           log_flit(c, wb ? 1 : 0, 0, f);
           if (observe) obs_req(c, f, dst);
           push_slice(dst, wb ? 1 : 0, f);
-          c_owed[c][wb ? 1 : 0]++;
+          c_owed[c][wb?1 : 0]++;
         end
         if (c_rspo_valid[c]) begin
-          automatic flit_t f = flit_t'(c_rspo_flit[c*63 +: 63]);
-          automatic int dst = int'(f[RSP_SLICE_LSB +: 4]);
-          if (!c_up(c) || c_held[c][2] == 0) fail($sformatf("client %0d sent RSP without a credit", c));
+          automatic flit_t f = flit_t'(c_rspo_flit[c*63+:63]);
+          automatic int dst = int'(f[RSP_SLICE_LSB+:4]);
+          if (!c_up(c) || c_held[c][2] == 0)
+            fail($sformatf("client %0d sent RSP without a credit", c));
           else c_held[c][2]--;
           log_flit(c, 2, 0, f);
           if (take_answer(c, 2, f)) begin
@@ -342,9 +362,10 @@ module shn_tb_net #(
           c_owed[c][2]++;
         end
         if (c_dato_valid[c]) begin
-          automatic flit_t f = flit_t'(c_dato_flit[c*330 +: 330]);
-          automatic int dst = int'(f[DAT_SLICE_LSB +: 4]);
-          if (!c_up(c) || c_held[c][3] == 0) fail($sformatf("client %0d sent DAT without a credit", c));
+          automatic flit_t f = flit_t'(c_dato_flit[c*330+:330]);
+          automatic int dst = int'(f[DAT_SLICE_LSB+:4]);
+          if (!c_up(c) || c_held[c][3] == 0)
+            fail($sformatf("client %0d sent DAT without a credit", c));
           else c_held[c][3]--;
           log_flit(c, 3, 0, f);
           if (take_answer(c, 3, f)) begin
@@ -376,53 +397,74 @@ module shn_tb_net #(
         end
         s_up_q[s] = up;
         if (up) begin
-          if (s_owed[s][0] > 0 && !stall(crd_pct) &&
-              (fwd_crd_period[s] == 0 || (shn_tb_pkg::cycle % fwd_crd_period[s]) == 0)) begin
-            k_fwd[s] = 1; s_owed[s][0]--; s_held[s][0]++;
+          if (s_owed[s][0] > 0 && !stall(
+                  crd_pct
+              ) && (fwd_crd_period[s] == 0 || (shn_tb_pkg::cycle % fwd_crd_period[s]) == 0)) begin
+            k_fwd[s] = 1;
+            s_owed[s][0]--;
+            s_held[s][0]++;
           end
-          if (s_owed[s][1] > 0 && !stall(crd_pct)) begin k_rspo[s] = 1; s_owed[s][1]--; s_held[s][1]++; end
-          if (s_owed[s][2] > 0 && !stall(crd_pct)) begin k_dato[s] = 1; s_owed[s][2]--; s_held[s][2]++; end
+          if (s_owed[s][1] > 0 && !stall(crd_pct)) begin
+            k_rspo[s] = 1;
+            s_owed[s][1]--;
+            s_held[s][1]++;
+          end
+          if (s_owed[s][2] > 0 && !stall(crd_pct)) begin
+            k_dato[s] = 1;
+            s_owed[s][2]--;
+            s_held[s][2]++;
+          end
         end
 
         // credits from the slice
         if (s_req_crd_gen[s]) s_tx_crd[s][0]++;
-        if (s_req_crd_wb[s])  s_tx_crd[s][1]++;
-        if (s_rspi_crd[s])    s_tx_crd[s][2]++;
-        if (s_dati_crd[s])    s_tx_crd[s][3]++;
+        if (s_req_crd_wb[s]) s_tx_crd[s][1]++;
+        if (s_rspi_crd[s]) s_tx_crd[s][2]++;
+        if (s_dati_crd[s]) s_tx_crd[s][3]++;
         if ((s_req_crd_gen[s] || s_req_crd_wb[s] || s_rspi_crd[s] || s_dati_crd[s]) && !up)
           fail($sformatf("slice %0d returned a credit while its link is down", s));
         for (int k = 0; k < 4; k++)
-          if (s_tx_crd[s][k] > 16) fail($sformatf("slice %0d granted more than 16 credits in class %0d", s, k));
+        if (s_tx_crd[s][k] > 16)
+          fail($sformatf("slice %0d granted more than 16 credits in class %0d", s, k));
 
         // send toward the slice, REQ general and writeback share one flit bus
         if (up) begin
           automatic int pick = -1;
-          for (int k = 0; k < 2; k++) if (sq[s][k].size() > 0 && s_tx_crd[s][k] == 0) req_crd_wait[s][k]++;
+          for (int k = 0; k < 2; k++)
+          if (sq[s][k].size() > 0 && s_tx_crd[s][k] == 0) req_crd_wait[s][k]++;
           if (sq[s][0].size() == 0 && sq[s][1].size() == 0) req_none[s]++;
-          if (sq[s][1].size() > 0 && s_tx_crd[s][1] > 0 && !hold_s[s][1] && sq[s][1][0].t <= longint'(cycle) && !stall(stall_pct))
+          if (sq[s][1].size() > 0 && s_tx_crd[s][1] > 0 && !hold_s[s][1] && sq[s][1][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              ))
             pick = 1;
-          else if (sq[s][0].size() > 0 && s_tx_crd[s][0] > 0 && !hold_s[s][0] && sq[s][0][0].t <= longint'(cycle) && !stall(stall_pct))
+          else if (sq[s][0].size() > 0 && s_tx_crd[s][0] > 0 && !hold_s[s][0] && sq[s][0][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              ))
             pick = 0;
           if (pick >= 0) begin
             automatic item_t it = sq[s][pick].pop_front();
             s_tx_crd[s][pick]--;
             v_req[s] = 1;
-            s_req_flit[s*99 +: 99] <= it.f[98:0];
+            s_req_flit[s*99+:99] <= it.f[98:0];
             req_to_slice[s]++;
             req_op_to_slice[s][req_op(it.f)]++;
             if (observe) obs_req_accept(req_src(it.f), it.f);
           end
-          if (sq[s][2].size() > 0 && s_tx_crd[s][2] > 0 && !hold_s[s][2] && sq[s][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (sq[s][2].size() > 0 && s_tx_crd[s][2] > 0 && !hold_s[s][2] && sq[s][2][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              )) begin
             automatic item_t it = sq[s][2].pop_front();
             s_tx_crd[s][2]--;
             v_rspi[s] = 1;
-            s_rspi_flit[s*63 +: 63] <= it.f[62:0];
+            s_rspi_flit[s*63+:63] <= it.f[62:0];
           end
-          if (sq[s][3].size() > 0 && s_tx_crd[s][3] > 0 && !hold_s[s][3] && sq[s][3][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (sq[s][3].size() > 0 && s_tx_crd[s][3] > 0 && !hold_s[s][3] && sq[s][3][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              )) begin
             automatic item_t it = sq[s][3].pop_front();
             s_tx_crd[s][3]--;
             v_dati[s] = 1;
-            s_dati_flit[s*330 +: 330] <= it.f[329:0];
+            s_dati_flit[s*330+:330] <= it.f[329:0];
           end
         end
       end
@@ -443,43 +485,71 @@ module shn_tb_net #(
         end
         c_up_q[c] = up;
         if (up) begin
-          if (c_owed[c][0] > 0 && !stall(crd_pct)) begin k_gen[c] = 1; c_owed[c][0]--; c_held[c][0]++; end
-          if (c_owed[c][1] > 0 && !stall(crd_pct)) begin k_wb[c] = 1; c_owed[c][1]--; c_held[c][1]++; end
-          if (c_owed[c][2] > 0 && !stall(crd_pct)) begin k_rspo_c[c] = 1; c_owed[c][2]--; c_held[c][2]++; end
-          if (c_owed[c][3] > 0 && !stall(crd_pct)) begin k_dato_c[c] = 1; c_owed[c][3]--; c_held[c][3]++; end
+          if (c_owed[c][0] > 0 && !stall(crd_pct)) begin
+            k_gen[c] = 1;
+            c_owed[c][0]--;
+            c_held[c][0]++;
+          end
+          if (c_owed[c][1] > 0 && !stall(crd_pct)) begin
+            k_wb[c] = 1;
+            c_owed[c][1]--;
+            c_held[c][1]++;
+          end
+          if (c_owed[c][2] > 0 && !stall(crd_pct)) begin
+            k_rspo_c[c] = 1;
+            c_owed[c][2]--;
+            c_held[c][2]++;
+          end
+          if (c_owed[c][3] > 0 && !stall(crd_pct)) begin
+            k_dato_c[c] = 1;
+            c_owed[c][3]--;
+            c_held[c][3]++;
+          end
         end
 
-        if (c_fwd_crd[c])  c_tx_crd[c][0]++;
+        if (c_fwd_crd[c]) c_tx_crd[c][0]++;
         if (c_rspi_crd[c]) c_tx_crd[c][1]++;
         if (c_dati_crd[c]) c_tx_crd[c][2]++;
         for (int k = 0; k < 3; k++)
-          if (c_tx_crd[c][k] > 16) fail($sformatf("client %0d granted more than 16 credits in class %0d", c, k));
+        if (c_tx_crd[c][k] > 16)
+          fail($sformatf("client %0d granted more than 16 credits in class %0d", c, k));
 
         if (cq[c][1].size() > 0 && park_rsp_op[c] >= 0 && int'(cq[c][1][0].f[RSP_OP_LSB +: 4]) == park_rsp_op[c])
           parked[c].push_back(cq[c][1].pop_front().f);
         if (up) begin
-          if (cq[c][0].size() > 0 && c_tx_crd[c][0] > 0 && !hold_c[c][0] && cq[c][0][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (cq[c][0].size() > 0 && c_tx_crd[c][0] > 0 && !hold_c[c][0] && cq[c][0][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              )) begin
             automatic item_t it = cq[c][0].pop_front();
             c_tx_crd[c][0]--;
             v_fwd[c] = 1;
-            c_fwd_flit[c*96 +: 96] <= it.f[95:0];
+            c_fwd_flit[c*96+:96] <= it.f[95:0];
             delivered[c][0]++;
             log_flit(c, 0, 1, it.f);
-            note($sformatf("fwd op%0d line %0h delivered to c%0d", it.f[FWD_OP_LSB +: 3], it.f[FWD_LADDR_LSB +: 46], c));
+            note($sformatf(
+                 "fwd op%0d line %0h delivered to c%0d",
+                 it.f[FWD_OP_LSB+:3],
+                 it.f[FWD_LADDR_LSB+:46],
+                 c
+                 ));
           end
-          if (cq[c][1].size() > 0 && c_tx_crd[c][1] > 0 && !hold_c[c][1] && cq[c][1][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (cq[c][1].size() > 0 && c_tx_crd[c][1] > 0 && !hold_c[c][1] && cq[c][1][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              )) begin
             automatic item_t it = cq[c][1].pop_front();
             c_tx_crd[c][1]--;
             v_rspi_c[c] = 1;
-            c_rspi_flit[c*63 +: 63] <= it.f[62:0];
+            c_rspi_flit[c*63+:63] <= it.f[62:0];
             delivered[c][1]++;
             log_flit(c, 1, 1, it.f);
           end
-          if (cq[c][2].size() > 0 && c_tx_crd[c][2] > 0 && !hold_c[c][2] && cq[c][2][0].t <= longint'(cycle) && !stall(stall_pct)) begin
+          if (cq[c][2].size() > 0 && c_tx_crd[c][2] > 0 && !hold_c[c][2] && cq[c][2][0].t <= longint'(cycle) && !stall(
+                  stall_pct
+              )) begin
             automatic item_t it = cq[c][2].pop_front();
             c_tx_crd[c][2]--;
             v_dati_c[c] = 1;
-            c_dati_flit[c*330 +: 330] <= it.f[329:0];
+            c_dati_flit[c*330+:330] <= it.f[329:0];
             delivered[c][2]++;
             log_flit(c, 2, 1, it.f);
           end

@@ -44,13 +44,13 @@ module shn_tb_ram_door #(
             for (int r = 0; r < DEPTH; r++) begin
               automatic logic [WIDTH-1:0] row = shn_ram_1rw.mem[r];
               for (int b = 0; b + 32 <= WIDTH; b++) begin
-                if (row[b +: 32] === c.pattern) door_hit(id, r, b);
+                if (row[b+:32] === c.pattern) door_hit(id, r, b);
               end
             end
           end
           DOOR_FLIP: shn_ram_1rw.mem[c.row] = shn_ram_1rw.mem[c.row] ^ c.mask;
           DOOR_READ: door_value = shn_ram_1rw.mem[c.row][c.pos+:32];
-          default: fail($sformatf("RAM door %0d command %0d", id, c.kind));
+          default:   fail($sformatf("RAM door %0d command %0d", id, c.kind));
         endcase
       end
     end
@@ -59,11 +59,9 @@ module shn_tb_ram_door #(
 endmodule
 
 bind shn_ram_1rw shn_tb_ram_door #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
-) u_tb_door (
-    .clk (clk)
-);
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_tb_door (.clk(clk));
 
 module shn_tb_tag_door #(
     parameter int DEPTH = 64,
@@ -89,7 +87,8 @@ module shn_tb_tag_door #(
   always @(posedge clk) begin
     while (id >= 0 && tag_door_q[id].size() > 0) begin
       automatic tag_flip_t f = tag_door_q[id].pop_front();
-      if (f.row < DEPTH && f.pos < WIDTH) shn_ram_1r1w.mem[f.row][f.pos] = ~shn_ram_1r1w.mem[f.row][f.pos];
+      if (f.row < DEPTH && f.pos < WIDTH)
+        shn_ram_1r1w.mem[f.row][f.pos] = ~shn_ram_1r1w.mem[f.row][f.pos];
       else fail($sformatf("tag RAM door %0d row %0d bit %0d out of range", id, f.row, f.pos));
     end
   end
@@ -97,8 +96,6 @@ module shn_tb_tag_door #(
 endmodule
 
 bind shn_ram_1r1w shn_tb_tag_door #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
-) u_tb_tag_door (
-    .clk (clk)
-);
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_tb_tag_door (.clk(clk));

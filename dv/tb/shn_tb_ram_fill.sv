@@ -26,8 +26,6 @@ module shn_tb_ram_fill #(
 endmodule
 
 bind shn_ram_1r1w shn_tb_ram_fill #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
-) u_tb_fill (
-    .clk (clk)
-);
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_tb_fill (.clk(clk));

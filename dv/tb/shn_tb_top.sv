@@ -17,11 +17,11 @@ module shn_tb_top #(
 
   import shn_tb_pkg::*;
 
-  localparam int NS         = NUM_SLICES;
-  localparam int NC         = NUM_CLIENTS;
-  localparam int WORDS      = LINE_BYTES / 4;
+  localparam int NS = NUM_SLICES;
+  localparam int NC = NUM_CLIENTS;
+  localparam int WORDS = LINE_BYTES / 4;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
-  localparam int SET_W      = $clog2(NUM_SETS);
+  localparam int SET_W = $clog2(NUM_SETS);
   // the MESI translation units are the line-granular owners
   localparam bit [31:0] LINE_OWNERS = (32'd1 << NUM_MESI) - 32'd1;
 
@@ -33,7 +33,7 @@ module shn_tb_top #(
   logic clk = 0;
   logic rst_n = 1;
   logic [NC-1:0] cli_rst_n;
-  bit   cli_reset [NC];
+  bit cli_reset[NC];
 
   always #5 clk = ~clk;
   always @(negedge clk) shn_tb_pkg::cycle++;
@@ -53,137 +53,138 @@ module shn_tb_top #(
   // ---------------------------------------------------------------------------
   // Slice links
   // ---------------------------------------------------------------------------
-  logic [NS-1:0]        s_rdy_o, s_rdy_i;
-  logic [NS-1:0]        s_req_valid, s_req_crd_gen, s_req_crd_wb;
-  logic [NS*99-1:0]     s_req_flit;
-  logic [NS-1:0]        s_rspi_valid, s_rspi_crd;
-  logic [NS*63-1:0]     s_rspi_flit;
-  logic [NS-1:0]        s_dati_valid, s_dati_crd;
-  logic [NS*330-1:0]    s_dati_flit;
-  logic [NS-1:0]        s_fwd_valid, s_fwd_crd;
-  logic [NS*96-1:0]     s_fwd_flit;
-  logic [NS-1:0]        s_rspo_valid, s_rspo_crd;
-  logic [NS*63-1:0]     s_rspo_flit;
-  logic [NS-1:0]        s_dato_valid, s_dato_crd;
-  logic [NS*330-1:0]    s_dato_flit;
+  logic [NS-1:0] s_rdy_o, s_rdy_i;
+  logic [NS-1:0] s_req_valid, s_req_crd_gen, s_req_crd_wb;
+  logic [NS*99-1:0] s_req_flit;
+  logic [NS-1:0] s_rspi_valid, s_rspi_crd;
+  logic [NS*63-1:0] s_rspi_flit;
+  logic [NS-1:0] s_dati_valid, s_dati_crd;
+  logic [NS*330-1:0] s_dati_flit;
+  logic [NS-1:0] s_fwd_valid, s_fwd_crd;
+  logic [NS*96-1:0] s_fwd_flit;
+  logic [NS-1:0] s_rspo_valid, s_rspo_crd;
+  logic [NS*63-1:0] s_rspo_flit;
+  logic [NS-1:0] s_dato_valid, s_dato_crd;
+  logic [NS*330-1:0] s_dato_flit;
 
   // ---------------------------------------------------------------------------
   // Client links
   // ---------------------------------------------------------------------------
-  logic [NC-1:0]        c_rdy_o, c_rdy_i;
-  logic [NC-1:0]        c_req_valid, c_req_crd_gen, c_req_crd_wb;
-  logic [NC*99-1:0]     c_req_flit;
-  logic [NC-1:0]        c_rspo_valid, c_rspo_crd;
-  logic [NC*63-1:0]     c_rspo_flit;
-  logic [NC-1:0]        c_dato_valid, c_dato_crd;
-  logic [NC*330-1:0]    c_dato_flit;
-  logic [NC-1:0]        c_fwd_valid, c_fwd_crd;
-  logic [NC*96-1:0]     c_fwd_flit;
-  logic [NC-1:0]        c_rspi_valid, c_rspi_crd;
-  logic [NC*63-1:0]     c_rspi_flit;
-  logic [NC-1:0]        c_dati_valid, c_dati_crd;
-  logic [NC*330-1:0]    c_dati_flit;
-  logic [NC-1:0]        c_proto_err;
+  logic [NC-1:0] c_rdy_o, c_rdy_i;
+  logic [NC-1:0] c_req_valid, c_req_crd_gen, c_req_crd_wb;
+  logic [NC*99-1:0] c_req_flit;
+  logic [NC-1:0] c_rspo_valid, c_rspo_crd;
+  logic [NC*63-1:0] c_rspo_flit;
+  logic [NC-1:0] c_dato_valid, c_dato_crd;
+  logic [NC*330-1:0] c_dato_flit;
+  logic [NC-1:0] c_fwd_valid, c_fwd_crd;
+  logic [NC*96-1:0] c_fwd_flit;
+  logic [NC-1:0] c_rspi_valid, c_rspi_crd;
+  logic [NC*63-1:0] c_rspi_flit;
+  logic [NC-1:0] c_dati_valid, c_dati_crd;
+  logic [NC*330-1:0] c_dati_flit;
+  logic [    NC-1:0] c_proto_err;
 
   // ---------------------------------------------------------------------------
   // AXI4 and APB
   // ---------------------------------------------------------------------------
-  logic [NS-1:0]             axi_awvalid, axi_awready, axi_wvalid, axi_wready, axi_wlast, axi_bvalid, axi_bready;
-  logic [NS*6-1:0]           axi_awid, axi_bid, axi_arid, axi_rid;
+  logic [NS-1:0]
+      axi_awvalid, axi_awready, axi_wvalid, axi_wready, axi_wlast, axi_bvalid, axi_bready;
+  logic [NS*6-1:0] axi_awid, axi_bid, axi_arid, axi_rid;
   logic [NS*PADDR_WIDTH-1:0] axi_awaddr, axi_araddr;
-  logic [NS*8-1:0]           axi_awlen, axi_arlen;
-  logic [NS*3-1:0]           axi_awsize, axi_arsize;
-  logic [NS*2-1:0]           axi_awburst, axi_arburst, axi_bresp, axi_rresp;
-  logic [NS*256-1:0]         axi_wdata, axi_rdata;
-  logic [NS*32-1:0]          axi_wstrb;
-  logic [NS*4-1:0]           axi_wuser, axi_ruser;
-  logic [NS-1:0]             axi_arvalid, axi_arready, axi_rvalid, axi_rready, axi_rlast;
+  logic [NS*8-1:0] axi_awlen, axi_arlen;
+  logic [NS*3-1:0] axi_awsize, axi_arsize;
+  logic [NS*2-1:0] axi_awburst, axi_arburst, axi_bresp, axi_rresp;
+  logic [NS*256-1:0] axi_wdata, axi_rdata;
+  logic [NS*32-1:0] axi_wstrb;
+  logic [NS*4-1:0] axi_wuser, axi_ruser;
+  logic [NS-1:0] axi_arvalid, axi_arready, axi_rvalid, axi_rready, axi_rlast;
 
-  logic        apb_psel, apb_penable, apb_pwrite, apb_pready, apb_pslverr, irq;
+  logic apb_psel, apb_penable, apb_pwrite, apb_pready, apb_pslverr, irq;
   logic [11:0] apb_paddr;
   logic [31:0] apb_pwdata, apb_prdata;
-  logic [3:0]  apb_pstrb;
-  logic [2:0]  apb_pprot;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
 
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
   shn_llc #(
-      .NUM_SLICES   (NUM_SLICES),
-      .NUM_SETS     (NUM_SETS),
-      .NUM_WAYS     (NUM_WAYS),
-      .LINE_BYTES   (LINE_BYTES),
-      .NUM_CLIENTS  (NUM_CLIENTS),
-      .NUM_TRACKERS (NUM_TRACKERS),
-      .PADDR_WIDTH  (PADDR_WIDTH),
-      .SHARERS_EN   (SHARERS_EN),
-      .LINE_OWNERS  (LINE_OWNERS)
+      .NUM_SLICES  (NUM_SLICES),
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH),
+      .SHARERS_EN  (SHARERS_EN),
+      .LINE_OWNERS (LINE_OWNERS)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lnk_rdy_o       (s_rdy_o),
-      .lnk_rdy_i       (s_rdy_i),
-      .lnk_req_valid   (s_req_valid),
-      .lnk_req_flit    (s_req_flit),
-      .lnk_req_crd_gen (s_req_crd_gen),
-      .lnk_req_crd_wb  (s_req_crd_wb),
-      .lnk_rspi_valid  (s_rspi_valid),
-      .lnk_rspi_flit   (s_rspi_flit),
-      .lnk_rspi_crd    (s_rspi_crd),
-      .lnk_dati_valid  (s_dati_valid),
-      .lnk_dati_flit   (s_dati_flit),
-      .lnk_dati_crd    (s_dati_crd),
-      .lnk_fwd_valid   (s_fwd_valid),
-      .lnk_fwd_flit    (s_fwd_flit),
-      .lnk_fwd_crd     (s_fwd_crd),
-      .lnk_rspo_valid  (s_rspo_valid),
-      .lnk_rspo_flit   (s_rspo_flit),
-      .lnk_rspo_crd    (s_rspo_crd),
-      .lnk_dato_valid  (s_dato_valid),
-      .lnk_dato_flit   (s_dato_flit),
-      .lnk_dato_crd    (s_dato_crd),
-      .axi_awvalid     (axi_awvalid),
-      .axi_awready     (axi_awready),
-      .axi_awid        (axi_awid),
-      .axi_awaddr      (axi_awaddr),
-      .axi_awlen       (axi_awlen),
-      .axi_awsize      (axi_awsize),
-      .axi_awburst     (axi_awburst),
-      .axi_wvalid      (axi_wvalid),
-      .axi_wready      (axi_wready),
-      .axi_wdata       (axi_wdata),
-      .axi_wstrb       (axi_wstrb),
-      .axi_wlast       (axi_wlast),
-      .axi_wuser       (axi_wuser),
-      .axi_bvalid      (axi_bvalid),
-      .axi_bready      (axi_bready),
-      .axi_bid         (axi_bid),
-      .axi_bresp       (axi_bresp),
-      .axi_arvalid     (axi_arvalid),
-      .axi_arready     (axi_arready),
-      .axi_arid        (axi_arid),
-      .axi_araddr      (axi_araddr),
-      .axi_arlen       (axi_arlen),
-      .axi_arsize      (axi_arsize),
-      .axi_arburst     (axi_arburst),
-      .axi_rvalid      (axi_rvalid),
-      .axi_rready      (axi_rready),
-      .axi_rid         (axi_rid),
-      .axi_rdata       (axi_rdata),
-      .axi_rresp       (axi_rresp),
-      .axi_rlast       (axi_rlast),
-      .axi_ruser       (axi_ruser),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_pprot       (apb_pprot),
-      .apb_prdata      (apb_prdata),
-      .apb_pready      (apb_pready),
-      .apb_pslverr     (apb_pslverr),
-      .irq             (irq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lnk_rdy_o      (s_rdy_o),
+      .lnk_rdy_i      (s_rdy_i),
+      .lnk_req_valid  (s_req_valid),
+      .lnk_req_flit   (s_req_flit),
+      .lnk_req_crd_gen(s_req_crd_gen),
+      .lnk_req_crd_wb (s_req_crd_wb),
+      .lnk_rspi_valid (s_rspi_valid),
+      .lnk_rspi_flit  (s_rspi_flit),
+      .lnk_rspi_crd   (s_rspi_crd),
+      .lnk_dati_valid (s_dati_valid),
+      .lnk_dati_flit  (s_dati_flit),
+      .lnk_dati_crd   (s_dati_crd),
+      .lnk_fwd_valid  (s_fwd_valid),
+      .lnk_fwd_flit   (s_fwd_flit),
+      .lnk_fwd_crd    (s_fwd_crd),
+      .lnk_rspo_valid (s_rspo_valid),
+      .lnk_rspo_flit  (s_rspo_flit),
+      .lnk_rspo_crd   (s_rspo_crd),
+      .lnk_dato_valid (s_dato_valid),
+      .lnk_dato_flit  (s_dato_flit),
+      .lnk_dato_crd   (s_dato_crd),
+      .axi_awvalid    (axi_awvalid),
+      .axi_awready    (axi_awready),
+      .axi_awid       (axi_awid),
+      .axi_awaddr     (axi_awaddr),
+      .axi_awlen      (axi_awlen),
+      .axi_awsize     (axi_awsize),
+      .axi_awburst    (axi_awburst),
+      .axi_wvalid     (axi_wvalid),
+      .axi_wready     (axi_wready),
+      .axi_wdata      (axi_wdata),
+      .axi_wstrb      (axi_wstrb),
+      .axi_wlast      (axi_wlast),
+      .axi_wuser      (axi_wuser),
+      .axi_bvalid     (axi_bvalid),
+      .axi_bready     (axi_bready),
+      .axi_bid        (axi_bid),
+      .axi_bresp      (axi_bresp),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .axi_ruser      (axi_ruser),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pstrb      (apb_pstrb),
+      .apb_pprot      (apb_pprot),
+      .apb_prdata     (apb_prdata),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .irq            (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -197,7 +198,7 @@ module shn_tb_top #(
 
   function automatic bit [63:0] fold(logic [TRACE_W-1:0] x);
     bit [63:0] h = 0;
-    for (int i = 0; i < TRACE_W / 64; i++) h = mix64(h ^ 64'(x[64*i +: 64]));
+    for (int i = 0; i < TRACE_W / 64; i++) h = mix64(h ^ 64'(x[64*i+:64]));
     return h;
   endfunction
 
@@ -207,19 +208,21 @@ module shn_tb_top #(
 
   always @(negedge clk) begin
     if (port_trace) begin
-      $display("[%0d] block in %016h out %016h links in %016h out %016h", cycle,
-               fold(TRACE_W'({s_rdy_i, s_req_valid, s_req_flit, s_rspi_valid, s_rspi_flit, s_dati_valid, s_dati_flit,
-                              s_fwd_crd, s_rspo_crd, s_dato_crd, axi_awready, axi_wready, axi_bvalid, axi_bid,
-                              axi_bresp, axi_arready, axi_rvalid, axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_ruser,
-                              apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, rst_n})),
-               fold(TRACE_W'({s_rdy_o, s_req_crd_gen, s_req_crd_wb, s_rspi_crd, s_dati_crd, s_fwd_valid, s_fwd_flit,
-                              s_rspo_valid, s_rspo_flit, s_dato_valid, s_dato_flit, axi_awvalid, axi_awid,
-                              axi_awaddr, axi_wvalid, axi_wdata, axi_wstrb, axi_wlast, axi_wuser, axi_bready,
-                              axi_arvalid, axi_arid, axi_araddr, axi_rready, apb_prdata, apb_pready, irq})),
-               fold(TRACE_W'({c_rdy_i, c_req_crd_gen, c_req_crd_wb, c_rspo_crd, c_dato_crd, c_fwd_valid, c_fwd_flit,
-                              c_rspi_valid, c_rspi_flit, c_dati_valid, c_dati_flit})),
-               fold(TRACE_W'({c_rdy_o, c_req_valid, c_req_flit, c_rspo_valid, c_rspo_flit, c_dato_valid, c_dato_flit,
-                              c_fwd_crd, c_rspi_crd, c_dati_crd, c_proto_err})));
+      $display("[%0d] block in %016h out %016h links in %016h out %016h", cycle, fold(
+               TRACE_W'({s_rdy_i, s_req_valid, s_req_flit, s_rspi_valid, s_rspi_flit, s_dati_valid,
+                         s_dati_flit, s_fwd_crd, s_rspo_crd, s_dato_crd, axi_awready, axi_wready,
+                         axi_bvalid, axi_bid, axi_bresp, axi_arready, axi_rvalid, axi_rid,
+                         axi_rdata, axi_rresp, axi_rlast, axi_ruser, apb_psel, apb_penable,
+                         apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, rst_n})), fold(
+               TRACE_W'({s_rdy_o, s_req_crd_gen, s_req_crd_wb, s_rspi_crd, s_dati_crd, s_fwd_valid,
+                         s_fwd_flit, s_rspo_valid, s_rspo_flit, s_dato_valid, s_dato_flit,
+                         axi_awvalid, axi_awid, axi_awaddr, axi_wvalid, axi_wdata, axi_wstrb,
+                         axi_wlast, axi_wuser, axi_bready, axi_arvalid, axi_arid, axi_araddr,
+                         axi_rready, apb_prdata, apb_pready, irq})), fold(
+               TRACE_W'({c_rdy_i, c_req_crd_gen, c_req_crd_wb, c_rspo_crd, c_dato_crd, c_fwd_valid,
+                         c_fwd_flit, c_rspi_valid, c_rspi_flit, c_dati_valid, c_dati_flit})), fold(
+               TRACE_W'({c_rdy_o, c_req_valid, c_req_flit, c_rspo_valid, c_rspo_flit, c_dato_valid,
+                         c_dato_flit, c_fwd_crd, c_rspi_crd, c_dati_crd, c_proto_err})));
     end
   end
 
@@ -227,53 +230,53 @@ module shn_tb_top #(
   // Network
   // ---------------------------------------------------------------------------
   shn_tb_net #(
-      .NUM_SLICES  (NUM_SLICES),
-      .NUM_CLIENTS (NUM_CLIENTS)
+      .NUM_SLICES (NUM_SLICES),
+      .NUM_CLIENTS(NUM_CLIENTS)
   ) u_net (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_rdy_o       (s_rdy_o),
-      .s_rdy_i       (s_rdy_i),
-      .s_req_valid   (s_req_valid),
-      .s_req_flit    (s_req_flit),
-      .s_req_crd_gen (s_req_crd_gen),
-      .s_req_crd_wb  (s_req_crd_wb),
-      .s_rspi_valid  (s_rspi_valid),
-      .s_rspi_flit   (s_rspi_flit),
-      .s_rspi_crd    (s_rspi_crd),
-      .s_dati_valid  (s_dati_valid),
-      .s_dati_flit   (s_dati_flit),
-      .s_dati_crd    (s_dati_crd),
-      .s_fwd_valid   (s_fwd_valid),
-      .s_fwd_flit    (s_fwd_flit),
-      .s_fwd_crd     (s_fwd_crd),
-      .s_rspo_valid  (s_rspo_valid),
-      .s_rspo_flit   (s_rspo_flit),
-      .s_rspo_crd    (s_rspo_crd),
-      .s_dato_valid  (s_dato_valid),
-      .s_dato_flit   (s_dato_flit),
-      .s_dato_crd    (s_dato_crd),
-      .c_rdy_o       (c_rdy_o),
-      .c_rdy_i       (c_rdy_i),
-      .c_req_valid   (c_req_valid),
-      .c_req_flit    (c_req_flit),
-      .c_req_crd_gen (c_req_crd_gen),
-      .c_req_crd_wb  (c_req_crd_wb),
-      .c_rspo_valid  (c_rspo_valid),
-      .c_rspo_flit   (c_rspo_flit),
-      .c_rspo_crd    (c_rspo_crd),
-      .c_dato_valid  (c_dato_valid),
-      .c_dato_flit   (c_dato_flit),
-      .c_dato_crd    (c_dato_crd),
-      .c_fwd_valid   (c_fwd_valid),
-      .c_fwd_flit    (c_fwd_flit),
-      .c_fwd_crd     (c_fwd_crd),
-      .c_rspi_valid  (c_rspi_valid),
-      .c_rspi_flit   (c_rspi_flit),
-      .c_rspi_crd    (c_rspi_crd),
-      .c_dati_valid  (c_dati_valid),
-      .c_dati_flit   (c_dati_flit),
-      .c_dati_crd    (c_dati_crd)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_rdy_o      (s_rdy_o),
+      .s_rdy_i      (s_rdy_i),
+      .s_req_valid  (s_req_valid),
+      .s_req_flit   (s_req_flit),
+      .s_req_crd_gen(s_req_crd_gen),
+      .s_req_crd_wb (s_req_crd_wb),
+      .s_rspi_valid (s_rspi_valid),
+      .s_rspi_flit  (s_rspi_flit),
+      .s_rspi_crd   (s_rspi_crd),
+      .s_dati_valid (s_dati_valid),
+      .s_dati_flit  (s_dati_flit),
+      .s_dati_crd   (s_dati_crd),
+      .s_fwd_valid  (s_fwd_valid),
+      .s_fwd_flit   (s_fwd_flit),
+      .s_fwd_crd    (s_fwd_crd),
+      .s_rspo_valid (s_rspo_valid),
+      .s_rspo_flit  (s_rspo_flit),
+      .s_rspo_crd   (s_rspo_crd),
+      .s_dato_valid (s_dato_valid),
+      .s_dato_flit  (s_dato_flit),
+      .s_dato_crd   (s_dato_crd),
+      .c_rdy_o      (c_rdy_o),
+      .c_rdy_i      (c_rdy_i),
+      .c_req_valid  (c_req_valid),
+      .c_req_flit   (c_req_flit),
+      .c_req_crd_gen(c_req_crd_gen),
+      .c_req_crd_wb (c_req_crd_wb),
+      .c_rspo_valid (c_rspo_valid),
+      .c_rspo_flit  (c_rspo_flit),
+      .c_rspo_crd   (c_rspo_crd),
+      .c_dato_valid (c_dato_valid),
+      .c_dato_flit  (c_dato_flit),
+      .c_dato_crd   (c_dato_crd),
+      .c_fwd_valid  (c_fwd_valid),
+      .c_fwd_flit   (c_fwd_flit),
+      .c_fwd_crd    (c_fwd_crd),
+      .c_rspi_valid (c_rspi_valid),
+      .c_rspi_flit  (c_rspi_flit),
+      .c_rspi_crd   (c_rspi_crd),
+      .c_dati_valid (c_dati_valid),
+      .c_dati_flit  (c_dati_flit),
+      .c_dati_crd   (c_dati_crd)
   );
 
   // ---------------------------------------------------------------------------
@@ -281,59 +284,59 @@ module shn_tb_top #(
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < NS; s++) begin : g_mem
     shn_tb_axi_mem #(
-        .SLICE       (s),
-        .PADDR_WIDTH (PADDR_WIDTH),
-        .LINE_BYTES  (LINE_BYTES)
+        .SLICE      (s),
+        .PADDR_WIDTH(PADDR_WIDTH),
+        .LINE_BYTES (LINE_BYTES)
     ) u_mem (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .awvalid (axi_awvalid[s]),
-        .awready (axi_awready[s]),
-        .awid    (axi_awid[s*6 +: 6]),
-        .awaddr  (axi_awaddr[s*PADDR_WIDTH +: PADDR_WIDTH]),
-        .awlen   (axi_awlen[s*8 +: 8]),
-        .awsize  (axi_awsize[s*3 +: 3]),
-        .awburst (axi_awburst[s*2 +: 2]),
-        .wvalid  (axi_wvalid[s]),
-        .wready  (axi_wready[s]),
-        .wdata   (axi_wdata[s*256 +: 256]),
-        .wstrb   (axi_wstrb[s*32 +: 32]),
-        .wlast   (axi_wlast[s]),
-        .wuser   (axi_wuser[s*4 +: 4]),
-        .bvalid  (axi_bvalid[s]),
-        .bready  (axi_bready[s]),
-        .bid     (axi_bid[s*6 +: 6]),
-        .bresp   (axi_bresp[s*2 +: 2]),
-        .arvalid (axi_arvalid[s]),
-        .arready (axi_arready[s]),
-        .arid    (axi_arid[s*6 +: 6]),
-        .araddr  (axi_araddr[s*PADDR_WIDTH +: PADDR_WIDTH]),
-        .arlen   (axi_arlen[s*8 +: 8]),
-        .arsize  (axi_arsize[s*3 +: 3]),
-        .arburst (axi_arburst[s*2 +: 2]),
-        .rvalid  (axi_rvalid[s]),
-        .rready  (axi_rready[s]),
-        .rid     (axi_rid[s*6 +: 6]),
-        .rdata   (axi_rdata[s*256 +: 256]),
-        .rresp   (axi_rresp[s*2 +: 2]),
-        .rlast   (axi_rlast[s]),
-        .ruser   (axi_ruser[s*4 +: 4])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awvalid(axi_awvalid[s]),
+        .awready(axi_awready[s]),
+        .awid   (axi_awid[s*6+:6]),
+        .awaddr (axi_awaddr[s*PADDR_WIDTH+:PADDR_WIDTH]),
+        .awlen  (axi_awlen[s*8+:8]),
+        .awsize (axi_awsize[s*3+:3]),
+        .awburst(axi_awburst[s*2+:2]),
+        .wvalid (axi_wvalid[s]),
+        .wready (axi_wready[s]),
+        .wdata  (axi_wdata[s*256+:256]),
+        .wstrb  (axi_wstrb[s*32+:32]),
+        .wlast  (axi_wlast[s]),
+        .wuser  (axi_wuser[s*4+:4]),
+        .bvalid (axi_bvalid[s]),
+        .bready (axi_bready[s]),
+        .bid    (axi_bid[s*6+:6]),
+        .bresp  (axi_bresp[s*2+:2]),
+        .arvalid(axi_arvalid[s]),
+        .arready(axi_arready[s]),
+        .arid   (axi_arid[s*6+:6]),
+        .araddr (axi_araddr[s*PADDR_WIDTH+:PADDR_WIDTH]),
+        .arlen  (axi_arlen[s*8+:8]),
+        .arsize (axi_arsize[s*3+:3]),
+        .arburst(axi_arburst[s*2+:2]),
+        .rvalid (axi_rvalid[s]),
+        .rready (axi_rready[s]),
+        .rid    (axi_rid[s*6+:6]),
+        .rdata  (axi_rdata[s*256+:256]),
+        .rresp  (axi_rresp[s*2+:2]),
+        .rlast  (axi_rlast[s]),
+        .ruser  (axi_ruser[s*4+:4])
     );
   end
 
   shn_tb_apb u_apb (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .psel    (apb_psel),
-      .penable (apb_penable),
-      .pwrite  (apb_pwrite),
-      .paddr   (apb_paddr),
-      .pwdata  (apb_pwdata),
-      .pstrb   (apb_pstrb),
-      .pprot   (apb_pprot),
-      .prdata  (apb_prdata),
-      .pready  (apb_pready),
-      .pslverr (apb_pslverr)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr)
   );
 
   // ---------------------------------------------------------------------------
@@ -343,97 +346,97 @@ module shn_tb_top #(
     if (c < NUM_MESI) begin : g_mesi
 `ifndef SHN_TB_NO_MESI
       shn_tb_mesi #(
-          .CLIENT      (c),
-          .NUM_SLICES  (NUM_SLICES),
-          .LINE_BYTES  (LINE_BYTES),
-          .PADDR_WIDTH (PADDR_WIDTH)
+          .CLIENT     (c),
+          .NUM_SLICES (NUM_SLICES),
+          .LINE_BYTES (LINE_BYTES),
+          .PADDR_WIDTH(PADDR_WIDTH)
       ) u_l1 (
-          .clk             (clk),
-          .rst_n           (cli_rst_n[c]),
-          .lnk_rdy_o       (c_rdy_o[c]),
-          .lnk_rdy_i       (c_rdy_i[c]),
-          .lnk_req_valid   (c_req_valid[c]),
-          .lnk_req_flit    (c_req_flit[c*99 +: 99]),
-          .lnk_req_crd_gen (c_req_crd_gen[c]),
-          .lnk_req_crd_wb  (c_req_crd_wb[c]),
-          .lnk_rspo_valid  (c_rspo_valid[c]),
-          .lnk_rspo_flit   (c_rspo_flit[c*63 +: 63]),
-          .lnk_rspo_crd    (c_rspo_crd[c]),
-          .lnk_dato_valid  (c_dato_valid[c]),
-          .lnk_dato_flit   (c_dato_flit[c*330 +: 330]),
-          .lnk_dato_crd    (c_dato_crd[c]),
-          .lnk_fwd_valid   (c_fwd_valid[c]),
-          .lnk_fwd_flit    (c_fwd_flit[c*96 +: 96]),
-          .lnk_fwd_crd     (c_fwd_crd[c]),
-          .lnk_rspi_valid  (c_rspi_valid[c]),
-          .lnk_rspi_flit   (c_rspi_flit[c*63 +: 63]),
-          .lnk_rspi_crd    (c_rspi_crd[c]),
-          .lnk_dati_valid  (c_dati_valid[c]),
-          .lnk_dati_flit   (c_dati_flit[c*330 +: 330]),
-          .lnk_dati_crd    (c_dati_crd[c]),
-          .proto_err       (c_proto_err[c])
+          .clk            (clk),
+          .rst_n          (cli_rst_n[c]),
+          .lnk_rdy_o      (c_rdy_o[c]),
+          .lnk_rdy_i      (c_rdy_i[c]),
+          .lnk_req_valid  (c_req_valid[c]),
+          .lnk_req_flit   (c_req_flit[c*99+:99]),
+          .lnk_req_crd_gen(c_req_crd_gen[c]),
+          .lnk_req_crd_wb (c_req_crd_wb[c]),
+          .lnk_rspo_valid (c_rspo_valid[c]),
+          .lnk_rspo_flit  (c_rspo_flit[c*63+:63]),
+          .lnk_rspo_crd   (c_rspo_crd[c]),
+          .lnk_dato_valid (c_dato_valid[c]),
+          .lnk_dato_flit  (c_dato_flit[c*330+:330]),
+          .lnk_dato_crd   (c_dato_crd[c]),
+          .lnk_fwd_valid  (c_fwd_valid[c]),
+          .lnk_fwd_flit   (c_fwd_flit[c*96+:96]),
+          .lnk_fwd_crd    (c_fwd_crd[c]),
+          .lnk_rspi_valid (c_rspi_valid[c]),
+          .lnk_rspi_flit  (c_rspi_flit[c*63+:63]),
+          .lnk_rspi_crd   (c_rspi_crd[c]),
+          .lnk_dati_valid (c_dati_valid[c]),
+          .lnk_dati_flit  (c_dati_flit[c*330+:330]),
+          .lnk_dati_crd   (c_dati_crd[c]),
+          .proto_err      (c_proto_err[c])
       );
 `endif
     end else if (c < NUM_MESI + NUM_GPU) begin : g_gpu
       shn_tb_gpu #(
-          .CLIENT      (c),
-          .NUM_SLICES  (NUM_SLICES),
-          .LINE_BYTES  (LINE_BYTES),
-          .PADDR_WIDTH (PADDR_WIDTH)
+          .CLIENT     (c),
+          .NUM_SLICES (NUM_SLICES),
+          .LINE_BYTES (LINE_BYTES),
+          .PADDR_WIDTH(PADDR_WIDTH)
       ) u_l1 (
-          .clk             (clk),
-          .rst_n           (cli_rst_n[c]),
-          .lnk_rdy_o       (c_rdy_o[c]),
-          .lnk_rdy_i       (c_rdy_i[c]),
-          .lnk_req_valid   (c_req_valid[c]),
-          .lnk_req_flit    (c_req_flit[c*99 +: 99]),
-          .lnk_req_crd_gen (c_req_crd_gen[c]),
-          .lnk_req_crd_wb  (c_req_crd_wb[c]),
-          .lnk_rspo_valid  (c_rspo_valid[c]),
-          .lnk_rspo_flit   (c_rspo_flit[c*63 +: 63]),
-          .lnk_rspo_crd    (c_rspo_crd[c]),
-          .lnk_dato_valid  (c_dato_valid[c]),
-          .lnk_dato_flit   (c_dato_flit[c*330 +: 330]),
-          .lnk_dato_crd    (c_dato_crd[c]),
-          .lnk_fwd_valid   (c_fwd_valid[c]),
-          .lnk_fwd_flit    (c_fwd_flit[c*96 +: 96]),
-          .lnk_fwd_crd     (c_fwd_crd[c]),
-          .lnk_rspi_valid  (c_rspi_valid[c]),
-          .lnk_rspi_flit   (c_rspi_flit[c*63 +: 63]),
-          .lnk_rspi_crd    (c_rspi_crd[c]),
-          .lnk_dati_valid  (c_dati_valid[c]),
-          .lnk_dati_flit   (c_dati_flit[c*330 +: 330]),
-          .lnk_dati_crd    (c_dati_crd[c]),
-          .proto_err       (c_proto_err[c])
+          .clk            (clk),
+          .rst_n          (cli_rst_n[c]),
+          .lnk_rdy_o      (c_rdy_o[c]),
+          .lnk_rdy_i      (c_rdy_i[c]),
+          .lnk_req_valid  (c_req_valid[c]),
+          .lnk_req_flit   (c_req_flit[c*99+:99]),
+          .lnk_req_crd_gen(c_req_crd_gen[c]),
+          .lnk_req_crd_wb (c_req_crd_wb[c]),
+          .lnk_rspo_valid (c_rspo_valid[c]),
+          .lnk_rspo_flit  (c_rspo_flit[c*63+:63]),
+          .lnk_rspo_crd   (c_rspo_crd[c]),
+          .lnk_dato_valid (c_dato_valid[c]),
+          .lnk_dato_flit  (c_dato_flit[c*330+:330]),
+          .lnk_dato_crd   (c_dato_crd[c]),
+          .lnk_fwd_valid  (c_fwd_valid[c]),
+          .lnk_fwd_flit   (c_fwd_flit[c*96+:96]),
+          .lnk_fwd_crd    (c_fwd_crd[c]),
+          .lnk_rspi_valid (c_rspi_valid[c]),
+          .lnk_rspi_flit  (c_rspi_flit[c*63+:63]),
+          .lnk_rspi_crd   (c_rspi_crd[c]),
+          .lnk_dati_valid (c_dati_valid[c]),
+          .lnk_dati_flit  (c_dati_flit[c*330+:330]),
+          .lnk_dati_crd   (c_dati_crd[c]),
+          .proto_err      (c_proto_err[c])
       );
     end else begin : g_acc
       shn_tb_acc #(
-          .CLIENT     (c),
-          .LINE_BYTES (LINE_BYTES)
+          .CLIENT    (c),
+          .LINE_BYTES(LINE_BYTES)
       ) u_l1 (
-          .clk             (clk),
-          .rst_n           (cli_rst_n[c]),
-          .lnk_rdy_o       (c_rdy_o[c]),
-          .lnk_rdy_i       (c_rdy_i[c]),
-          .lnk_req_valid   (c_req_valid[c]),
-          .lnk_req_flit    (c_req_flit[c*99 +: 99]),
-          .lnk_req_crd_gen (c_req_crd_gen[c]),
-          .lnk_req_crd_wb  (c_req_crd_wb[c]),
-          .lnk_rspo_valid  (c_rspo_valid[c]),
-          .lnk_rspo_flit   (c_rspo_flit[c*63 +: 63]),
-          .lnk_rspo_crd    (c_rspo_crd[c]),
-          .lnk_dato_valid  (c_dato_valid[c]),
-          .lnk_dato_flit   (c_dato_flit[c*330 +: 330]),
-          .lnk_dato_crd    (c_dato_crd[c]),
-          .lnk_fwd_valid   (c_fwd_valid[c]),
-          .lnk_fwd_flit    (c_fwd_flit[c*96 +: 96]),
-          .lnk_fwd_crd     (c_fwd_crd[c]),
-          .lnk_rspi_valid  (c_rspi_valid[c]),
-          .lnk_rspi_flit   (c_rspi_flit[c*63 +: 63]),
-          .lnk_rspi_crd    (c_rspi_crd[c]),
-          .lnk_dati_valid  (c_dati_valid[c]),
-          .lnk_dati_flit   (c_dati_flit[c*330 +: 330]),
-          .lnk_dati_crd    (c_dati_crd[c])
+          .clk            (clk),
+          .rst_n          (cli_rst_n[c]),
+          .lnk_rdy_o      (c_rdy_o[c]),
+          .lnk_rdy_i      (c_rdy_i[c]),
+          .lnk_req_valid  (c_req_valid[c]),
+          .lnk_req_flit   (c_req_flit[c*99+:99]),
+          .lnk_req_crd_gen(c_req_crd_gen[c]),
+          .lnk_req_crd_wb (c_req_crd_wb[c]),
+          .lnk_rspo_valid (c_rspo_valid[c]),
+          .lnk_rspo_flit  (c_rspo_flit[c*63+:63]),
+          .lnk_rspo_crd   (c_rspo_crd[c]),
+          .lnk_dato_valid (c_dato_valid[c]),
+          .lnk_dato_flit  (c_dato_flit[c*330+:330]),
+          .lnk_dato_crd   (c_dato_crd[c]),
+          .lnk_fwd_valid  (c_fwd_valid[c]),
+          .lnk_fwd_flit   (c_fwd_flit[c*96+:96]),
+          .lnk_fwd_crd    (c_fwd_crd[c]),
+          .lnk_rspi_valid (c_rspi_valid[c]),
+          .lnk_rspi_flit  (c_rspi_flit[c*63+:63]),
+          .lnk_rspi_crd   (c_rspi_crd[c]),
+          .lnk_dati_valid (c_dati_valid[c]),
+          .lnk_dati_flit  (c_dati_flit[c*330+:330]),
+          .lnk_dati_crd   (c_dati_crd[c])
       );
       assign c_proto_err[c] = 1'b0;
     end
@@ -447,16 +450,17 @@ module shn_tb_top #(
   end
 
   // first REQ taken and first DAT presented, per slice
-  longint unsigned probe_req_t [NS];
-  longint unsigned probe_dat_t [NS];
-  bit              probe_arm   [NS];
+  longint unsigned probe_req_t[NS];
+  longint unsigned probe_dat_t[NS];
+  bit              probe_arm  [NS];
   always @(posedge clk) begin
     for (int s = 0; s < NS; s++) begin
       if (probe_arm[s] && s_req_valid[s] && probe_req_t[s] == 0) probe_req_t[s] = shn_tb_pkg::cycle;
-      if (probe_arm[s] && s_dato_valid[s] && probe_dat_t[s] == 0) probe_dat_t[s] = shn_tb_pkg::cycle;
+      if (probe_arm[s] && s_dato_valid[s] && probe_dat_t[s] == 0)
+        probe_dat_t[s] = shn_tb_pkg::cycle;
     end
   end
 
-`include "shn_tb_tests.svh"
+  `include "shn_tb_tests.svh"
 
 endmodule

@@ -46,31 +46,31 @@ module tb_data #(
   initial rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic                      dp_cmd_valid;
-  logic [               1:0] dp_cmd_op;
-  logic [         SET_W-1:0] dp_cmd_set;
-  logic [         WAY_W-1:0] dp_cmd_way;
-  logic [         WORDS-1:0] dp_cmd_wmask;
-  logic [    LINE_BYTES-1:0] dp_cmd_be;
-  logic [  LINE_BYTES*8-1:0] dp_cmd_wdata;
-  logic [         WORDS-1:0] dp_cmd_own_mask;
-  logic [      CLIENT_W-1:0] dp_cmd_owner;
-  logic                      dp_cmd_own_check;
-  logic [               2:0] dp_cmd_amo_op;
-  logic                      dp_cmd_amo_size;
-  logic [         GRANS-1:0] dp_cmd_wpoison;
-  logic [         TAG_W-1:0] dp_cmd_tag;
-  logic                      dp_room;
-  logic                      dp_res_valid;
-  logic [         TAG_W-1:0] dp_res_tag;
-  logic [  LINE_BYTES*8-1:0] dp_res_data;
-  logic [         GRANS-1:0] dp_res_poison;
-  logic [       WORDS*5-1:0] dp_res_vote;
-  logic [         WORDS-1:0] dp_res_own_match;
-  logic                      dp_res_ce;
-  logic                      dp_res_ue;
-  logic [    GRAN_IDX_W-1:0] dp_res_err_granule;
-  logic [               7:0] dp_res_syndrome;
+  logic                    dp_cmd_valid;
+  logic [             1:0] dp_cmd_op;
+  logic [       SET_W-1:0] dp_cmd_set;
+  logic [       WAY_W-1:0] dp_cmd_way;
+  logic [       WORDS-1:0] dp_cmd_wmask;
+  logic [  LINE_BYTES-1:0] dp_cmd_be;
+  logic [LINE_BYTES*8-1:0] dp_cmd_wdata;
+  logic [       WORDS-1:0] dp_cmd_own_mask;
+  logic [    CLIENT_W-1:0] dp_cmd_owner;
+  logic                    dp_cmd_own_check;
+  logic [             2:0] dp_cmd_amo_op;
+  logic                    dp_cmd_amo_size;
+  logic [       GRANS-1:0] dp_cmd_wpoison;
+  logic [       TAG_W-1:0] dp_cmd_tag;
+  logic                    dp_room;
+  logic                    dp_res_valid;
+  logic [       TAG_W-1:0] dp_res_tag;
+  logic [LINE_BYTES*8-1:0] dp_res_data;
+  logic [       GRANS-1:0] dp_res_poison;
+  logic [     WORDS*5-1:0] dp_res_vote;
+  logic [       WORDS-1:0] dp_res_own_match;
+  logic                    dp_res_ce;
+  logic                    dp_res_ue;
+  logic [  GRAN_IDX_W-1:0] dp_res_err_granule;
+  logic [             7:0] dp_res_syndrome;
 
   shn_llc_data #(
       .NUM_SETS   (NUM_SETS),
@@ -1211,7 +1211,8 @@ module tb_data #(
              lat_max, unloaded);
     $display("hot word atomics: one per %0.2f cycles", hot_rate);
     $display("voted IDs of NUM_CLIENTS or more: %0d", votes_beyond);
-    if (NUM_CLIENTS < 32 && votes_beyond == 0) fail("no voted ID of NUM_CLIENTS or more was checked");
+    if (NUM_CLIENTS < 32 && votes_beyond == 0)
+      fail("no voted ID of NUM_CLIENTS or more was checked");
     $display("request mix: %0.3f commands per cycle accepted", mix_rate);
     if (hot_rate > 2.1) fail($sformatf("hot word atomics one per %0.2f cycles", hot_rate));
     if (mix_rate < 0.85) fail($sformatf("request mix %0.3f commands per cycle", mix_rate));

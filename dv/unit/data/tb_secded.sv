@@ -37,7 +37,7 @@ module tb_secded;
   // ---------------------------------------------------------------------------
   // Reference code
   // ---------------------------------------------------------------------------
-  bit [7:0] column [72];
+  bit [7:0] column     [72];
   int       errors = 0;
   int       checks = 0;
 
@@ -86,7 +86,7 @@ module tb_secded;
 
   // Decode a stored word and compare with the reference classification.
   task automatic decode_check(bit [63:0] d, bit [7:0] c, bit [63:0] want, bit want_valid,
-                             string what);
+                              string what);
     int pos, cls;
     bit [7:0] s = c ^ ref_check(d);
     dec_data  = d;
@@ -117,7 +117,7 @@ module tb_secded;
   // ---------------------------------------------------------------------------
   task automatic run_all();
     bit [63:0] values[$];
-    bit [7:0] c;
+    bit [ 7:0] c;
     build_columns();
 
     // code structure: distinct odd-weight columns, none equal to the poison mask
@@ -125,13 +125,14 @@ module tb_secded;
       if ($countones(column[i]) % 2 != 1) fail($sformatf("column %0d has even weight", i));
       if (column[i] == POISON_SYN) fail($sformatf("column %0d equals the poison mask", i));
       for (int j = i + 1; j < 72; j++)
-        if (column[i] == column[j]) fail($sformatf("columns %0d and %0d equal", i, j));
+      if (column[i] == column[j]) fail($sformatf("columns %0d and %0d equal", i, j));
     end
 
     // encoder against the reference on unit vectors and linearity
     for (int i = 0; i < 64; i++) begin
       encode(64'd1 << i, 0, c);
-      if (c !== column[i]) fail($sformatf("encoder column %0d is %h, expected %h", i, c, column[i]));
+      if (c !== column[i])
+        fail($sformatf("encoder column %0d is %h, expected %h", i, c, column[i]));
     end
 
     // decoder classification of every syndrome (data zero, check = syndrome);
@@ -149,9 +150,10 @@ module tb_secded;
     foreach (values[v]) begin
       bit [63:0] d = values[v];
       bit [71:0] word;
-      bit [7:0] pc;
+      bit [ 7:0] pc;
       encode(d, 0, c);
-      if (c !== ref_check(d)) fail($sformatf("encode %h gives %h, expected %h", d, c, ref_check(d)));
+      if (c !== ref_check(d))
+        fail($sformatf("encode %h gives %h, expected %h", d, c, ref_check(d)));
       word = {c, d};
       decode_check(d, c, d, 1, "clean");
 

@@ -19,9 +19,9 @@ module tb_gpu_tu #(
   localparam RSP_DEPTH = 4;
   localparam DAT_DEPTH = 4;
 
-`include "shn_msg.vh"
-`include "shn_home.vh"
-`include "shn_tu.vh"
+  `include "shn_msg.vh"
+  `include "shn_home.vh"
+  `include "shn_tu.vh"
 
   localparam NL = 6;
   localparam W = TU_WORDS;
@@ -167,9 +167,19 @@ module tb_gpu_tu #(
   localparam EV_POIS_AMO = 10;
   localparam EV_N = 11;
   int events[EV_N];
-  string ev_name[EV_N] = '{"load across acquire", "no merge after acquire", "release waits for acks",
-                           "forward answered", "loads merged", "L1 hits", "CAS success", "64-bit atomic",
-                           "store after load miss", "poisoned load", "poisoned atomic"};
+  string ev_name[EV_N] = '{
+      "load across acquire",
+      "no merge after acquire",
+      "release waits for acks",
+      "forward answered",
+      "loads merged",
+      "L1 hits",
+      "CAS success",
+      "64-bit atomic",
+      "store after load miss",
+      "poisoned load",
+      "poisoned atomic"
+  };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
     line_addr = TU_LADDR_W'(64'h1_7000 + i * 64'h3_0419);
@@ -260,7 +270,8 @@ module tb_gpu_tu #(
   logic [31:0] lval[NL][W];
 
   // load lower bound of one word
-  function automatic bit lb_of(input int i, input int k, input longint lb_acq, input int sq, output longint lb);
+  function automatic bit lb_of(input int i, input int k, input longint lb_acq, input int sq,
+                               output longint lb);
     lb = lb_acq;
     if (sq >= 0) begin
       if (!applied_t.exists(sq)) return 0;
@@ -332,8 +343,9 @@ module tb_gpu_tu #(
     for (int g = 0; g < TU_GRANULES; g++) gran_of[g] = m[2*g] || m[2*g+1];
   endfunction
 
-  function automatic [DAT_W-1:0] mk_dat(input logic [2:0] op, input int i, input logic [7:0] txn, input int c,
-                                        input logic [W-1:0] m, input bit last, input logic [TU_LINE_W-1:0] line);
+  function automatic [DAT_W-1:0] mk_dat(input logic [2:0] op, input int i, input logic [7:0] txn,
+                                        input int c, input logic [W-1:0] m, input bit last,
+                                        input logic [TU_LINE_W-1:0] line);
     logic [DAT_W-1:0] d = '0;
     d[DAT_OP_LSB+:3] = op;
     d[DAT_CLIENT_LSB+:5] = 5'(CLIENT_ID);
@@ -348,7 +360,8 @@ module tb_gpu_tu #(
     return d;
   endfunction
 
-  function automatic [RSP_W-1:0] mk_rsp(input logic [3:0] op, input int i, input logic [7:0] txn, input logic [5:0] trk);
+  function automatic [RSP_W-1:0] mk_rsp(input logic [3:0] op, input int i, input logic [7:0] txn,
+                                        input logic [5:0] trk);
     logic [RSP_W-1:0] r = '0;
     r[RSP_OP_LSB+:4] = op;
     r[RSP_CLIENT_LSB+:5] = 5'(CLIENT_ID);
@@ -384,7 +397,7 @@ module tb_gpu_tu #(
     h.pulled = 0;
     h.trk = 6'($urandom_range(63));
     case (h.op)
-      REQ_V: reqv_count[i]++;
+      REQ_V:   reqv_count[i]++;
       REQ_WT, REQ_WTDATA: begin
         int sq;
         if (wr_order.size() == 0) begin
@@ -393,8 +406,10 @@ module tb_gpu_tu #(
         end
         sq = wr_order.pop_front();
         h.seq = sq;
-        if (acc[sq%256].line != i || acc[sq%256].mask != m) fail($sformatf("write %0d: line or mask differs", sq));
-        if ((h.op == REQ_WTDATA) != (acc[sq%256].op == GTU_OP_ATOMIC)) fail("store and atomic swapped");
+        if (acc[sq%256].line != i || acc[sq%256].mask != m)
+          fail($sformatf("write %0d: line or mask differs", sq));
+        if ((h.op == REQ_WTDATA) != (acc[sq%256].op == GTU_OP_ATOMIC))
+          fail("store and atomic swapped");
         if (h.op == REQ_WTDATA && (h.amo != acc[sq%256].amo_op || h.amo_size != acc[sq%256].amo_size))
           fail("atomic operation differs");
         if (h.op == REQ_WT && (h.amo != 0 || h.amo_size != 0)) fail("store with atomic fields");
@@ -405,33 +420,35 @@ module tb_gpu_tu #(
   endtask
 
   // atomic at the home
-  function automatic logic [63:0] amo_apply(input logic [2:0] op, input bit wide, input logic [63:0] old,
-                                            input logic [63:0] arg, input logic [63:0] cmp);
+  function automatic logic [63:0] amo_apply(input logic [2:0] op, input bit wide,
+                                            input logic [63:0] old, input logic [63:0] arg,
+                                            input logic [63:0] cmp);
     logic signed [63:0] so = wide ? $signed(old) : $signed({{32{old[31]}}, old[31:0]});
     logic signed [63:0] sa = wide ? $signed(arg) : $signed({{32{arg[31]}}, arg[31:0]});
     logic [63:0] uo = wide ? old : {32'd0, old[31:0]};
     logic [63:0] ua = wide ? arg : {32'd0, arg[31:0]};
     case (op)
       AMO_SWAP: return arg;
-      AMO_CAS: return (uo == (wide ? cmp : {32'd0, cmp[31:0]})) ? arg : old;
-      AMO_ADD: return old + arg;
+      AMO_CAS:  return (uo == (wide ? cmp : {32'd0, cmp[31:0]})) ? arg : old;
+      AMO_ADD:  return old + arg;
       AMO_SMIN: return (sa < so) ? arg : old;
       AMO_SMAX: return (sa > so) ? arg : old;
       AMO_UMIN: return (ua < uo) ? arg : old;
-      default: return (ua > uo) ? arg : old;
+      default:  return (ua > uo) ? arg : old;
     endcase
   endfunction
 
   task automatic apply_write(input int i, input hop_t h);
     acc_t a = acc[h.seq%256];
     for (int k = 0; k < W; k++)
-    if (h.mask[k]) begin
-      for (int b = 0; b < 4; b++) begin
-        if (h.op == REQ_WT && pay_be[i][4*k+b] != a.be[4*k+b]) fail("payload byte enable differs");
-        if ((h.op == REQ_WTDATA || a.be[4*k+b]) && pay_data[i][32*k+8*b+:8] != a.data[32*k+8*b+:8])
-          fail($sformatf("line %0d word %0d: payload data differs", i, k));
+      if (h.mask[k]) begin
+        for (int b = 0; b < 4; b++) begin
+          if (h.op == REQ_WT && pay_be[i][4*k+b] != a.be[4*k+b])
+            fail("payload byte enable differs");
+          if ((h.op == REQ_WTDATA || a.be[4*k+b]) && pay_data[i][32*k+8*b+:8] != a.data[32*k+8*b+:8])
+            fail($sformatf("line %0d word %0d: payload data differs", i, k));
+        end
       end
-    end
     if (h.op == REQ_WT) begin
       for (int k = 0; k < W; k++)
       if (h.mask[k]) begin
@@ -454,9 +471,9 @@ module tb_gpu_tu #(
       logic [63:0] old, arg, cmp, nw;
       logic [TU_LINE_W-1:0] line = '0;
       while (!h.mask[k]) k++;
-      old = {mem[i][k+1<W?k+1:k], mem[i][k]};
-      arg = {pay_data[i][32*(k+1<W?k+1:k)+:32], pay_data[i][32*k+:32]};
-      cmp = {pay_data[i][32*((k^4)+1<W?(k^4)+1:(k^4))+:32], pay_data[i][32*(k^4)+:32]};
+      old = {mem[i][k+1<W?k+1 : k], mem[i][k]};
+      arg = {pay_data[i][32*(k+1<W?k+1 : k)+:32], pay_data[i][32*k+:32]};
+      cmp = {pay_data[i][32*((k^4)+1<W?(k^4)+1 : (k^4))+:32], pay_data[i][32*(k^4)+:32]};
       if (!h.amo_size) old[63:32] = 0;
       nw = amo_apply(h.amo, h.amo_size, old, arg, cmp);
       if (h.amo == AMO_CAS && nw != old) events[EV_CAS_OK]++;
@@ -464,8 +481,8 @@ module tb_gpu_tu #(
       mem_write(i, k, nw[31:0]);
       if (h.amo_size) mem_write(i, k + 1, nw[63:32]);
       applied_t[h.seq] = write_point();
-      amo_old[h.seq] = old;
-      line[32*k+:32] = old[31:0];
+      amo_old[h.seq]   = old;
+      line[32*k+:32]   = old[31:0];
       if (h.amo_size) line[32*(k+1)+:32] = old[63:32];
       dat_q.push_back(mk_dat(DAT_RSPWTDATA, i, h.txn, k / 8, h.mask, 1, line));
     end
@@ -478,7 +495,9 @@ module tb_gpu_tu #(
     if (h.op == REQ_V) begin
       logic [TU_LINE_W-1:0] line = mem_line(i);
       int last = 0;
-      longint rel = (hold_reqv && i == hold_reqv_line) ? 64'h7fff_ffff_ffff_ffff : now + $urandom_range(20);
+      longint rel = (hold_reqv && i == hold_reqv_line) ? 64'h7fff_ffff_ffff_ffff : now + $urandom_range(
+          20
+      );
       for (int c = 0; c < C; c++) if (h.mask[c*8+:8] != 0) last = c;
       for (int c = 0; c < C; c++)
       if (h.mask[c*8+:8] != 0) begin
@@ -507,7 +526,8 @@ module tb_gpu_tu #(
       return;
     end
     for (int n = 0; n < NL; n++)
-    if (hop_busy[n] && hq[n].size() > 0 && hq[n][0].trk == d[DAT_TRK_LSB+:6] && hq[n][0].txn == d[DAT_TXN_LSB+:8]) i = n;
+      if (hop_busy[n] && hq[n].size() > 0 && hq[n][0].trk == d[DAT_TRK_LSB+:6] && hq[n][0].txn == d[DAT_TXN_LSB+:8])
+        i = n;
     if (i < 0) begin
       fail("payload for no pulled request");
       return;
@@ -534,7 +554,8 @@ module tb_gpu_tu #(
       return;
     end
     if (r[RSP_TRK_LSB+:6] != fwd_trk_exp[0]) fail("forward answer with the wrong tracker");
-    if (op != ((fwd_op_exp[0] == FWD_INV) ? RSP_INVACK : RSP_NOTOWNER)) fail("forward answered with the wrong op");
+    if (op != ((fwd_op_exp[0] == FWD_INV) ? RSP_INVACK : RSP_NOTOWNER))
+      fail("forward answered with the wrong op");
     if (r[RSP_CLIENT_LSB+:5] != 5'(CLIENT_ID)) fail("forward answer with the wrong client");
     if (op == RSP_INVACK && r[RSP_WMASK_LSB+:32] != 32'd0) fail("InvAck with a non-zero wmask");
     void'(fwd_trk_exp.pop_front());
@@ -549,11 +570,11 @@ module tb_gpu_tu #(
   bit areq_v;
   int next_id = 0;
   int acc_out = 0;
-  int writes_out[$];
+  int writes_out  [$];
 
   task automatic l1_issue(input logic [2:0] op, input int i, input logic [W-1:0] mask);
     acc_t a;
-    int id;
+    int   id;
     // the 8-bit L1 id wraps, the sequence number never does
     id = next_id % 256;
     a.seq = next_id;
@@ -568,12 +589,12 @@ module tb_gpu_tu #(
       a.data[32*k+:32] = $urandom;
       for (int b = 0; b < 4; b++) a.be[4*k+b] = mask[k] && $urandom_range(3) != 0;
     end
-    a.amo_op = 3'($urandom_range(6));
+    a.amo_op   = 3'($urandom_range(6));
     a.amo_size = 0;
     if (op == GTU_OP_ATOMIC) begin
       int k = 0;
       while (!mask[k]) k++;
-      a.amo_size = mask[k+1 < W ? k+1 : k] && (k % 2 == 0) && (k + 1 < W);
+      a.amo_size = mask[k+1<W?k+1 : k] && (k % 2 == 0) && (k + 1 < W);
       // a compare value equal to the home copy lets CAS succeed now and then
       if (a.amo_op == AMO_CAS && $urandom_range(1)) begin
         a.data[32*(k^4)+:32] = mem[i][k];
@@ -581,7 +602,7 @@ module tb_gpu_tu #(
       end
     end
     acc[id] = a;
-    areq_v = 1;
+    areq_v  = 1;
     l1_acc_op <= op;
     l1_acc_laddr <= line_addr(i);
     l1_acc_wmask <= mask;
@@ -647,8 +668,8 @@ module tb_gpu_tu #(
   task automatic l1_accepted();
     int id = int'(l1_acc_id);
     acc[id].accept_t = now;
-    acc[id].lb_acq = last_acq_t;
-    acc[id].saw_inv = 0;
+    acc[id].lb_acq   = last_acq_t;
+    acc[id].saw_inv  = 0;
     for (int k = 0; k < W; k++) acc[id].lb_seq[k] = last_store_seq[acc[id].line][k];
     acc_out++;
     case (acc[id].op)
@@ -673,18 +694,19 @@ module tb_gpu_tu #(
   endtask
 
   task automatic l1_response();
-    int id = int'(l1_rsp_id);
+    int   id = int'(l1_rsp_id);
     acc_t a = acc[id];
     if (!a.valid) begin
       fail($sformatf("response for id %0d not in flight", id));
       return;
     end
-    if (l1_rsp_op != a.op) fail($sformatf("id %0d: response op %0d for access op %0d", id, l1_rsp_op, a.op));
+    if (l1_rsp_op != a.op)
+      fail($sformatf("id %0d: response op %0d for access op %0d", id, l1_rsp_op, a.op));
     if (l1_rsp_err) fail($sformatf("id %0d: unexpected error", id));
     if (l1_rsp_poison != (a.line == pois_line && (gran_of(a.mask) & pois_gran) != 0))
       fail($sformatf("id %0d: poison %0d on line %0d", id, l1_rsp_poison, a.line));
     if (l1_rsp_poison && l1_rsp_install) fail($sformatf("id %0d: poisoned data installed", id));
-    if (l1_rsp_poison) events[(a.op == GTU_OP_ATOMIC) ? EV_POIS_AMO : EV_POIS_LOAD]++;
+    if (l1_rsp_poison) events[(a.op==GTU_OP_ATOMIC)?EV_POIS_AMO : EV_POIS_LOAD]++;
     acc[id].valid = 0;
     acc_out--;
     case (a.op)
@@ -693,21 +715,25 @@ module tb_gpu_tu #(
           acq_pending = 0;
           if (!acq_inv_seen) fail("acquire answered before the L1 was invalidated");
           if (l1_rsp_install) fail("acquire data installed");
-          foreach (writes_out[n]) if (acc[writes_out[n]].op == GTU_OP_ATOMIC) fail("acquire answered with an atomic in flight");
+          foreach (writes_out[n])
+          if (acc[writes_out[n]].op == GTU_OP_ATOMIC)
+            fail("acquire answered with an atomic in flight");
         end
-        if ((l1_rsp_wmask & a.mask) != a.mask) fail($sformatf("id %0d: response does not cover the load", id));
+        if ((l1_rsp_wmask & a.mask) != a.mask)
+          fail($sformatf("id %0d: response does not cover the load", id));
         for (int k = 0; k < W; k++)
         if (a.mask[k]) begin
           longint lb;
           if (!lb_of(a.line, k, a.lb_acq, a.lb_seq[k], lb))
             fail($sformatf("id %0d word %0d: load served before an earlier store", id, k));
           else if (!fresh(a.line, k, l1_rsp_data[32*k+:32], lb))
-            fail($sformatf("id %0d line %0d word %0d: stale value %h", id, a.line, k, l1_rsp_data[32*k+:32]));
+            fail($sformatf(
+                 "id %0d line %0d word %0d: stale value %h", id, a.line, k, l1_rsp_data[32*k+:32]));
         end
         if (l1_rsp_install)
           for (int k = 0; k < W; k++)
           if (l1_rsp_wmask[k]) begin
-            lv[a.line][k] = 1;
+            lv[a.line][k]   = 1;
             lval[a.line][k] = l1_rsp_data[32*k+:32];
           end
       end
@@ -803,7 +829,8 @@ module tb_gpu_tu #(
       if (l1_acc_valid && l1_acc_ready) l1_accepted();
 
       // link from the DUT
-      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid)) fail("flit sent while the link is down");
+      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
+        fail("flit sent while the link is down");
       if (lnk_req_valid) begin
         if (home_out_gen == 0) fail("request without a credit");
         home_out_gen--;
@@ -825,10 +852,11 @@ module tb_gpu_tu #(
       tu_crd_fwd += lnk_fwd_crd;
       tu_crd_rsp += lnk_rspi_crd;
       tu_crd_dat += lnk_dati_crd;
-      if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH) fail("unit returned too many credits");
+      if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH)
+        fail("unit returned too many credits");
       if (up && !link_up_q) begin
         home_owe_gen = HOME_GEN;
-        home_owe_wb = 2;
+        home_owe_wb  = 2;
         home_owe_rsp = HOME_RSP;
         home_owe_dat = HOME_DAT;
       end
@@ -997,7 +1025,8 @@ module tb_gpu_tu #(
     release_held = 0;
     events[EV_STALE]++;
     settle();
-    for (int k = 0; k < 8; k++) if (lv[0][k] && lval[0][k] != mem[0][k]) fail("stale line installed after the acquire");
+    for (int k = 0; k < 8; k++)
+    if (lv[0][k] && lval[0][k] != mem[0][k]) fail("stale line installed after the acquire");
 
     // release waits for every earlier store and atomic
     delay_wt = 150;
@@ -1029,7 +1058,7 @@ module tb_gpu_tu #(
     if (!lv[5][4] || !lv[5][5]) fail("clean load data not installed");
 
     // random traffic with other writers
-    random_l1 = 1;
+    random_l1  = 1;
     phantom_en = 1;
     cycles(25000);
     random_l1 = 0;
@@ -1046,12 +1075,13 @@ module tb_gpu_tu #(
     wait_done(id0);
     random_l1 = 1;
     cycles(10000);
-    random_l1 = 0;
+    random_l1  = 0;
     phantom_en = 0;
     settle();
     cycles(50);
     if (tu_crd_fwd != FWD_DEPTH || tu_crd_rsp != RSP_DEPTH || tu_crd_dat != DAT_DEPTH)
-      fail($sformatf("credits not returned: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
+      fail($sformatf(
+           "credits not returned: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
 
     // forwards, RvkO and Inv: NotOwner or InvAck, and the error flag
     fwd_phase = 1;

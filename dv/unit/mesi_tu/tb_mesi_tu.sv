@@ -18,9 +18,9 @@ module tb_mesi_tu #(
   localparam RSP_DEPTH = 4;
   localparam DAT_DEPTH = 8;
 
-`include "shn_msg.vh"
-`include "shn_home.vh"
-`include "shn_tu.vh"
+  `include "shn_msg.vh"
+  `include "shn_home.vh"
+  `include "shn_tu.vh"
 
   localparam NL = 8;
   localparam W = TU_WORDS;
@@ -178,12 +178,24 @@ module tb_mesi_tu #(
   localparam EV_WB_GIVEN = 15;
   localparam EV_N = 16;
   int events[EV_N];
-  string ev_name[EV_N] = '{"Inv during ReqS", "Inv during upgrade", "partial take refused",
-                           "forward crossing writeback", "forward before RspO", "RvkO not owned",
-                           "RspErr", "snoop with PutM waiting", "forwarded ReqS downgrade",
-                           "response as forward parks", "poisoned fill", "poisoned PutM",
-                           "poisoned snoop answer", "poisoned writeback copy answer",
-                           "refused PutM returned", "refused PutM after a take"};
+  string ev_name[EV_N] = '{
+      "Inv during ReqS",
+      "Inv during upgrade",
+      "partial take refused",
+      "forward crossing writeback",
+      "forward before RspO",
+      "RvkO not owned",
+      "RspErr",
+      "snoop with PutM waiting",
+      "forwarded ReqS downgrade",
+      "response as forward parks",
+      "poisoned fill",
+      "poisoned PutM",
+      "poisoned snoop answer",
+      "poisoned writeback copy answer",
+      "refused PutM returned",
+      "refused PutM after a take"
+  };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
     line_addr = TU_LADDR_W'(64'h2400 + i * 64'h1_0137);
@@ -334,8 +346,8 @@ module tb_mesi_tu #(
     return r;
   endfunction
 
-  function automatic [DAT_W-1:0] mk_dat(input logic [2:0] op, input int i, input logic [7:0] txn, input int chunk,
-                                        input bit last);
+  function automatic [DAT_W-1:0] mk_dat(input logic [2:0] op, input int i, input logic [7:0] txn,
+                                        input int chunk, input bit last);
     logic [DAT_W-1:0] d = '0;
     d[DAT_OP_LSB+:3] = op;
     d[DAT_CLIENT_LSB+:5] = 5'(CLIENT_ID);
@@ -469,12 +481,13 @@ module tb_mesi_tu #(
 
   task automatic phantom_write(input int i, input logic [W-1:0] mask);
     logic [G-1:0] touched;
-    if (st[i] != ST_I) fail($sformatf("line %0d: another client writes while the L1 holds state %0d", i, st[i]));
+    if (st[i] != ST_I)
+      fail($sformatf("line %0d: another client writes while the L1 holds state %0d", i, st[i]));
     for (int k = 0; k < W; k++)
-    if (mask[k]) begin
-      mem[i][k] = $urandom;
-      truth[i][k] = mem[i][k];
-    end
+      if (mask[k]) begin
+        mem[i][k]   = $urandom;
+        truth[i][k] = mem[i][k];
+      end
     touched = gran_of(mask);
     for (int g = 0; g < G; g++) if (touched[g]) mem_pois[i][g] = ($urandom_range(99) < poison_pct);
     truth_pois[i] = mem_pois[i];
@@ -494,8 +507,8 @@ module tb_mesi_tu #(
     exp_pois[i] = mem_pois[i];
   endtask
 
-  task automatic start_fwd(input int i, input logic [2:0] op, input logic [W-1:0] mask, input bit early,
-                           input bit expect_no);
+  task automatic start_fwd(input int i, input logic [2:0] op, input logic [W-1:0] mask,
+                           input bit early, input bit expect_no);
     fop[i] = op;
     fmask[i] = mask;
     fearly[i] = early;
@@ -505,7 +518,8 @@ module tb_mesi_tu #(
     hs[i] = H_FWD;
     fwd_q.push_back(mk_fwd(op, i, mask, 6'(i)));
     if (op == FWD_REQS) events[EV_DOWNGRADE] += (st[i] == ST_M);
-    if (lreq_v && lreq_line == i && lreq_op == MTU_OP_PUTM && st[i] == ST_M) events[EV_STALE_PUTM]++;
+    if (lreq_v && lreq_line == i && lreq_op == MTU_OP_PUTM && st[i] == ST_M)
+      events[EV_STALE_PUTM]++;
   endtask
 
   task automatic start_inv(input int i, input int action);
@@ -568,14 +582,16 @@ module tb_mesi_tu #(
           pv[i] = 0;
           return;
         end
-        if (pmask[i] != ALL) fail($sformatf("line %0d: ReqWB mask %h is not the whole line", i, pmask[i]));
+        if (pmask[i] != ALL)
+          fail($sformatf("line %0d: ReqWB mask %h is not the whole line", i, pmask[i]));
         if ((own[i] & pmask[i]) != 0 && cross_line == i && cross_ops.size() > 0) begin
           logic [2:0] op;
           pcrossed[i] = 1;
           op = cross_ops.pop_front();
           events[EV_FWD_WB]++;
           pstarted[i] = 0;
-          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i] & pmask[i], 0) : own[i] & pmask[i], 0, 0);
+          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i] & pmask[i], 0) : own[i] & pmask[i],
+                    0, 0);
           fcross[i] = 1;
           return;
         end
@@ -585,7 +601,8 @@ module tb_mesi_tu #(
           op = force_wb_cross ? force_fwd_op : 3'($urandom_range(4));
           events[EV_FWD_WB]++;
           pstarted[i] = 0;
-          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i] & pmask[i], 0) : own[i] & pmask[i], 0, 0);
+          start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i] & pmask[i], 0) : own[i] & pmask[i],
+                    0, 0);
           fcross[i] = 1;
           return;
         end
@@ -599,7 +616,8 @@ module tb_mesi_tu #(
   endtask
 
   task automatic finish_fwd(input int i, input bit no, input bit ack);
-    if (fearly[i] && !l1_got_rsp[i]) fail($sformatf("line %0d: forward answered before its RspO+data reached the L1", i));
+    if (fearly[i] && !l1_got_rsp[i])
+      fail($sformatf("line %0d: forward answered before its RspO+data reached the L1", i));
     if (no) begin
       if (!fexpect_no[i]) fail($sformatf("line %0d: NotOwner for owned words", i));
       else events[EV_NOTOWNER]++;
@@ -611,15 +629,19 @@ module tb_mesi_tu #(
       for (int k = 0; k < W; k++)
       if (fmask[i][k] && !ack) begin
         if (fdata[i][k] !== truth[i][k])
-          fail($sformatf("line %0d word %0d: forward data %h, expected %h", i, k, fdata[i][k], truth[i][k]));
+          fail($sformatf(
+               "line %0d word %0d: forward data %h, expected %h", i, k, fdata[i][k], truth[i][k]));
         mem[i][k] = fdata[i][k];
       end
       if (!ack) begin
         logic [G-1:0] named = gran_of(fmask[i]);
         if ((fpois[i] & named) != (truth_pois[i] & named))
-          fail($sformatf("line %0d: forward poison %h, expected %h", i, fpois[i] & named, truth_pois[i] & named));
+          fail(
+              $sformatf(
+              "line %0d: forward poison %h, expected %h", i, fpois[i] & named, truth_pois[i] & named
+              ));
         mem_pois[i] = (mem_pois[i] & ~named) | (fpois[i] & named);
-        if ((fpois[i] & named) != 0) events[fcross[i] ? EV_POIS_COPY : EV_POIS_FWD]++;
+        if ((fpois[i] & named) != 0) events[fcross[i]?EV_POIS_COPY : EV_POIS_FWD]++;
       end
       case (fop[i])
         FWD_REQV: ;
@@ -631,9 +653,10 @@ module tb_mesi_tu #(
           own[i] &= ~fmask[i];
           phantom_write(i, fmask[i]);
         end
-        default: own[i] &= ~fmask[i];
+        default:  own[i] &= ~fmask[i];
       endcase
-      if (l1_took[i] && own[i] != 0) fail($sformatf("line %0d: words %h still owned after a take", i, own[i]));
+      if (l1_took[i] && own[i] != 0)
+        fail($sformatf("line %0d: words %h still owned after a take", i, own[i]));
       l1_took[i] = 0;
     end
     fearly[i] = 0;
@@ -648,7 +671,8 @@ module tb_mesi_tu #(
     if (hs[i] != H_IDLE || pv[i]) return;
     if (own[i] != 0) begin
       op = 3'($urandom_range(4));
-      start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i], 1'($urandom_range(1))) : own[i], 0, 0);
+      start_fwd(i, op, (op == FWD_REQV) ? rand_subset(own[i], 1'($urandom_range(1))) : own[i], 0,
+                0);
     end else if (sharer[i]) begin
       start_inv(i, A_WRITE);
     end else if (st[i] == ST_I && !(lreq_v && lreq_line == i) && !(snp_busy && snp_line == i)) begin
@@ -730,8 +754,10 @@ module tb_mesi_tu #(
       return;
     end
     if (d[DAT_SLICE_LSB+:4] != home_of(i)) fail("DAT with wrong slice");
-    if (wval != m[c*8+:8]) fail($sformatf("line %0d chunk %0d: word valid %h, expected %h", i, c, wval, m[c*8+:8]));
-    for (int b = 0; b < 32; b++) if (d[DAT_BE_LSB+b] != wval[b/4]) fail("byte enables differ from word valid");
+    if (wval != m[c*8+:8])
+      fail($sformatf("line %0d chunk %0d: word valid %h, expected %h", i, c, wval, m[c*8+:8]));
+    for (int b = 0; b < 32; b++)
+      if (d[DAT_BE_LSB+b] != wval[b/4]) fail("byte enables differ from word valid");
     for (int k = 0; k < 8; k++) begin
       if (op == DAT_FWDDATA) fdata[i][c*8+k] = d[DAT_DATA_LSB+32*k+:32];
       else paydata[i][c*8+k] = d[DAT_DATA_LSB+32*k+:32];
@@ -755,12 +781,14 @@ module tb_mesi_tu #(
         for (int k = 0; k < W; k++)
         if (pmask[i][k] && own[i][k]) begin
           if (paydata[i][k] !== truth[i][k])
-            fail($sformatf("line %0d word %0d: writeback %h, expected %h", i, k, paydata[i][k], truth[i][k]));
+            fail($sformatf(
+                 "line %0d word %0d: writeback %h, expected %h", i, k, paydata[i][k], truth[i][k]));
           mem[i][k] = paydata[i][k];
         end
         if (own[i] == ALL) begin
           if (paypois[i] != truth_pois[i])
-            fail($sformatf("line %0d: writeback poison %h, expected %h", i, paypois[i], truth_pois[i]));
+            fail($sformatf(
+                 "line %0d: writeback poison %h, expected %h", i, paypois[i], truth_pois[i]));
           mem_pois[i] = paypois[i];
           if (paypois[i] != 0) events[EV_POIS_PUT]++;
         end
@@ -781,7 +809,8 @@ module tb_mesi_tu #(
       fail("request for an unknown line");
       return;
     end
-    if (q[REQ_LADDR_LSB+TU_LADDR_W+:MSG_LADDR_W-TU_LADDR_W] != 0) fail("request address high bits set");
+    if (q[REQ_LADDR_LSB+TU_LADDR_W+:MSG_LADDR_W-TU_LADDR_W] != 0)
+      fail("request address high bits set");
     if (pv[i]) fail($sformatf("line %0d: second request while one is outstanding", i));
     if (op == REQ_WB) begin
       if (m == 0) fail("ReqWB with an empty mask");
@@ -809,7 +838,8 @@ module tb_mesi_tu #(
       return;
     end
     if (put_over[i] && l1_rsp_id == put_id[i]) begin
-      if (l1_rsp_op != MTU_RSP_PUT || l1_rsp_err) fail($sformatf("line %0d: PutM answered with op %0d", i, l1_rsp_op));
+      if (l1_rsp_op != MTU_RSP_PUT || l1_rsp_err)
+        fail($sformatf("line %0d: PutM answered with op %0d", i, l1_rsp_op));
       put_over[i] = 0;
       lpend[i] = 0;
       return;
@@ -818,15 +848,21 @@ module tb_mesi_tu #(
     if (l1_rsp_err) begin
       if (!force_err) fail($sformatf("line %0d: unexpected error response", i));
       if (force_wb_err) begin
-        if (lpend[i] != MTU_OP_PUTM + 1 || l1_rsp_op != MTU_RSP_PUT) fail("writeback refusal answered with the wrong op");
+        if (lpend[i] != MTU_OP_PUTM + 1 || l1_rsp_op != MTU_RSP_PUT)
+          fail("writeback refusal answered with the wrong op");
         wb_err_seen++;
         // the line comes back while the home still records the L1 as owner
         if (l1_rsp_install != (own[i] != 0))
-          fail($sformatf("line %0d: refused PutM install %0d with owned words %h", i, l1_rsp_install, own[i]));
+          fail($sformatf(
+               "line %0d: refused PutM install %0d with owned words %h", i, l1_rsp_install, own[i]
+               ));
         if (l1_rsp_install) begin
           for (int k = 0; k < W; k++)
-          if (l1_rsp_data[32*k+:32] !== truth[i][k]) fail($sformatf("line %0d word %0d: returned line differs", i, k));
-          if (l1_rsp_poison != truth_pois[i]) fail($sformatf("line %0d: returned poison %h, expected %h", i, l1_rsp_poison, truth_pois[i]));
+          if (l1_rsp_data[32*k+:32] !== truth[i][k])
+            fail($sformatf("line %0d word %0d: returned line differs", i, k));
+          if (l1_rsp_poison != truth_pois[i])
+            fail($sformatf(
+                 "line %0d: returned poison %h, expected %h", i, l1_rsp_poison, truth_pois[i]));
           st[i] = ST_M;
           for (int k = 0; k < W; k++) l1d[i][k] = l1_rsp_data[32*k+:32];
           l1p[i] = l1_rsp_poison;
@@ -847,11 +883,13 @@ module tb_mesi_tu #(
       MTU_OP_GETS: begin
         if (l1_rsp_op != MTU_RSP_S) fail("GetS answered with the wrong op");
         for (int k = 0; k < W; k++)
-        if (l1_rsp_data[32*k+:32] !== exp_rsp[i][k]) fail($sformatf("line %0d word %0d: RspS data differs", i, k));
-        if (exp_noinst[i] && l1_rsp_install) fail($sformatf("line %0d: installed after an Inv crossed the ReqS", i));
+        if (l1_rsp_data[32*k+:32] !== exp_rsp[i][k])
+          fail($sformatf("line %0d word %0d: RspS data differs", i, k));
+        if (exp_noinst[i] && l1_rsp_install)
+          fail($sformatf("line %0d: installed after an Inv crossed the ReqS", i));
         if (!exp_noinst[i] && !allow_noinst[i] && !l1_rsp_install)
           fail($sformatf("line %0d: not installed without an Inv", i));
-        exp_noinst[i] = 0;
+        exp_noinst[i]   = 0;
         allow_noinst[i] = 0;
         if (l1_rsp_install) begin
           st[i] = ST_S;
@@ -862,7 +900,8 @@ module tb_mesi_tu #(
       MTU_OP_GETM, MTU_OP_UPGRADE: begin
         if (l1_rsp_op != MTU_RSP_M || !l1_rsp_install) fail("GetM answered without an M install");
         for (int k = 0; k < W; k++)
-        if (l1_rsp_data[32*k+:32] !== exp_rsp[i][k]) fail($sformatf("line %0d word %0d: RspO+data differs", i, k));
+        if (l1_rsp_data[32*k+:32] !== exp_rsp[i][k])
+          fail($sformatf("line %0d word %0d: RspO+data differs", i, k));
         st[i] = ST_M;
         for (int k = 0; k < W; k++) l1d[i][k] = l1_rsp_data[32*k+:32];
         l1p[i] = l1_rsp_poison;
@@ -884,11 +923,11 @@ module tb_mesi_tu #(
     end
     snp_busy = 1;
     snoops_seen++;
-    snp_cnt = $urandom_range(3, 1);
+    snp_cnt  = $urandom_range(3, 1);
     snp_line = i;
     snp_data = l1_line(i);
     snp_pois = l1p[i];
-    snp_had = 0;
+    snp_had  = 0;
     case (l1_snp_op)
       MTU_SNP_INV: begin
         if (st[i] == ST_M) fail($sformatf("line %0d: Inv snoop on an M line", i));
@@ -923,7 +962,7 @@ module tb_mesi_tu #(
 
   task automatic l1_write(input int i);
     int k = $urandom_range(W - 1);
-    l1d[i][k] = $urandom;
+    l1d[i][k]   = $urandom;
     truth[i][k] = l1d[i][k];
   endtask
 
@@ -939,13 +978,17 @@ module tb_mesi_tu #(
     case (st[i])
       ST_I: l1_issue(i, $urandom_range(1) ? MTU_OP_GETM : MTU_OP_GETS);
       ST_S:
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: st[i] = ST_I;
         1, 2: l1_issue(i, MTU_OP_UPGRADE);
         default: ;
       endcase
       default:
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: l1_issue(i, MTU_OP_PUTM);
         default: if (l1_may_write(i)) l1_write(i);
       endcase
@@ -983,14 +1026,16 @@ module tb_mesi_tu #(
       if (l1_rsp_valid) l1_response();
       if (l1_snp_valid && l1_snp_ready) l1_snoop();
       if (l1_req_valid && l1_req_ready) begin
-        if (put_over[lreq_line]) fail($sformatf("line %0d: request taken before RspWB of its PutM", lreq_line));
+        if (put_over[lreq_line])
+          fail($sformatf("line %0d: request taken before RspWB of its PutM", lreq_line));
         lreq_v = 0;
         lpend[lreq_line] = lreq_op + 1;
         if (lreq_op == MTU_OP_UPGRADE || lreq_op == MTU_OP_PUTM) st[lreq_line] = ST_I;
       end
 
       // link from the DUT
-      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid)) fail("flit sent while the link is down");
+      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
+        fail("flit sent while the link is down");
       if (lnk_req_valid) begin
         if (lnk_req_flit[REQ_OP_LSB+:3] == REQ_WB) begin
           if (home_out_wb == 0) fail("ReqWB without a writeback credit");
@@ -1016,12 +1061,13 @@ module tb_mesi_tu #(
       tu_crd_fwd += lnk_fwd_crd;
       tu_crd_rsp += lnk_rspi_crd;
       tu_crd_dat += lnk_dati_crd;
-      if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH) fail("unit returned too many credits");
+      if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH)
+        fail("unit returned too many credits");
 
       // link state
       if (up && !link_up_q) begin
         home_owe_gen = HOME_GEN;
-        home_owe_wb = HOME_WB;
+        home_owe_wb  = HOME_WB;
         home_owe_rsp = HOME_RSP;
         home_owe_dat = HOME_DAT;
       end
@@ -1035,7 +1081,8 @@ module tb_mesi_tu #(
         recv_req(arrival);
       end
       for (int i = 0; i < NL; i++)
-      if (pv[i] && !pstarted[i] && hs[i] == H_IDLE && !(pop[i] == REQ_WB && hold_wb_lines[i])) serve_request(i);
+      if (pv[i] && !pstarted[i] && hs[i] == H_IDLE && !(pop[i] == REQ_WB && hold_wb_lines[i]))
+        serve_request(i);
       for (int i = 0; i < NL; i++)
       if (burst_lines[i] && hs[i] == H_IDLE && !pv[i]) begin
         start_fwd(i, burst_op, burst_mask & own[i], 0, (burst_mask & own[i]) == 0);
@@ -1120,10 +1167,11 @@ module tb_mesi_tu #(
       if (!lreq_v && l1_force && (lpend[l1_force_line] == 0 || l1_force_over)) begin
         if (lpend[l1_force_line] == MTU_OP_PUTM + 1) begin
           put_over[l1_force_line] = 1;
-          put_id[l1_force_line] = lid[l1_force_line];
+          put_id[l1_force_line]   = lid[l1_force_line];
         end
         l1_force_over = 0;
-        for (int n = 0; n < l1_force_writes; n++) if (l1_may_write(l1_force_line)) l1_write(l1_force_line);
+        for (int n = 0; n < l1_force_writes; n++)
+        if (l1_may_write(l1_force_line)) l1_write(l1_force_line);
         l1_issue(l1_force_line, l1_force_op);
         l1_force = 0;
       end else if (random_l1 && $urandom_range(99) < 30) begin
@@ -1133,7 +1181,8 @@ module tb_mesi_tu #(
 
       // an Inv of the line in flight while a GetS waits may stop the install
       for (int i = 0; i < NL; i++) begin
-        if (hs[i] == H_INV && (lpend[i] == MTU_OP_GETS + 1 || (lreq_v && lreq_line == i))) allow_noinst[i] = 1;
+        if (hs[i] == H_INV && (lpend[i] == MTU_OP_GETS + 1 || (lreq_v && lreq_line == i)))
+          allow_noinst[i] = 1;
         if (lpend[i] == 0 && !(lreq_v && lreq_line == i)) allow_noinst[i] = 0;
       end
 
@@ -1142,7 +1191,14 @@ module tb_mesi_tu #(
       if (st[i] != ST_I)
         for (int k = 0; k < W; k++)
         if (l1d[i][k] !== truth[i][k])
-          fail($sformatf("line %0d word %0d: L1 holds %h in state %0d, newest is %h", i, k, l1d[i][k], st[i], truth[i][k]));
+          fail($sformatf(
+               "line %0d word %0d: L1 holds %h in state %0d, newest is %h",
+               i,
+               k,
+               l1d[i][k],
+               st[i],
+               truth[i][k]
+               ));
       if (mtu_proto_err && !expect_proto) fail("protocol error flagged");
 
       // a forward parked for a response waits only while that response is due
@@ -1151,7 +1207,14 @@ module tb_mesi_tu #(
         int sl;
         sl = int'(dut.u_fwd.hb_slot_q[h]);
         if (!dut.slot_valid_q[sl] || dut.slot_laddr_q[sl] != dut.u_fwd.hb_flit_q[h][FWD_LADDR_LSB+:TU_LADDR_W])
-          fail($sformatf("a parked forward lost the response it waits for: entry %0d slot %0d valid %0d %h %h", h, sl, dut.slot_valid_q[sl], dut.slot_laddr_q[sl], dut.u_fwd.hb_flit_q[h][FWD_LADDR_LSB+:TU_LADDR_W]));
+          fail($sformatf(
+               "a parked forward lost the response it waits for: entry %0d slot %0d valid %0d %h %h",
+               h,
+               sl,
+               dut.slot_valid_q[sl],
+               dut.slot_laddr_q[sl],
+               dut.u_fwd.hb_flit_q[h][FWD_LADDR_LSB+:TU_LADDR_W]
+               ));
       end
 
       // internal corners, counted for coverage only
@@ -1212,13 +1275,15 @@ module tb_mesi_tu #(
       l1_force_writes = 0;
       l1_force = 1;
       cycles(40);
-      if (!lreq_v || lpend[i] != MTU_OP_PUTM + 1) fail($sformatf("line %0d: request taken over a ReqWB", i));
+      if (!lreq_v || lpend[i] != MTU_OP_PUTM + 1)
+        fail($sformatf("line %0d: request taken over a ReqWB", i));
     end
     cross_line = i;
     cross_ops = ops;
     hold_wb_lines[i] = 1'b0;
     settle();
-    if (cross_ops.size() != 0) fail($sformatf("line %0d: %0d crossing forwards never sent", i, cross_ops.size()));
+    if (cross_ops.size() != 0)
+      fail($sformatf("line %0d: %0d crossing forwards never sent", i, cross_ops.size()));
     cross_line = -1;
     cross_ops.delete();
     if (early && st[i] != ST_M) fail($sformatf("line %0d: request behind the ReqWB not served", i));
@@ -1253,18 +1318,19 @@ module tb_mesi_tu #(
     snoops = snoops_seen;
     expect_proto = 1;
     case (kind)
-      PE_RSP_IDLE: rsp_q.push_back(mk_rsp(RSP_RSPWB, 1, 8'h81, 6'd0, ERR_NONE));
+      PE_RSP_IDLE:  rsp_q.push_back(mk_rsp(RSP_RSPWB, 1, 8'h81, 6'd0, ERR_NONE));
       PE_RSP_CLIENT: begin
         r = mk_rsp(RSP_PULL, 1, 8'h80, 6'd0, ERR_NONE);
         r[RSP_CLIENT_LSB+:5] = 5'(CLIENT_ID + 1);
         rsp_q.push_back(r);
       end
-      PE_DAT_IDLE: dat_q.push_back(mk_dat(DAT_RSPS, 1, 8'h02, 0, 1));
+      PE_DAT_IDLE:  dat_q.push_back(mk_dat(DAT_RSPS, 1, 8'h02, 0, 1));
       PE_DAT_RANGE: dat_q.push_back(mk_dat(DAT_RSPODATA, 1, 8'h7F, 0, 1));
       default: begin
         // a partial take reaches a unit only from a home that does not
         // treat it as a line-granular owner, so it is malformed
-        f = mk_fwd((kind >= PE_PART_RVKO) ? pe_part_op[kind-PE_PART_RVKO] : FWD_RVKO, 7, W'(3), 6'd7);
+        f = mk_fwd((kind >= PE_PART_RVKO) ? pe_part_op[kind-PE_PART_RVKO] : FWD_RVKO, 7, W'(3),
+                   6'd7);
         if (kind == PE_FWD_DST) f[FWD_DST_LSB+:5] = 5'(CLIENT_ID + 1);
         else if (kind == PE_FWD_MASK) f[FWD_WMASK_LSB+:32] = 32'd0;
         fop[7] = f[FWD_OP_LSB+:3];
@@ -1294,7 +1360,8 @@ module tb_mesi_tu #(
     expect_proto = 0;
   endtask
 
-  task automatic home_do(input int i, input logic [2:0] op, input logic [W-1:0] mask, input bit expect_no);
+  task automatic home_do(input int i, input logic [2:0] op, input logic [W-1:0] mask,
+                         input bit expect_no);
     int start_cnt = ph_done_cnt[i];
     int t = 0;
     ph_force_line = i;
@@ -1321,10 +1388,20 @@ module tb_mesi_tu #(
     if (busy) begin
       fail("traffic did not drain");
       for (int i = 0; i < NL; i++)
-        $display("  line %0d: hs %0d pv %0d op %0d lpend %0d st %0d own %h sharer %0d", i, hs[i], pv[i], pop[i], lpend[i], st[i],
-                 own[i], sharer[i]);
-      $display("  engine %0d hold valid %b ready %b slots %b wbs %b lreq %0d line %0d", dut.u_fwd.fe_state_q,
-               dut.u_fwd.hb_valid_q, dut.u_fwd.hb_ready_q, dut.slot_valid_q, dut.wb_valid_q, lreq_v, lreq_line);
+      $display(
+          "  line %0d: hs %0d pv %0d op %0d lpend %0d st %0d own %h sharer %0d",
+          i,
+          hs[i],
+          pv[i],
+          pop[i],
+          lpend[i],
+          st[i],
+          own[i],
+          sharer[i]
+      );
+      $display("  engine %0d hold valid %b ready %b slots %b wbs %b lreq %0d line %0d",
+               dut.u_fwd.fe_state_q, dut.u_fwd.hb_valid_q, dut.u_fwd.hb_ready_q, dut.slot_valid_q,
+               dut.wb_valid_q, lreq_v, lreq_line);
     end
   endtask
 
@@ -1343,7 +1420,7 @@ module tb_mesi_tu #(
     unused_seed = $urandom(seed);
     for (int i = 0; i < NL; i++) begin
       for (int k = 0; k < W; k++) begin
-        mem[i][k] = $urandom;
+        mem[i][k]   = $urandom;
         truth[i][k] = mem[i][k];
       end
       mem_pois[i] = '0;
@@ -1404,7 +1481,7 @@ module tb_mesi_tu #(
     foreach (force_fwd_op_list[n]) begin
       l1_do(5, MTU_OP_GETM, 0);
       force_wb_cross = 1;
-      force_fwd_op = force_fwd_op_list[n];
+      force_fwd_op   = force_fwd_op_list[n];
       l1_do(5, MTU_OP_PUTM, 0);
       force_wb_cross = 0;
       settle();
@@ -1438,12 +1515,13 @@ module tb_mesi_tu #(
     burst_lines = 8'b0011_1100;
     cycles(200);
     force_wb_cross = 1;
-    force_fwd_op = FWD_RVKO;
-    hold_wb_lines = '0;
+    force_fwd_op   = FWD_RVKO;
+    hold_wb_lines  = '0;
     while (!(pcrossed[0] && pcrossed[1])) @(posedge clk);
     force_wb_cross = 0;
     settle();
-    for (int i = 0; i < 6; i++) if (st[i] != ST_I) fail($sformatf("line %0d still held after the TAKE flood", i));
+    for (int i = 0; i < 6; i++)
+    if (st[i] != ST_I) fail($sformatf("line %0d still held after the TAKE flood", i));
 
     // every order of crossing forwards, RspWB and a new own request of a line
     wb_order(6, 0, '{FWD_REQV, FWD_RVKO});
@@ -1471,7 +1549,7 @@ module tb_mesi_tu #(
     settle();
 
     // a poisoned line through GetM, PutM, snoop answers and the writeback copy
-    mem_pois[7] = G'(5);
+    mem_pois[7]   = G'(5);
     truth_pois[7] = mem_pois[7];
     l1_do(7, MTU_OP_GETM, 2);
     l1_do(7, MTU_OP_PUTM, 0);
@@ -1483,7 +1561,7 @@ module tb_mesi_tu #(
     settle();
     l1_do(7, MTU_OP_GETM, 0);
     force_wb_cross = 1;
-    force_fwd_op = FWD_RVKO;
+    force_fwd_op   = FWD_RVKO;
     l1_do(7, MTU_OP_PUTM, 0);
     force_wb_cross = 0;
     settle();
@@ -1497,7 +1575,7 @@ module tb_mesi_tu #(
 
     // reset in mid-traffic, then an access in the first cycle after it
     do_reset(5);
-    random_l1 = 0;
+    random_l1   = 0;
     random_home = 0;
     l1_do(0, MTU_OP_GETS, 0);
     settle();
@@ -1517,7 +1595,7 @@ module tb_mesi_tu #(
     random_l1 = 1;
     random_home = 1;
     cycles(15000);
-    random_l1 = 0;
+    random_l1   = 0;
     random_home = 0;
     settle();
     cycles(50);
@@ -1543,13 +1621,15 @@ module tb_mesi_tu #(
       force_fwd_op = force_fwd_op_list[n];
       l1_do(1, MTU_OP_PUTM, 0);
       settle();
-      if (st[1] != ST_I || own[1] != 0) fail($sformatf("line 1 returned after forward %0d took it", force_fwd_op));
+      if (st[1] != ST_I || own[1] != 0)
+        fail($sformatf("line 1 returned after forward %0d took it", force_fwd_op));
     end
     force_wb_cross = 0;
     wb_err_after_cross = 0;
     force_err = 0;
     force_wb_err = 0;
-    if (wb_err_seen != 6) fail($sformatf("%0d refused writebacks seen by the L1, expected 6", wb_err_seen));
+    if (wb_err_seen != 6)
+      fail($sformatf("%0d refused writebacks seen by the L1, expected 6", wb_err_seen));
     if (dut.wb_valid_q != '0) fail("writeback buffer kept after RspErr");
     l1_do(1, MTU_OP_GETM, 0);
     l1_do(1, MTU_OP_PUTM, 0);
@@ -1562,7 +1642,8 @@ module tb_mesi_tu #(
 
     // every receive credit is back with the home
     if (tu_crd_fwd != FWD_DEPTH || tu_crd_rsp != RSP_DEPTH || tu_crd_dat != DAT_DEPTH)
-      fail($sformatf("credits not returned: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
+      fail($sformatf(
+           "credits not returned: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
 
     for (int e = 0; e < EV_N; e++) begin
       $display("  %-28s %0d", ev_name[e], events[e]);

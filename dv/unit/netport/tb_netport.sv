@@ -224,13 +224,13 @@ module tb_netport;
   // Peer sender: REQ (both pools), RSP and DAT toward the slice
   // ---------------------------------------------------------------------------
 
-  int  crd_gen = 0;
-  int  crd_wb = 0;
-  int  crd_rspi = 0;
-  int  crd_dati = 0;
-  int  pulses_unlinked = 0;
+  int   crd_gen = 0;
+  int   crd_wb = 0;
+  int   crd_rspi = 0;
+  int   crd_dati = 0;
+  int   pulses_unlinked = 0;
 
-  wire peer_link = lnk_rdy_o && peer_rdy;
+  wire  peer_link = lnk_rdy_o && peer_rdy;
 
   // The slice registers the peer level, so a credit may still leave in the
   // first cycle the peer level is low. The peer discards it.

@@ -893,11 +893,11 @@ module tb_regs;
             while (mt_hold[g]) @(posedge clk);
             if (rst_n && mt_running[g]) begin
               mt_done[g] <= 1'b1;
-              mt_err[g] <= mt_fail[g];
+              mt_err[g]  <= mt_fail[g];
               mt_running[g] = 1'b0;
               @(posedge clk);
               mt_done[g] <= 1'b0;
-              mt_err[g] <= 1'b0;
+              mt_err[g]  <= 1'b0;
             end
           end
         join_none
@@ -907,7 +907,7 @@ module tb_regs;
 
   // home slice of a line address, section 5 of the specification
   function automatic int home_of(logic [LADDR_W-1:0] laddr);
-    logic [3:0] fold = 4'd0;
+    logic [ 3:0] fold = 4'd0;
     logic [47:0] wide = 48'(laddr);
     for (int n = 0; n < 12; n++) fold ^= wide[n*4+:4];
     return int'(fold) % NUM_SLICES;
@@ -957,8 +957,8 @@ module tb_regs;
       check(A_STATUS, 32'h1, "STATUS after the command");
       for (int s = 0; s < NUM_SLICES; s++)
       if (mt_starts[s] != ((s == home) ? 1 : 0))
-        fail($sformatf("address command: slice %0d started %0d times, home %0d", s, mt_starts[s],
-                       home));
+        fail($sformatf(
+             "address command: slice %0d started %0d times, home %0d", s, mt_starts[s], home));
       if (mt_seen_action !== 2'd1 || mt_seen_scope !== 2'd0 || mt_seen_laddr !== laddr)
         fail("address command fields at the slice");
       mt_delay[home] = 5;
@@ -978,7 +978,7 @@ module tb_regs;
     wait_maint_idle("set-and-way invalidate");
     check(A_MAINT_STATUS, 32'h6, "MAINT_STATUS done with error");
     for (int s = 0; s < NUM_SLICES; s++)
-    if (mt_starts[s] != 1) fail($sformatf("set-and-way command: slice %0d not started once", s));
+      if (mt_starts[s] != 1) fail($sformatf("set-and-way command: slice %0d not started once", s));
     if (mt_seen_action !== 2'd2 || mt_seen_scope !== 2'd1 ||
         mt_seen_set !== SET_W'(32'h0000_A5A5) || mt_seen_way !== WAY_W'(32'h5))
       fail("set-and-way command fields at the slice");
@@ -1005,7 +1005,7 @@ module tb_regs;
     wait_maint_idle("all clean");
     check(A_MAINT_STATUS, 32'hA, "MAINT_STATUS done and refused");
     for (int s = 0; s < NUM_SLICES; s++)
-    if (mt_starts[s] != 1) fail($sformatf("all command: slice %0d not started once", s));
+      if (mt_starts[s] != 1) fail($sformatf("all command: slice %0d not started once", s));
     if (mt_seen_action !== 2'd2 || mt_seen_scope !== 2'd2) fail("all command fields at the slice");
 
     // reserved fields are refused while idle
@@ -1020,7 +1020,7 @@ module tb_regs;
     check(A_IRQ_STATUS, 32'h0, "no IRQ_MAINT_DONE for a refused command");
     cycles(10);
     for (int s = 0; s < NUM_SLICES; s++)
-    if (mt_starts[s] != 0) fail($sformatf("refused command started slice %0d", s));
+      if (mt_starts[s] != 0) fail($sformatf("refused command started slice %0d", s));
 
     // the next accepted go clears done, error and refused
     wr(A_MAINT_CMD, 32'h8000_0005);
@@ -1047,7 +1047,7 @@ module tb_regs;
     wait_maint_idle("all invalidate after reset");
     check(A_MAINT_STATUS, 32'h2, "MAINT_STATUS done after reset");
     for (int s = 0; s < NUM_SLICES; s++)
-    if (mt_starts[s] != 1) fail($sformatf("command after reset: slice %0d not started once", s));
+      if (mt_starts[s] != 1) fail($sformatf("command after reset: slice %0d not started once", s));
     wr(A_IRQ_STATUS, 32'h40);
   endtask
 

@@ -2266,25 +2266,28 @@ module tb_slice;
       if (r.rsp_op !== RSP_RSPWT) fail("poisoned FwdData to a ReqWT: no RspWT");
       do_req(0, REQ_V, lp, wbit(4) | wbit(5) | wbit(6) | wbit(7), '0, '0, r);
       if (!r.is_dat || r.got[7:4] !== 4'hF) fail("poisoned FwdData to a ReqWT: read lacks words");
-      else if (r.poison[2] !== 1'b0) fail("poisoned FwdData to a ReqWT: whole granule still poisoned");
+      else if (r.poison[2] !== 1'b0)
+        fail("poisoned FwdData to a ReqWT: whole granule still poisoned");
       else if (word_of(r.data, 4) !== 32'h8A10_0004 || word_of(r.data, 5) !== 32'h8A10_0005)
         fail("poisoned FwdData to a ReqWT: written words lost");
-      else if (r.poison[3] !== 1'b1) fail("poisoned FwdData to a ReqWT: partial granule not poisoned");
+      else if (r.poison[3] !== 1'b1)
+        fail("poisoned FwdData to a ReqWT: partial granule not poisoned");
 
       // NotOwner to a ReqWT that writes the granule in every byte
       take_owner(1, lp, 8, 32'h8A11_0008);
       take_owner(1, lp, 9, 32'h8A11_0009);
       owned_data[1][lp].delete(8);
       owned_data[1][lp].delete(9);
-      wd  = '0;
+      wd = '0;
       wbe = '0;
       wd[8*32+:32] = 32'h8A10_0008;
       wd[9*32+:32] = 32'h8A10_0009;
-      wbe[8*4+:8]  = 8'hFF;
+      wbe[8*4+:8] = 8'hFF;
       do_req(0, REQ_WT, lp, wbit(8) | wbit(9), wd, wbe, r);
       if (r.rsp_op !== RSP_RSPWT) fail("NotOwner to a ReqWT: no RspWT");
       do_req(0, REQ_V, lp, wbit(8) | wbit(9), '0, '0, r);
-      if (!r.is_dat || r.poison[4] !== 1'b0) fail("NotOwner to a ReqWT: whole granule still poisoned");
+      if (!r.is_dat || r.poison[4] !== 1'b0)
+        fail("NotOwner to a ReqWT: whole granule still poisoned");
       else if (word_of(r.data, 8) !== 32'h8A10_0008 || word_of(r.data, 9) !== 32'h8A10_0009)
         fail("NotOwner to a ReqWT: written words lost");
 
@@ -2297,10 +2300,12 @@ module tb_slice;
       do_req(0, REQ_V, lq, wbit(4) | wbit(5), '0, '0, r);
       fwd_drop_word = -1;
       if (!r.is_dat || !r.got[4] || !r.got[5]) fail("short FwdData to ReqV: words missing");
-      else if (word_of(r.data, 4) !== 32'h8B21_0004) fail("short FwdData to ReqV: carried word lost");
+      else if (word_of(r.data, 4) !== 32'h8B21_0004)
+        fail("short FwdData to ReqV: carried word lost");
       else if (word_of(r.data, 5) !== 32'd0 || r.poison[2] !== 1'b1)
-        fail($sformatf("short FwdData to ReqV: word left out %08h, poison %b", word_of(r.data, 5),
-                       r.poison[2]));
+        fail($sformatf(
+             "short FwdData to ReqV: word left out %08h, poison %b", word_of(r.data, 5), r.poison[2]
+             ));
 
       expect_word(0, 'h8E5, 4, mem_line('h8E5) [4*32+:32], "miss ahead of a FwdAck");
       fwd_ack = 1'b1;
@@ -2318,31 +2323,43 @@ module tb_slice;
       fwd_drop_word = -1;
       if (!r.is_dat || r.dat_op != DAT_RSPODATA || !r.got[2] || !r.got[3])
         fail("short FwdData to ReqO+data: words missing");
-      else if (word_of(r.data, 2) !== 32'h8C31_0002) fail("short FwdData to ReqO+data: carried word lost");
+      else if (word_of(r.data, 2) !== 32'h8C31_0002)
+        fail("short FwdData to ReqO+data: carried word lost");
       else if (word_of(r.data, 3) !== 32'd0 || r.poison[1] !== 1'b1)
-        fail($sformatf("short FwdData to ReqO+data: word left out %08h, poison %b", word_of(r.data, 3),
-                       r.poison[1]));
+        fail($sformatf(
+             "short FwdData to ReqO+data: word left out %08h, poison %b",
+             word_of(
+                 r.data, 3
+             ),
+             r.poison[1]
+             ));
 
       // a ReqWT writes bytes 0 and 1 of the word left out, the rest is zero
       take_owner(1, ls, 10, 32'h8C31_000A);
       take_owner(1, ls, 11, 32'h8C31_000B);
       expect_word(0, 'h8A7, 3, mem_line('h8A7) [3*32+:32], "miss ahead of a short FwdData");
-      wd  = '0;
+      wd = '0;
       wbe = '0;
       wd[10*32+:32] = 32'h8C30_000A;
       wd[11*32+:32] = 32'h8C30_BEEF;
-      wbe[10*4+:4]  = 4'hF;
-      wbe[11*4+:4]  = 4'h3;
+      wbe[10*4+:4] = 4'hF;
+      wbe[11*4+:4] = 4'h3;
       fwd_drop_word = 11;
       do_req(0, REQ_WT, ls, wbit(10) | wbit(11), wd, wbe, r);
       fwd_drop_word = -1;
       if (r.rsp_op !== RSP_RSPWT) fail("short FwdData to a ReqWT: no RspWT");
       do_req(0, REQ_V, ls, wbit(10) | wbit(11), '0, '0, r);
       if (!r.is_dat || !r.got[10] || !r.got[11]) fail("short FwdData to a ReqWT: read lacks words");
-      else if (word_of(r.data, 10) !== 32'h8C30_000A) fail("short FwdData to a ReqWT: written word lost");
+      else if (word_of(r.data, 10) !== 32'h8C30_000A)
+        fail("short FwdData to a ReqWT: written word lost");
       else if (word_of(r.data, 11) !== 32'h0000_BEEF || r.poison[5] !== 1'b1)
-        fail($sformatf("short FwdData to a ReqWT: stored word %08h, poison %b", word_of(r.data, 11),
-                       r.poison[5]));
+        fail($sformatf(
+             "short FwdData to a ReqWT: stored word %08h, poison %b",
+             word_of(
+                 r.data, 11
+             ),
+             r.poison[5]
+             ));
 
       // poisoned FwdData to a ReqO+data: owner IDs cover granule 6 whole and
       // granule 7 in part
@@ -2361,13 +2378,20 @@ module tb_slice;
       do_req(2, REQ_WB, 'h8B8, wbit(12), wd, word_bytes(wbit(12)), r);
       if (r.rsp_op !== RSP_RSPWB) fail("ReqWB after a poisoned ReqO+data: no RspWB");
       do_req(0, REQ_V, 'h8B8, wbit(12) | wbit(15), '0, '0, r);
-      if (!r.is_dat || !r.got[12] || !r.got[15]) fail("read after a poisoned ReqO+data: words missing");
+      if (!r.is_dat || !r.got[12] || !r.got[15])
+        fail("read after a poisoned ReqO+data: words missing");
       else if (r.poison[6] !== 1'b0 || word_of(r.data, 12) !== 32'h8B82_000C)
-        fail($sformatf("poisoned ReqO+data: granule named whole reads %08h, poison %b",
-                       word_of(r.data, 12), r.poison[6]));
+        fail($sformatf(
+             "poisoned ReqO+data: granule named whole reads %08h, poison %b",
+             word_of(
+                 r.data, 12
+             ),
+             r.poison[6]
+             ));
       else if (r.poison[7] !== 1'b1) fail("poisoned ReqO+data: granule named in part not poisoned");
 
-      if (errors == e0) $display("[%0d] ok   owner poison cleared by a whole write, lost words zero", cycle);
+      if (errors == e0)
+        $display("[%0d] ok   owner poison cleared by a whole write, lost words zero", cycle);
       owned_data[1][lq].delete(4);
       owned_data[1][lq].delete(5);
     end
