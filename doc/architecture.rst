@@ -380,20 +380,20 @@ that order.
 
 A request that parks for a resource rather than a hold replays when the
 resource may have become free. A wait for the write-pending table ends when
-the table reports the line written, a wait for a victim buffer when a buffer
-is free, and a wait for an unheld victim way at any hold release or
-owner-engine or Inv job done. Owner-engine room and Inv fan-out room are
-given out one slot at a time, because every woken request replays ahead of
-new requests and all but one of them would park again. A job done wakes only
-the oldest request parked for room of that kind, and a request parking in the
-cycle of the job done takes that slot itself. While requests sleep on room of
-a kind, T3 sees that room only in a pass of a woken one, so a pass issued
-before the wake cannot take the slot and every other request that needs the
-room parks behind them. While room of a kind is free, requests still wait
-for it and no woken request of that kind can issue or is in the pipeline, the
-oldest waiting one is woken too. A woken request that parks for another
-reason, or finds the room taken by another woken request, therefore leaves no
-room unused while others wait.
+the table reports the line written, and a wait for an unheld victim way at
+any hold release or owner-engine or Inv job done. Victim buffers,
+owner-engine room and Inv fan-out room are given out one slot at a time,
+because every woken request replays ahead of new requests and all but one of
+them would park again. A buffer freed (last W beat accepted, or dropped) or a
+job done wakes only the oldest request parked for room of that kind, and a
+request parking in the cycle of the release takes that slot itself. While
+requests sleep on room of a kind, T3 sees that room only in a pass of a woken
+one, so a pass issued before the wake cannot take the slot and every other
+request that needs the room parks behind them. While room of a kind is free,
+requests still wait for it and no woken request of that kind can issue or is
+in the pipeline, the oldest waiting one is woken too. A woken request that
+parks for another reason, or finds the room taken by another woken request,
+therefore leaves no room unused while others wait.
 
 Requests to disjoint words of one line do not meet in the lookup and proceed
 concurrently, which is the non-blocking ownership transfer of the reference

@@ -1851,6 +1851,8 @@ is listed below.
    * - Victim buffers
      - A miss with a valid victim and no free victim buffer parks. A buffer
        is free after its last W beat is accepted, or at once when dropped.
+       Each freed buffer goes to the oldest parked miss that waits for one,
+       and a pass issued meanwhile parks behind it.
    * - Write-pending table
      - A miss to a line whose write has not had its B response waits for it,
        so the fill reads the written data

@@ -287,6 +287,7 @@ module shn_llc_shr_prop #(
       .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
+      .ms_vb_freed       (1'b0),
       .oe_room           (1'b1),
       .sd_room           (sd_room),
       .older_all         ({NT * NT{1'b0}}),

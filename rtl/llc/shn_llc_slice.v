@@ -448,6 +448,7 @@ module shn_llc_slice #(
   wire oe_room;
   wire tk_oe_room;
   wire tk_sd_room;
+  wire tk_vb_room;
   wire oe_sent_valid;
   wire [TRK_W-1:0] oe_sent_trk;
   wire oe_done_valid;
@@ -930,10 +931,12 @@ module shn_llc_slice #(
       .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
+      .ms_wlast_valid    (axi_wvalid && axi_wready && axi_wlast),
       .oe_room           (oe_room),
       .sd_room           (sd_room),
       .tk_oe_room        (tk_oe_room),
       .tk_sd_room        (tk_sd_room),
+      .tk_vb_room        (tk_vb_room),
       .ms_vb_done_valid  (ms_vb_done_valid),
       .ms_vb_done_id     (ms_vb_done_id),
       .ms_vb_done_write  (ms_vb_done_write),
@@ -1069,7 +1072,7 @@ module shn_llc_slice #(
       .sd_room          (tk_sd_room),
       .oe_resv          (oe_resv),
       .oe_room          (tk_oe_room),
-      .ms_vb_free       (ms_vb_free),
+      .ms_vb_free       (tk_vb_room),
       .ms_vb_free_id    (ms_vb_free_id),
       .ms_vb_alloc      (ms_vb_alloc),
       .ms_vb_alloc_laddr(ms_vb_alloc_laddr),

@@ -157,10 +157,12 @@ module shn_llc_trk #(
     bt_last_sure,
     ms_wpt_free,
     ms_vb_free,
+    ms_wlast_valid,
     oe_room,
     sd_room,
     tk_oe_room,
     tk_sd_room,
+    tk_vb_room,
     ms_vb_done_valid,
     ms_vb_done_id,
     ms_vb_done_write,
@@ -392,10 +394,12 @@ module shn_llc_trk #(
 
   input wire ms_wpt_free;
   input wire ms_vb_free;
+  input wire ms_wlast_valid;
   input wire oe_room;
   input wire sd_room;
   output wire tk_oe_room;
   output wire tk_sd_room;
+  output wire tk_vb_room;
   output wire ms_vb_done_valid;
   output wire [VB_W-1:0] ms_vb_done_id;
   output wire ms_vb_done_write;
@@ -719,10 +723,11 @@ module shn_llc_trk #(
       .bt_last_sure      (bt_last_sure),
       .ms_wpt_free       (ms_wpt_free),
       .ms_vb_free        (ms_vb_free),
+      .ms_vb_freed       (ms_wlast_valid || (ms_vb_done_valid && !ms_vb_done_write)),
       .oe_room           (oe_room),
       .sd_room           (sd_room),
       .older_all         (older_all),
-      .room_open         ({tk_sd_room, tk_oe_room}),
+      .room_open         ({tk_vb_room, tk_sd_room, tk_oe_room}),
       .free_vec          (free_vec),
       .valid_vec         (valid_vec),
       .hold_vec          (tk_hold_vec),

@@ -109,6 +109,7 @@ module shn_llc_trk_ent #(
     bt_last_sure,
     ms_wpt_free,
     ms_vb_free,
+    ms_vb_freed,
     oe_room,
     sd_room,
     older_all,
@@ -280,10 +281,11 @@ module shn_llc_trk_ent #(
   input wire bt_last_sure;
   input wire ms_wpt_free;
   input wire ms_vb_free;
+  input wire ms_vb_freed;
   input wire oe_room;
   input wire sd_room;
   input wire [NT*NT-1:0] older_all;
-  output wire [1:0] room_open;
+  output wire [2:0] room_open;
 
   output reg [NT-1:0] free_vec;
   output reg [NT-1:0] valid_vec;
@@ -360,7 +362,6 @@ module shn_llc_trk_ent #(
   reg [WAY_W-1:0] way_q[0:NT-1];
   reg [NT-1:0] dep_q[0:NT-1];
   reg wpt_wait_q[0:NT-1];
-  reg retry_vb_q[0:NT-1];
   reg retry_way_q[0:NT-1];
 
   // waiting and answers
@@ -469,7 +470,7 @@ module shn_llc_trk_ent #(
   always @(*) begin
     for (r = 0; r < NT; r = r + 1) begin
       replay_ok[r] = ((dep_q[r] & hold_vec) == {NT{1'b0}}) && !wpt_wait_q[r] &&
-                     !retry_vb_q[r] && !retry_way_q[r] && !room_wait[r];
+                     !retry_way_q[r] && !room_wait[r];
     end
   end
 
@@ -494,17 +495,18 @@ module shn_llc_trk_ent #(
   // ---------------------------------------------------------------------------
   // Room waiters
   // ---------------------------------------------------------------------------
-  // Kind 0 waits for owner-engine room and kind 1 for Inv fan-out room. A
-  // freed slot wakes only the oldest sleeper of its kind, because every woken
-  // sleeper replays ahead of new requests and all but one would park again.
-  // While sleepers remain, T3 sees the room only for a woken waiter, so a
-  // pass issued ahead of the woken one cannot take its slot. While room is
-  // free, sleepers remain and no woken waiter of the kind can reach T3, the
-  // oldest is woken as well, so a woken waiter that parks for another reason
-  // leaves no room unused.
-  wire [1:0] room_free = {sd_room, oe_room};
-  wire [1:0] room_done = {sd_done_valid, oe_done_valid};
-  wire [2*NT-1:0] sleep_all;
+  // Kind 0 waits for owner-engine room, kind 1 for Inv fan-out room and kind
+  // 2 for a victim buffer. A freed slot wakes only the oldest sleeper of its
+  // kind, because every woken sleeper replays ahead of new requests and all
+  // but one would park again. While sleepers remain, T3 sees the room only
+  // for a woken waiter, so a pass issued ahead of the woken one cannot take
+  // its slot. While room is free, sleepers remain and no woken waiter of the
+  // kind can reach T3, the oldest is woken as well, so a woken waiter that
+  // parks for another reason leaves no room unused.
+  wire [2:0] room_free = {ms_vb_free, sd_room, oe_room};
+  wire [2:0] room_done = {ms_vb_freed, sd_done_valid, oe_done_valid};
+  wire [2:0] room_park = {tp_up_retry_vb, tp_up_retry_rsc[2:1]};
+  wire [3*NT-1:0] sleep_all;
   reg [NT-1:0] up_vec;
   reg [NT-1:0] t3_vec;
   reg [NT-1:0] alloc_vec;
@@ -522,13 +524,13 @@ module shn_llc_trk_ent #(
 
   genvar kind;
   generate
-    for (kind = 0; kind < 2; kind = kind + 1) begin : g_room
+    for (kind = 0; kind < 3; kind = kind + 1) begin : g_room
       reg [NT-1:0] sleep_q;
       reg [NT-1:0] woke_q;
       wire [NT-1:0] oldest = shn_age_oldest(sleep_q, older_all);
 
       // A request that parks in the cycle a slot is freed takes that slot.
-      wire park = tp_up_valid && (tp_up_next == NX_PARK) && tp_up_retry_rsc[kind+1];
+      wire park = tp_up_valid && (tp_up_next == NX_PARK) && room_park[kind];
       wire take = park && room_done[kind];
       wire wake = (room_done[kind] && !take) ||
                   (room_free[kind] && ((woke_q & room_live) == {NT{1'b0}}));
@@ -552,7 +554,7 @@ module shn_llc_trk_ent #(
     end
   endgenerate
 
-  assign room_wait = sleep_all[NT-1:0] | sleep_all[2*NT-1:NT];
+  assign room_wait = sleep_all[NT-1:0] | sleep_all[2*NT-1:NT] | sleep_all[3*NT-1:2*NT];
 
   // ---------------------------------------------------------------------------
   // Entry update
@@ -581,7 +583,6 @@ module shn_llc_trk_ent #(
         way_q[i]        <= {WAY_W{1'b0}};
         dep_q[i]        <= {NT{1'b0}};
         wpt_wait_q[i]   <= 1'b0;
-        retry_vb_q[i]   <= 1'b0;
         retry_way_q[i]  <= 1'b0;
         after_q[i]      <= AF_RSP;
         rsp_op_q[i]     <= 4'd0;
@@ -619,9 +620,6 @@ module shn_llc_trk_ent #(
         cwait_q[i] <= cwait_q[i] & ~iss_sel;
         if (ms_wpt_free) begin
           wpt_wait_q[i] <= 1'b0;
-        end
-        if (ms_vb_free) begin
-          retry_vb_q[i] <= 1'b0;
         end
         if (rsc_event) begin
           retry_way_q[i] <= 1'b0;
@@ -808,7 +806,6 @@ module shn_llc_trk_ent #(
               // An event between the T2 lookup and this park already
               // answers the wait, so it is not taken.
               wpt_wait_q[i]  <= tp_up_wpt && !ms_wpt_free && !wpt_free_q;
-              retry_vb_q[i]  <= tp_up_retry_vb && !ms_vb_free;
               retry_way_q[i] <= tp_up_retry_rsc[0] && !rsc_event;
               hold_q[i]      <= tp_up_hold_words;
               hpark_q[i]     <= tp_up_park_hold && !khold_q[i];
@@ -881,7 +878,6 @@ module shn_llc_trk_ent #(
         way_valid_q[alloc_idx]  <= 1'b0;
         dep_q[alloc_idx]        <= {NT{1'b0}};
         wpt_wait_q[alloc_idx]   <= 1'b0;
-        retry_vb_q[alloc_idx]   <= 1'b0;
         retry_way_q[alloc_idx]  <= 1'b0;
         w_dp_q[alloc_idx]       <= 1'b0;
         w_own_q[alloc_idx]      <= 1'b0;

@@ -207,12 +207,17 @@ found by a probe, with its reason.
   simulation assertions only, and the sharer directory proof has no
   forwards. The issue part of the completion bound of section 6.6 of the
   specification, 2 x (NUM_TRACKERS + F_MNT) cycles, rests on at most one pass
-  of every other tracker ahead of a waiting pass. Requests parked for
-  owner-engine or Inv room now wake one per freed slot, oldest first, with
-  the freed room kept for the woken one, and the lost cycles of every wait
-  are checked against the bound by an assertion (a_wait_total) in every
-  test, but no proof shows it. The longest wait seen in
-  test_tu_fwd_inv_fairness is 17 cycles against 96 (139 before the change).
+  of every other tracker ahead of a waiting pass. Requests parked for a victim
+  buffer, owner-engine room or Inv room wake one per freed slot, oldest first,
+  with the freed slot kept for the woken one, and the lost cycles of every
+  wait are checked against the bound by an assertion (a_wait_total) in every
+  test, but no proof shows it. Nothing in the issue logic stops one tracker
+  from issuing a replay and then its commit or install pass within one wait of
+  a waiting new request, and misses parked for an unheld victim way still all
+  replay at any hold release. The longest wait seen in
+  test_tu_fwd_inv_fairness is 17 cycles against 96, and in acc
+  test_r11_dirty_victim_bandwidth with +axi_w_toggle=1 it is 51 cycles against
+  128 (129 when every victim buffer waiter replayed at each freed buffer).
 - Two flop stores pass 4,096 bits at the largest corner of the parameter
   range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
   enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
@@ -222,11 +227,6 @@ found by a probe, with its reason.
   flops because the unit merges the last fill chunk with the stored line in
   the cycle it arrives, so a RAM read would add a cycle to every fill
   response. Neither store passes the limit in the shipped builds.
-- acc test_r11_dirty_victim_bandwidth with +axi_w_toggle=1 fails the issue
-  wait bound of the tracker (a_wait_total). Victim writes drain at half rate
-  behind a WREADY that inverts every cycle, and one tracker loses 129 cycles
-  in one wait against 2 x NUM_TRACKERS = 128. The same run fails in the same
-  cycle with the W read path of the previous revision.
 - While LOST_INFO is valid, a normal race of a ReqWB that crossed an
   eviction's RvkO is also logged in PROTO_INFO when its client, set and words
   match the log, because the address of the dropped line is not known.
