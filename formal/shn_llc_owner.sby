@@ -41,6 +41,7 @@ setundef -anyseq
 ../rtl/include/shn_cfg.vh
 ../rtl/include/shn_core.vh
 ../rtl/include/shn_state.vh
+../rtl/include/shn_gran.vh
 ../rtl/common/shn_fifo.v
 ../rtl/llc/shn_llc_owner.v
 shn_llc_owner_prop.sv

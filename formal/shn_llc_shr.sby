@@ -31,6 +31,7 @@ setundef -anyseq
 ../rtl/include/shn_cfg.vh
 ../rtl/include/shn_core.vh
 ../rtl/include/shn_age.vh
+../rtl/include/shn_gran.vh
 ../rtl/common/shn_ram_1r1w.v
 ../rtl/common/shn_ram_1r1w_lw.v
 ../rtl/common/shn_fifo.v

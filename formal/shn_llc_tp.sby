@@ -33,6 +33,7 @@ setundef -undriven -anyseq
 ../rtl/include/shn_state.vh
 ../rtl/include/shn_data.vh
 ../rtl/include/shn_core.vh
+../rtl/include/shn_gran.vh
 ../rtl/common/shn_ram_1r1w.v
 ../rtl/llc/shn_llc_tp.v
 ../rtl/llc/shn_llc_tp_t2.v

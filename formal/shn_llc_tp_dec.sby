@@ -20,5 +20,6 @@ prep -top shn_llc_tp_dec_prop
 ../rtl/include/shn_state.vh
 ../rtl/include/shn_data.vh
 ../rtl/include/shn_core.vh
+../rtl/include/shn_gran.vh
 ../rtl/llc/shn_llc_tp_dec.v
 shn_llc_tp_dec_prop.sv

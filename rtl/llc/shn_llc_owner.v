@@ -239,15 +239,7 @@ module shn_llc_owner #(
   output wire [MSG_CLIENT_W-1:0] log_proto_client;
   output wire [TRK_W-1:0] log_proto_trk;
 
-  function automatic [GRANULES-1:0] word_gran;
-    input [WORDS-1:0] words;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        word_gran[g] = words[2*g] | words[2*g+1];
-      end
-    end
-  endfunction
+  `include "shn_gran.vh"
 
   // voted IDs of NUM_CLIENTS or more name no client
   function automatic [WORDS-1:0] void_words;

@@ -183,15 +183,7 @@ module shn_llc_resp #(
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic [LINE_BYTES-1:0] word_bytes;
-    input [WORDS-1:0] words;
-    integer w;
-    begin
-      for (w = 0; w < WORDS; w = w + 1) begin
-        word_bytes[w*4+:4] = {4{words[w]}};
-      end
-    end
-  endfunction
+  `include "shn_gran.vh"
 
   function automatic [2:0] dat_op_of;
     input [2:0] op;

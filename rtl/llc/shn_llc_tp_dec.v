@@ -221,35 +221,7 @@ module shn_llc_tp_dec #(
     end
   endfunction
 
-  function automatic [LINE_BYTES-1:0] word_bytes;
-    input [WORDS-1:0] words;
-    integer w;
-    begin
-      for (w = 0; w < WORDS; w = w + 1) begin
-        word_bytes[w*4+:4] = {4{words[w]}};
-      end
-    end
-  endfunction
-
-  function automatic [GRANULES-1:0] word_gran;
-    input [WORDS-1:0] words;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        word_gran[g] = words[2*g] | words[2*g+1];
-      end
-    end
-  endfunction
-
-  function automatic [GRANULES-1:0] full_gran;
-    input [LINE_BYTES-1:0] bytes;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        full_gran[g] = &bytes[8*g+:8];
-      end
-    end
-  endfunction
+  `include "shn_gran.vh"
 
   // ---------------------------------------------------------------------------
   // Line and victim views

@@ -395,15 +395,7 @@ module shn_llc_trk_ent #(
   reg vb_write_q[0:NT-1];
   reg [VB_W-1:0] vb_id_q[0:NT-1];
 
-  function automatic [GRANULES-1:0] word_gran;
-    input [WORDS-1:0] words;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        word_gran[g] = words[2*g] | words[2*g+1];
-      end
-    end
-  endfunction
+  `include "shn_gran.vh"
 
   function automatic [WORDS-1:0] full_words;
     input [LINE_BYTES-1:0] bytes;
@@ -411,26 +403,6 @@ module shn_llc_trk_ent #(
     begin
       for (w = 0; w < WORDS; w = w + 1) begin
         full_words[w] = &bytes[4*w+:4];
-      end
-    end
-  endfunction
-
-  function automatic [GRANULES-1:0] pair_gran;
-    input [WORDS-1:0] words;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        pair_gran[g] = words[2*g] & words[2*g+1];
-      end
-    end
-  endfunction
-
-  function automatic [GRANULES-1:0] full_gran;
-    input [LINE_BYTES-1:0] bytes;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        full_gran[g] = &bytes[8*g+:8];
       end
     end
   endfunction

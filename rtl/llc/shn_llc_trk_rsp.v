@@ -121,15 +121,7 @@ module shn_llc_trk_rsp #(
   output wire [VB_W-1:0] ms_vb_done_id;
   output wire ms_vb_done_write;
 
-  function automatic [GRANULES-1:0] word_gran;
-    input [WORDS-1:0] words;
-    integer g;
-    begin
-      for (g = 0; g < GRANULES; g = g + 1) begin
-        word_gran[g] = words[2*g] | words[2*g+1];
-      end
-    end
-  endfunction
+  `include "shn_gran.vh"
 
   function automatic [2:0] dat_op_of;
     input [2:0] op;
