@@ -238,6 +238,7 @@ module shn_llc_owner_prop #(
       .ms_vbw_wmask      (),
       .ms_vbw_res        (),
       .ms_vbw_dat        (),
+      .ms_vbw_zero       (),
       .ms_vbw_poison     (),
       .ev_fwd            (),
       .ev_rvk            (),

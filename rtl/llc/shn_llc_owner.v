@@ -103,6 +103,7 @@ module shn_llc_owner #(
     ms_vbw_wmask,
     ms_vbw_res,
     ms_vbw_dat,
+    ms_vbw_zero,
     ms_vbw_poison,
     ev_fwd,
     ev_rvk,
@@ -231,6 +232,7 @@ module shn_llc_owner #(
   output reg [WORDS-1:0] ms_vbw_wmask;
   output reg ms_vbw_res;
   output reg ms_vbw_dat;
+  output reg [WORDS-1:0] ms_vbw_zero;
   output reg [GRANULES-1:0] ms_vbw_poison;
 
   output wire ev_fwd;
@@ -511,10 +513,11 @@ module shn_llc_owner #(
   // owner data
   // The data result fills the owned words too, with their owner IDs, so an
   // owned word that no answer carries is still whole when the line is written.
-  // It poisons the owned words whose vote names no client, because their
-  // internal NotOwner has no victim buffer write of its own.
+  // It poisons and zeroes the owned words whose vote names no client,
+  // because their internal NotOwner has no victim buffer write of its own.
   wire [WORDS-1:0] res_vic_owned = tk_res_vic_owned;
-  wire [GRANULES-1:0] res_vic_void = word_gran(res_vic_owned & void_words(dp_res_vote));
+  wire [WORDS-1:0] res_vic_void_words = res_vic_owned & void_words(dp_res_vote);
+  wire [GRANULES-1:0] res_vic_void = word_gran(res_vic_void_words);
   wire [GRANULES-1:0] res_vic_poison = (dp_res_poison & word_gran(~res_vic_owned)) | res_vic_void;
   wire vbw_res = dp_res_valid && res_vic;
   wire vbw_rsp = np_rspi_valid && ri_notowner && ri_vic && !vbw_res && !void_go;
@@ -625,16 +628,19 @@ module shn_llc_owner #(
   assign pz_gran  = di_line_pois;
 
   // The slice applies ms_vbw_res and ms_vbw_dat to the data result and to
-  // lb_nw_data. With neither set the row is written with zeros.
+  // lb_nw_data. With neither set the row is written with zeros, and the
+  // words of ms_vbw_zero are written with zeros in any case.
   always @(*) begin
     ms_vbw_valid  = 1'b0;
     ms_vbw_id     = tk_res_vb_id;
     ms_vbw_wmask  = {WORDS{1'b1}};
     ms_vbw_res    = 1'b1;
     ms_vbw_dat    = 1'b0;
+    ms_vbw_zero   = {WORDS{1'b0}};
     ms_vbw_poison = res_vic_poison;
     if (vbw_res) begin
       ms_vbw_valid = 1'b1;
+      ms_vbw_zero  = res_vic_void_words;
     end else if (vbw_rsp) begin
       ms_vbw_valid  = 1'b1;
       ms_vbw_id     = tk_ri_vb_id;

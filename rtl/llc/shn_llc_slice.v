@@ -568,6 +568,8 @@ module shn_llc_slice #(
   wire [WORDS-1:0] ms_vbw_wmask;
   wire ms_vbw_res;
   wire ms_vbw_dat;
+  wire [WORDS-1:0] ms_vbw_zero;
+  wire [LINE_W-1:0] ms_vbw_keep;
   wire [LINE_W-1:0] ms_vbw_data;
   wire [GRANULES-1:0] ms_vbw_poison;
   wire ms_vb_done_valid;
@@ -1284,6 +1286,7 @@ module shn_llc_slice #(
       .ms_vbw_wmask      (ms_vbw_wmask),
       .ms_vbw_res        (ms_vbw_res),
       .ms_vbw_dat        (ms_vbw_dat),
+      .ms_vbw_zero       (ms_vbw_zero),
       .ms_vbw_poison     (ms_vbw_poison),
       .ev_fwd            (ev_fwd),
       .ev_rvk            (ev_rvk),
@@ -1539,7 +1542,15 @@ module shn_llc_slice #(
   // ---------------------------------------------------------------------------
   // Victim buffer write data
   // ---------------------------------------------------------------------------
-  assign ms_vbw_data = ms_vbw_res ? dp_res_data : ms_vbw_dat ? {CHUNKS{lb_nw_data}} : {LINE_W{1'b0}};
+  genvar vbw_word;
+  generate
+    for (vbw_word = 0; vbw_word < WORDS; vbw_word = vbw_word + 1) begin : g_vbw_keep
+      assign ms_vbw_keep[vbw_word*32+:32] = {32{!ms_vbw_zero[vbw_word]}};
+    end
+  endgenerate
+
+  assign ms_vbw_data = ms_vbw_keep &
+                       (ms_vbw_res ? dp_res_data : ms_vbw_dat ? {CHUNKS{lb_nw_data}} : {LINE_W{1'b0}});
 
   // ---------------------------------------------------------------------------
   // AXI error log

@@ -462,16 +462,14 @@ module shn_llc_trk_ent #(
       end
 
       // answer poison for the commit pass and the response
-      // A ReqO or ReqO+data writes owner IDs into its named words. Owner
-      // poison is therefore not stored in a granule it names whole, and a
-      // named lost word poisons the array only with a revoked unnamed word
-      // of its granule. The response still carries all of it.
+      // A ReqO or ReqO+data writes owner IDs into its named words, so the
+      // poison of its answers, marked or lost, is not stored in a granule it
+      // names whole. The response still carries all of it.
       short_add[s] = main_done[s] ? short_gran[s] : {GRANULES{1'b0}};
       apois_add[s] = pz_add[s] | short_add[s];
       dpois_add[s] = {GRANULES{1'b0}};
       if ((op_q[s] == REQ_O) || (op_q[s] == REQ_ODATA)) begin
-        apois_add[s] = pz_add[s] & ~pair_gran(wmask_q[s]);
-        apois_add[s] = apois_add[s] | (short_add[s] & word_gran(fwd_q[s] & ~wmask_q[s]));
+        apois_add[s] = (pz_add[s] | short_add[s]) & ~pair_gran(wmask_q[s]);
         dpois_add[s] = pz_add[s] | short_add[s];
       end
       if (dp_res_valid && (dp_res_trk == s[TRK_W-1:0]) && (dp_res_kind == DK_LBUF)) begin
