@@ -109,18 +109,21 @@ class acc_model;
 
   // one DAT message, a flit for each chunk holding a carried word
   function automatic void send_dat(bit [2:0] op, int slice, int txn, int trk, bit [31:0] mask, bit [31:0] val[32],
-                                   bit [3:0] be[32], bit keeps);
+                                   bit [3:0] be[32], bit keeps, bit [15:0] marks);
     int last_c = -1;
     for (int c = 0; c < CHUNKS; c++) if (mask[c*8 +: 8] != 0) last_c = c;
     for (int c = 0; c < CHUNKS; c++) begin
       if (mask[c*8 +: 8] != 0) begin
         bit [255:0] d = '0;
         bit [31:0] bev = '0;
+        flit_t f;
         for (int i = 0; i < 8; i++) begin
           d[32*i +: 32] = val[c*8 + i];
           if (mask[c*8 + i]) bev[4*i +: 4] = be[c*8 + i];
         end
-        dat_q.push_back(make_dat(op, CLIENT, slice, txn, trk, c, mask[c*8 +: 8], bev, c == last_c, d, keeps));
+        f = make_dat(op, CLIENT, slice, txn, trk, c, mask[c*8 +: 8], bev, c == last_c, d, keeps);
+        f[DAT_POISON_LSB +: 4] = marks[c*4 +: 4];
+        dat_q.push_back(f);
       end
     end
   endfunction
@@ -143,6 +146,8 @@ class acc_model;
     int        trk   = int'(f[FWD_TRK_LSB +: 6]);
     bit [31:0] have = 0;
     bit [31:0] sent;
+    bit [15:0] marks = 0;
+    bit        wrong = 0;
     bit [31:0] val [32];
     bit [3:0]  be [32];
     bit        keeps;
@@ -175,7 +180,19 @@ class acc_model;
     if (op != FWD_REQO) begin
       for (int w = 0; w < WORDS; w++) if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 1) sent[w] = 0;
       if (sent == 0) sent = have;
+
+      // a word armed with 3 turns the answer into FwdAck, which carries no word
+      for (int w = 0; w < WORDS; w++) if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 3) wrong = 1;
+      if (wrong) sent = 0;
       for (int w = 0; w < WORDS; w++) if (have[w] && !sent[w]) fwd_short[k(la, w)] = 2;
+
+      // granules a test has the owner hold poisoned
+      for (int w = 0; w < WORDS; w++) begin
+        if (sent[w] && fwd_mark.exists(k(la, w))) begin
+          marks[w / 2] = 1'b1;
+          fwd_mark.delete(k(la, w));
+        end
+      end
     end
     keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (sent == m);
     if (op != FWD_REQV) begin
@@ -183,8 +200,8 @@ class acc_model;
       for (int w = 0; w < WORDS; w++) if (have[w] && wb_txn.exists(k(la, w))) wb_gone[k(la, w)] = 1;
       bel_clr_own(CLIENT, la, have);
     end
-    if (op == FWD_REQO) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
-    else send_dat(DAT_FWDDATA, slice, 0, trk, sent, val, be, keeps);
+    if (op == FWD_REQO || wrong) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
+    else send_dat(DAT_FWDDATA, slice, 0, trk, sent, val, be, keeps, marks);
     if (keeps) begin
       for (int w = 0; w < WORDS; w++) s_val[longint'(la)][w] = val[w];
       bel_set_s(CLIENT, la);
@@ -273,7 +290,7 @@ class acc_model;
             if (out[txn].wmask[w] && wb_val.exists(k(la, w))) val[w] = wb_val[k(la, w)];
           end
         end
-        send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0);
+        send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0, 16'd0);
         return;
       end
       RSP_RSPO: begin

@@ -434,7 +434,10 @@ package shn_tb_pkg;
     bit [31:0]   cap_mask;
     bit [31:0]   cap_pois;
     bit [31:0]   cap_unspec;
+    bit [31:0]   cap_exact;
     bit [15:0]   cap_gpois;
+    bit [15:0]   pre_lost;
+    bit          ids_done;
     bit [15:0]   pay_pois;
     bit [31:0]   wb_words;
     bit          wb_checked;
@@ -495,6 +498,10 @@ package shn_tb_pkg;
   // word's granule wherever the word's data goes.
   int fwd_short [longint];
 
+  // Owned words whose granule their owner marks poisoned in its next FwdData
+  // that carries them, as an owner that received the granule poisoned must
+  bit fwd_mark [longint];
+
   // Owned words whose owner-ID copies a test inverted through the array
   // backdoor, so that they vote for an ID of NUM_CLIENTS or more. The home
   // sends no forward for such a word and takes it as answered NotOwner. The
@@ -513,12 +520,23 @@ package shn_tb_pkg;
   // it.
   bit pois_gran [longint];
 
+  // Words of a lost granule whose value is still defined, keyed by line and
+  // word. A word left out of an owner's answer is stored as zero, and a read
+  // must return it poisoned with the value the model holds.
+  bit pois_exact [longint];
+
   function automatic bit gran_lost(bit [45:0] la, int w);
     return pois_gran.exists(wkey(la, w / 2));
   endfunction
 
+  function automatic void gran_good(bit [45:0] la, int g);
+    pois_gran.delete(wkey(la, g));
+    pois_exact.delete(wkey(la, 2 * g));
+    pois_exact.delete(wkey(la, 2 * g + 1));
+  endfunction
+
   function automatic void gran_clear(bit [45:0] la, bit [31:0] full);
-    for (int g = 0; g < 16; g++) if (full[2*g] && full[2*g+1]) pois_gran.delete(wkey(la, g));
+    for (int g = 0; g < 16; g++) if (full[2*g] && full[2*g+1]) gran_good(la, g);
   endfunction
 
   // Written data with its poison marks: a marked granule is lost, and an
@@ -526,7 +544,7 @@ package shn_tb_pkg;
   function automatic void gran_store(bit [45:0] la, bit [31:0] words, bit [15:0] marks);
     for (int g = 0; g < 16; g++) begin
       if (marks[g] && (words[2*g] || words[2*g+1])) pois_gran[wkey(la, g)] = 1;
-      else if (words[2*g] && words[2*g+1]) pois_gran.delete(wkey(la, g));
+      else if (words[2*g] && words[2*g+1]) gran_good(la, g);
     end
   endfunction
 
@@ -729,6 +747,16 @@ package shn_tb_pkg;
     static function automatic void sh_adopt(bit [45:0] laddr, int w, bit [31:0] v);
       sh_unknown.delete(wkey(laddr, w));
       sh_put(laddr, w, v);
+    endfunction
+
+    // a word lost from an owner's answer reads as zero, poisoned where stored
+    static function automatic void lost_zero(bit [45:0] laddr, int w, bit stored);
+      sh_unknown.delete(wkey(laddr, w));
+      sh_put(laddr, w, 32'd0);
+      if (stored) begin
+        pois_gran[wkey(laddr, w / 2)] = 1;
+        pois_exact[wkey(laddr, w)] = 1;
+      end
     endfunction
 
     static function automatic int own_get(bit [45:0] laddr, int w);
@@ -957,6 +985,7 @@ package shn_tb_pkg;
       reqs[rk].t_commit  = longint'(cycle);
       trk_req[tk]        = rk;
       fexp[rk]           = {};
+      for (int g = 0; g < 16; g++) reqs[rk].pre_lost[g] = pois_gran.exists(wkey(la, g));
       if (trk_gone.exists(tk)) trk_gone.delete(tk);
 
       // owners of the named words
@@ -1059,6 +1088,7 @@ package shn_tb_pkg;
             bel_clr_own(fexp[rk][i].dst, la, 32'd1 << w);
             own_put(la, w, -1);
             pois_gran[wkey(la, w / 2)] = 1;
+            pois_exact.delete(wkey(la, w));
             sh_unknown[wkey(la, w)] = 1;
             reqs[rk].cap_val[w]  = sh_get(la, w);
             reqs[rk].cap_mask[w] = 1'b1;
@@ -1157,6 +1187,10 @@ package shn_tb_pkg;
           reqs[rk].cap_unspec |= reqs[rk].wmask;
           for (int w = 0; w < int'(cfg_words); w++) if (reqs[rk].wmask[w]) sh_unknown[wkey(la, w)] = 1;
         end
+        for (int w = 0; w < int'(cfg_words); w++)
+          if (reqs[rk].wmask[w] && !reqs[rk].cap_mask[w] && pois_exact.exists(wkey(la, w)) && gran_lost(la, w))
+            reqs[rk].cap_exact[w] = 1'b1;
+        amo_poison(rk, w0);
         reqs[rk].done = reqs[rk].wmask;
         return;
       end
@@ -1165,6 +1199,8 @@ package shn_tb_pkg;
         if (todo[w] && !reqs[rk].own_wait[w]) begin
           bit [31:0] v = reqs[rk].cap_mask[w] ? reqs[rk].cap_val[w] : sh_get(la, w);
           if (!reqs[rk].cap_mask[w] && sh_unknown.exists(wkey(la, w))) reqs[rk].cap_unspec[w] = 1'b1;
+          if (!reqs[rk].cap_mask[w] && pois_exact.exists(wkey(la, w)) && gran_lost(la, w))
+            reqs[rk].cap_exact[w] = 1'b1;
           case (reqs[rk].op)
             REQ_V, REQ_S: reqs[rk].exp_val[w] = v;
             REQ_WT: begin
@@ -1196,9 +1232,47 @@ package shn_tb_pkg;
         gran_clear(la, full);
       end
 
+      if ((reqs[rk].op == REQ_O || reqs[rk].op == REQ_ODATA) && reqs[rk].done == reqs[rk].wmask &&
+          !reqs[rk].ids_done) begin
+        reqs[rk].ids_done = 1;
+        owner_ids_written(rk);
+      end
+
       if (reqs[rk].op == REQ_S && reqs[rk].done == reqs[rk].wmask && !reqs[rk].wb_checked) begin
         reqs[rk].wb_checked = 1;
         shr_put(la, shr_get(la) | (32'd1 << reqs[rk].client));
+      end
+    endfunction
+
+    // The response takes the poison a granule had before the write, because
+    // the flit has one poison bit for both words.
+    static function automatic void freeze_poison(int rk, int g);
+      if (gran_lost(reqs[rk].laddr, 2 * g) || reqs[rk].cap_pois[2 * g] || reqs[rk].cap_pois[2 * g + 1])
+        reqs[rk].cap_gpois[g] = 1'b1;
+    endfunction
+
+    // A poisoned operand poisons the granule. A 64-bit swap writes the granule
+    // whole with good data, so it clears the poison that its own revocation
+    // answer brought. Poison stored before the request stays, as for every
+    // other atomic.
+    static function automatic void amo_poison(int rk, int w0);
+      bit [45:0] la = reqs[rk].laddr;
+      int g = w0 / 2;
+      freeze_poison(rk, g);
+      if (reqs[rk].pay_pois[g]) pois_gran[wkey(la, g)] = 1;
+      else if (reqs[rk].amo_size == AMO_SIZE_64 && reqs[rk].amo_op == AMO_SWAP && !reqs[rk].pre_lost[g])
+        gran_good(la, g);
+    endfunction
+
+    // ReqO and ReqO+data write the requester's ID into every byte of each
+    // named word, so a granule whose two words are named is written whole.
+    static function automatic void owner_ids_written(int rk);
+      bit [45:0] la = reqs[rk].laddr;
+      for (int g = 0; g < int'(cfg_words) / 2; g++) begin
+        if (reqs[rk].wmask[2*g] && reqs[rk].wmask[2*g+1]) begin
+          if (reqs[rk].op == REQ_ODATA) freeze_poison(rk, g);
+          gran_good(la, g);
+        end
       end
     endfunction
 
@@ -1432,9 +1506,11 @@ package shn_tb_pkg;
           end
         end
         RSP_FWDACK: begin
-          if (o.op != FWD_REQO)
-            fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
-          for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
+          if (o.op == FWD_REQO) begin
+            for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
+          end else begin
+            ack_for_data(client, o);
+          end
           if (o.rk >= 0) try_perform(o.rk);
         end
         RSP_NOTOWNER: begin
@@ -1443,6 +1519,7 @@ package shn_tb_pkg;
               if (own_dropped.exists(wkey(o.laddr, w))) begin
                 own_dropped.delete(wkey(o.laddr, w));
                 pois_gran[wkey(o.laddr, w / 2)] = 1;
+                pois_exact.delete(wkey(o.laddr, w));
               end else begin
                 fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
               end
@@ -1461,8 +1538,8 @@ package shn_tb_pkg;
       endcase
     endfunction
 
-    // A word left out of an answer is poisoned with its granule in the
-    // response, and in the array where the request writes the word's data
+    // A word left out of an answer is zero and poisoned with its granule in
+    // the response, and in the array where the request writes the word's data
     // there. Only a forwarded ReqV leaves it with its owner. A ReqO or
     // ReqO+data stores owner IDs for its named words, so there only an unnamed
     // word revoked with it carries the poison into the array, and a ReqWT
@@ -1477,9 +1554,33 @@ package shn_tb_pkg;
           default: ;
         endcase
         if (reqs[o.rk].op != REQ_O || !reqs[o.rk].wmask[w]) reqs[o.rk].cap_gpois[w / 2] = 1'b1;
+        reqs[o.rk].cap_val[w]   = 32'd0;
+        reqs[o.rk].cap_exact[w] = 1'b1;
       end
-      if (o.op != FWD_REQV) sh_unknown[wkey(o.laddr, w)] = 1;
-      if (stored) pois_gran[wkey(o.laddr, w / 2)] = 1;
+      if (o.op != FWD_REQV) lost_zero(o.laddr, w, stored);
+    endfunction
+
+    // FwdAck to a forward that wants data is an answer of the wrong kind. It
+    // counts, and it stands for every named word with none of their data.
+    static function automatic void ack_for_data(int client, fout_t o);
+      bit armed = 1;
+      bit any = 0;
+      for (int w = 0; w < int'(cfg_words); w++) begin
+        longint key = wkey(o.laddr, w);
+        bit left = fwd_short.exists(key) && fwd_short[key] == 2;
+        if (o.mask[w] && left) any = 1;
+        if (o.mask[w] && own_get(o.laddr, w) == client && !left) armed = 0;
+      end
+      if (!armed || !any) fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
+      note($sformatf("answer c%0d -> s%0d trk%0d FwdAck for data L%0h", client, o.slice, o.trk, o.laddr));
+      for (int w = 0; w < int'(cfg_words); w++) begin
+        if (o.mask[w]) begin
+          fwd_short.delete(wkey(o.laddr, w));
+          answer_word(client, o, w, 0, 0, 0, 0);
+          if (o.mnt) lost_zero(o.laddr, w, 1);
+          else short_poison(o, w);
+        end
+      end
     endfunction
 
     static function automatic void obs_cli_dat(int client, int slice, flit_t f);
@@ -1532,11 +1633,9 @@ package shn_tb_pkg;
             answer_word(client, o, w, 0, 0, 0, 0);
             if (short_word) begin
               note($sformatf("answer c%0d -> s%0d trk%0d left out L%0h word %0d", client, slice, trk, o.laddr, w));
-              // a maintenance line operation poisons the word, as for NotOwner
-              if (o.mnt) begin
-                pois_gran[wkey(o.laddr, w / 2)] = 1;
-                if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) reqs[o.rk].cap_unspec[w] = 1'b1;
-              end else short_poison(o, w);
+              // a maintenance line operation stores the word poisoned
+              if (o.mnt) lost_zero(o.laddr, w, 1);
+              else short_poison(o, w);
             end
           end
         end
@@ -1693,6 +1792,9 @@ package shn_tb_pkg;
             fail($sformatf("%s response word %0d of a lost granule returned without poison", rname(rk), w));
           else if (!pz && d != reqs[rk].exp_val[w])
             fail($sformatf("%s response word %0d = %08h, expected %08h", rname(rk), w, d, reqs[rk].exp_val[w]));
+          else if (pz && reqs[rk].cap_exact[w] && d != reqs[rk].exp_val[w])
+            fail($sformatf("%s response word %0d = %08h poisoned, expected %08h poisoned", rname(rk), w, d,
+                           reqs[rk].exp_val[w]));
           reqs[rk].got[w] = 1'b1;
         end
       end

@@ -21,7 +21,7 @@
   endfunction
 
   // memory holds the shadow value of every word, and a lost granule is
-  // marked poisoned on WUSER
+  // marked poisoned on WUSER and still holds a word the model knows
   function automatic void expect_mem_line(string what, bit [45:0] la);
     for (int w = 0; w < WORDS; w++) begin
       longint beat = (longint'(la) << beat_shift()) | longint'(w / 8);
@@ -30,6 +30,9 @@
         if (!axi_pois.exists(beat) || !axi_pois[beat][(w / 2) % 4])
           fail($sformatf("%s: memory line %0h granule %0d lost in the home but not poisoned in memory", what, la,
                          w / 2));
+        else if (pois_exact.exists(wkey(la, w)) && mem_peek_word(la, w) != sh_get(la, w))
+          fail($sformatf("%s: memory line %0h word %0d = %08h poisoned, expected %08h", what, la, w,
+                         mem_peek_word(la, w), sh_get(la, w)));
       end else if (mem_peek_word(la, w) != sh_get(la, w)) begin
         fail($sformatf("%s: memory line %0h word %0d = %08h, expected %08h", what, la, w, mem_peek_word(la, w),
                        sh_get(la, w)));
