@@ -1751,6 +1751,7 @@
 `include "shn_tb_tests_fwd.svh"
 `include "shn_tb_tests_meet.svh"
 `include "shn_tb_tests_void.svh"
+`include "shn_tb_tests_poison.svh"
 
 `undef SHN_TB_TEST
 
