@@ -135,6 +135,10 @@
     owners_expect("after the ReqO+data", lo, wbit(8) | wbit(9) | wbit(10), b);
     lost_expect("ReqO+data, granule 4", lo, wbit(8), 0);
     lost_expect("ReqO+data, granule 5", lo, wbit(10), 1);
+    t0 = longint'(shn_tb_pkg::cycle);
+    rd(a, lo, wbit(11));
+    expect_msgs("ReqV of the unnamed word of granule 5", 0, 0, 0);
+    expect_got_poison("ReqO+data, word 11 of granule 5", a, DAT_RSPV, t0, 5, 1);
 
     // The new owner writes granule 4 and gives back words 8 and 10 alone, so
     // word 8 is then read from a granule that the writeback wrote in part.
@@ -156,7 +160,7 @@
   // test_fwd_short_zero
   // ---------------------------------------------------------------------------
   // Before the short answers, writes to other lines of slice 0 pass through
-  // every tracker and, by their evictions, through the victim buffers, so a
+  // the trackers and, by their evictions, through the victim buffers, so a
   // reused buffer holds data of another line. A word left out of an answer
   // must still come back, and be stored, as zero with its granule poisoned.
   task automatic test_fwd_short_zero();
@@ -166,6 +170,7 @@
     int fill_lines = 2 * NUM_TRACKERS;
     int max_a = knob_max_out[a], max_b = knob_max_out[b];
     int victim_set = NUM_SETS - 1;
+    int peak = 0;
     bit [45:0] lv = line_at(0, NUM_SETS - 4, 0);
     bit [45:0] lr = line_at(0, NUM_SETS - 3, 0);
     bit [45:0] lo = line_at(0, NUM_SETS - 2, 0);
@@ -200,7 +205,14 @@
       for (int w = 0; w < WORDS; w++) c.data[w] = 32'hA500_0000 | (32'(i) << 8) | 32'(w + 1);
       cmd_maker::push(k, c);
     end
+    cycles(2);
+    while (!all_idle()) begin
+      if (in_flight() > peak) peak = in_flight();
+      cycles(1);
+    end
     wait_idle();
+    $display("  foreign data: %0d writes, at most %0d requests in flight, %0d trackers", fill_lines, peak,
+             NUM_TRACKERS);
     knob_max_out[a] = max_a;
     knob_max_out[b] = max_b;
 
