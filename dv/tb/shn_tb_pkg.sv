@@ -436,7 +436,6 @@ package shn_tb_pkg;
     bit [31:0]   cap_unspec;
     bit [31:0]   cap_exact;
     bit [15:0]   cap_gpois;
-    bit [15:0]   pre_lost;
     bit          ids_done;
     bit [15:0]   pay_pois;
     bit [31:0]   wb_words;
@@ -988,7 +987,6 @@ package shn_tb_pkg;
       reqs[rk].t_commit  = longint'(cycle);
       trk_req[tk]        = rk;
       fexp[rk]           = {};
-      for (int g = 0; g < 16; g++) reqs[rk].pre_lost[g] = pois_gran.exists(wkey(la, g));
       if (trk_gone.exists(tk)) trk_gone.delete(tk);
 
       // owners of the named words
@@ -1071,12 +1069,12 @@ package shn_tb_pkg;
     // -------------------------------------------------------------------------
     // Each such word leaves the expected forwards of the request and is
     // answered at once as by NotOwner: no data, unowned, its granule lost and
-    // the request's copy poisoned. Its value is then not specified, because
-    // the home returns whatever its line buffer holds. The recorded owner loses its claim too,
-    // because the home no longer knows it. A forwarded ReqS that loses a word
-    // becomes RvkO, as a line with several owners gets. Evictions and
-    // maintenance are followed at the line's memory write (vote_void_written).
-    // The unnamed words of a line-granular owner are not modelled.
+    // the request's copy poisoned, with zeros in the response and the array.
+    // The recorded owner loses its claim too, because the home no longer
+    // knows it. A forwarded ReqS that loses a word becomes RvkO, as a line
+    // with several owners gets. Evictions and maintenance are followed at the
+    // line's memory write (vote_void_written). The unnamed words of a
+    // line-granular owner are not modelled.
     static function automatic void vote_void_answer(int rk);
       bit [45:0] la = reqs[rk].laddr;
       for (int i = fexp[rk].size() - 1; i >= 0; i--) begin
@@ -1090,13 +1088,12 @@ package shn_tb_pkg;
             own_vote_void.delete(wkey(la, w));
             bel_clr_own(fexp[rk][i].dst, la, 32'd1 << w);
             own_put(la, w, -1);
-            pois_gran[wkey(la, w / 2)] = 1;
-            pois_exact.delete(wkey(la, w));
-            sh_unknown[wkey(la, w)] = 1;
-            reqs[rk].cap_val[w]  = sh_get(la, w);
-            reqs[rk].cap_mask[w] = 1'b1;
-            reqs[rk].cap_pois[w] = 1'b1;
-            reqs[rk].own_wait[w] = 1'b0;
+            lost_zero(la, w, 1);
+            reqs[rk].cap_val[w]   = 32'd0;
+            reqs[rk].cap_mask[w]  = 1'b1;
+            reqs[rk].cap_pois[w]  = 1'b1;
+            reqs[rk].cap_exact[w] = 1'b1;
+            reqs[rk].own_wait[w]  = 1'b0;
           end
         end
         note($sformatf("commit %s: words %0h of client %0d vote for no client", rname(rk), lost, fexp[rk][i].dst));
@@ -1109,7 +1106,8 @@ package shn_tb_pkg;
 
     // An eviction or maintenance operation that writes the line to memory has
     // taken every such word of it as answered NotOwner. The write carries the
-    // word's granule with WUSER set, unless memory refused it.
+    // word's granule with WUSER set, unless memory refused it, and the word
+    // as zero.
     static function automatic void vote_void_written(bit [45:0] la);
       for (int w = 0; w < int'(cfg_words); w++) begin
         longint beat = (longint'(la) << beat_shift()) | longint'(w / 8);
@@ -1122,8 +1120,7 @@ package shn_tb_pkg;
         own_vote_void.delete(wkey(la, w));
         bel_clr_own(own_get(la, w), la, 32'd1 << w);
         own_put(la, w, -1);
-        pois_gran[wkey(la, w / 2)] = 1;
-        sh_unknown[wkey(la, w)] = 1;
+        lost_zero(la, w, 1);
       end
     endfunction
 
@@ -1248,10 +1245,14 @@ package shn_tb_pkg;
         end
       end
 
+      // whole granules with good data clear, marked ones are lost
       if (reqs[rk].op == REQ_WT) begin
         bit [31:0] full = 0;
-        for (int w = 0; w < int'(cfg_words); w++)
-          full[w] = reqs[rk].done[w] && reqs[rk].pay_mask[w] && reqs[rk].pay_be[w] == 4'hF;
+        for (int w = 0; w < int'(cfg_words); w++) begin
+          full[w] = reqs[rk].done[w] && reqs[rk].pay_mask[w] && reqs[rk].pay_be[w] == 4'hF &&
+                    !reqs[rk].pay_pois[w / 2];
+          if (reqs[rk].done[w] && reqs[rk].pay_mask[w] && reqs[rk].pay_pois[w / 2]) pois_gran[wkey(la, w / 2)] = 1;
+        end
         gran_clear(la, full);
       end
 
@@ -1274,17 +1275,13 @@ package shn_tb_pkg;
         reqs[rk].cap_gpois[g] = 1'b1;
     endfunction
 
-    // A poisoned operand poisons the granule. A 64-bit swap writes the granule
-    // whole with good data, so it clears the poison that its own revocation
-    // answer brought. Poison stored before the request stays, as for every
-    // other atomic.
+    // A poisoned operand poisons the granule. No atomic clears poison, not
+    // even a 64-bit swap that writes the granule whole, and poison that its
+    // own revocation answer brought stays as well.
     static function automatic void amo_poison(int rk, int w0);
-      bit [45:0] la = reqs[rk].laddr;
       int g = w0 / 2;
       freeze_poison(rk, g);
-      if (reqs[rk].pay_pois[g]) pois_gran[wkey(la, g)] = 1;
-      else if (reqs[rk].amo_size == AMO_SIZE_64 && reqs[rk].amo_op == AMO_SWAP && !reqs[rk].pre_lost[g])
-        gran_good(la, g);
+      if (reqs[rk].pay_pois[g]) pois_gran[wkey(reqs[rk].laddr, g)] = 1;
     endfunction
 
     // ReqO and ReqO+data write the requester's ID into every byte of each
@@ -1551,20 +1548,21 @@ package shn_tb_pkg;
         RSP_NOTOWNER: begin
           for (int w = 0; w < int'(cfg_words); w++) begin
             if (o.mask[w] && own_get(o.laddr, w) == client) begin
-              if (own_dropped.exists(wkey(o.laddr, w))) begin
+              if (own_dropped.exists(wkey(o.laddr, w)))
                 own_dropped.delete(wkey(o.laddr, w));
-                pois_gran[wkey(o.laddr, w / 2)] = 1;
-                pois_exact.delete(wkey(o.laddr, w));
-              end else begin
+              else
                 fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
-              end
             end
             if (o.mask[w]) begin
+              // Even after a forwarded ReqV the words are given up, and they
+              // are stored poisoned as zero.
+              lost_zero(o.laddr, w, 1);
               answer_word(client, o, w, 0, 0, 0, 0);
-              // Even after a forwarded ReqV the words are given up, and the
-              // request returns them poisoned.
               if (own_get(o.laddr, w) == client) own_put(o.laddr, w, -1);
-              if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) reqs[o.rk].cap_pois[w] = 1'b1;
+              if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) begin
+                reqs[o.rk].cap_pois[w]  = 1'b1;
+                reqs[o.rk].cap_exact[w] = 1'b1;
+              end
             end
           end
           if (o.rk >= 0) try_perform(o.rk);
@@ -1575,16 +1573,16 @@ package shn_tb_pkg;
 
     // A word left out of an answer is zero and poisoned with its granule in
     // the response, and in the array where the request writes the word's data
-    // there. Only a forwarded ReqV leaves it with its owner. A ReqO or
-    // ReqO+data stores owner IDs for its named words, so there only an unnamed
-    // word revoked with it carries the poison into the array, and a ReqWT
-    // that writes every byte of the word needs no data from the answer.
+    // there. Only a forwarded ReqV leaves it with its owner. A ReqO needs no
+    // data for its named words, and a ReqWT none for a word it writes in
+    // every byte. A ReqO+data stores the poison in a granule of which it names
+    // one word, and its owner IDs cover a granule that it names whole.
     static function automatic void short_poison(fout_t o, int w);
       bit stored = (o.op != FWD_REQV);
       if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) begin
         case (reqs[o.rk].op)
           REQ_O: if (reqs[o.rk].wmask[w]) stored = 0;
-          REQ_ODATA: if (reqs[o.rk].wmask[w]) stored = o.mask[w ^ 1] && !reqs[o.rk].wmask[w ^ 1];
+          REQ_ODATA: if (reqs[o.rk].wmask[w] && reqs[o.rk].wmask[w ^ 1]) stored = 0;
           REQ_WT: if (reqs[o.rk].pay_mask[w] && reqs[o.rk].pay_be[w] == 4'hF) stored = 0;
           default: ;
         endcase

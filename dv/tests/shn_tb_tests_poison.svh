@@ -65,7 +65,8 @@
   // The owner's answer to the revocation or forward of a writing request
   // marks two granules poisoned. The request covers one of them whole and
   // the other in part. Afterwards the whole one reads back clean with the
-  // written data and the other stays poisoned.
+  // written data and the other stays poisoned. An atomic clears neither, so
+  // both granules of the swaps stay poisoned.
   task automatic test_fwd_poison_whole_write();
     int a = acc_id(0), b = acc_id(1);
     bit [45:0] lt = line_at(0, 5, 0);
@@ -98,7 +99,8 @@
     expect_got_word("ReqWT, word 3 read back", b, DAT_RSPV, t0, 3, c.data[3], 0);
     expect_got_poison("ReqWT, granule 2 read back", b, DAT_RSPV, t0, 2, 1);
 
-    // ReqWT+data: a 64-bit swap covers granule 3, a 32-bit swap half of 4
+    // ReqWT+data: a 64-bit swap covers granule 3, a 32-bit swap half of 4,
+    // and neither clears the poison of its own RvkO answer
     own_written(a, lw, wbit(6) | wbit(8));
     mark_arm(lw, wbit(6) | wbit(8));
     mark();
@@ -112,13 +114,12 @@
     expect_got_poison("32-bit swap, old value", b, DAT_RSPWTDATA, t0, 4, 1);
     mark_used("RvkO before the swaps", lw, wbit(6) | wbit(8));
     owners_expect("after the swaps", lw, wbit(6) | wbit(8), -1);
-    lost_expect("64-bit swap, granule 3", lw, wbit(6), 0);
+    lost_expect("64-bit swap, granule 3", lw, wbit(6), 1);
     lost_expect("32-bit swap, granule 4", lw, wbit(8), 1);
     t0 = longint'(shn_tb_pkg::cycle);
     rd(b, lw, wbit(6) | wbit(7) | wbit(8) | wbit(9));
     expect_msgs("ReqV after the swaps", 0, 0, 0);
-    expect_got_word("64-bit swap, word 6 read back", b, DAT_RSPV, t0, 6, swap_wide[31:0], 0);
-    expect_got_word("64-bit swap, word 7 read back", b, DAT_RSPV, t0, 7, swap_wide[63:32], 0);
+    expect_got_poison("64-bit swap, granule 3 read back", b, DAT_RSPV, t0, 3, 1);
     expect_got_poison("32-bit swap, granule 4 read back", b, DAT_RSPV, t0, 4, 1);
 
     // ReqO+data: the new owner's IDs cover granule 4 whole and half of 5
