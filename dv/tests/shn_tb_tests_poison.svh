@@ -254,6 +254,11 @@
     short_used("forwarded ReqO+data", lo, wbit(10));
     expect_got_word("forwarded ReqO+data, word 10", b, DAT_RSPODATA, t0, 10, 0, 1);
     owners_expect("after the forwarded ReqO+data", lo, mo, b);
+    lost_expect("forwarded ReqO+data, granule 5 named in part", lo, wbit(10), 1);
+    t0 = longint'(shn_tb_pkg::cycle);
+    rd(a, lo, wbit(11));
+    expect_msgs("ReqV of the unnamed word of granule 5", 0, 0, 0);
+    expect_got_poison("forwarded ReqO+data, word 11 of granule 5", a, DAT_RSPV, t0, 5, 1);
     t0 = longint'(shn_tb_pkg::cycle);
     rd(a, lo, wbit(10));
     expect_msgs("ReqV of word 10 from its new owner", 1, 0, 0);
