@@ -55,41 +55,41 @@ class acc_model;
   // ---------------------------------------------------------------------------
   // Local state
   // ---------------------------------------------------------------------------
-  bit [31:0] own_val [longint];
-  bit [31:0] wb_val  [longint];
-  int        wb_txn  [longint];
-  bit        wb_gone [longint];
-  int        pend_own [longint];
-  bit [31:0] s_val   [longint][32];
+  bit [31:0] own_val[longint];
+  bit [31:0] wb_val[longint];
+  int        wb_txn[longint];
+  bit        wb_gone[longint];
+  int        pend_own[longint];
+  bit [31:0] s_val[longint]    [32];
 
   typedef struct {
     bit        valid;
     bit [2:0]  op;
     bit [45:0] laddr;
     bit [31:0] wmask;
-    bit [31:0] data [32];
-    bit [3:0]  be [32];
+    bit [31:0] data[32];
+    bit [3:0]  be[32];
     bit [2:0]  amo_op;
     bit        amo_size;
     bit        noinstall;
     bit        raw;
-    bit [31:0] rx_val [32];
+    bit [31:0] rx_val[32];
     bit [31:0] rx_mask;
   } out_t;
-  out_t out [256];
-  int   n_out = 0;
-  int   next_txn = 0;
+  out_t out[256];
+  int n_out = 0;
+  int next_txn = 0;
 
   typedef struct {
     flit_t  f;
     longint t;
   } fwd_t;
-  fwd_t held [$];
+  fwd_t  held [$];
 
-  flit_t req_q [$];
-  flit_t wbq_q [$];
-  flit_t rsp_q [$];
-  flit_t dat_q [$];
+  flit_t req_q[$];
+  flit_t wbq_q[$];
+  flit_t rsp_q[$];
+  flit_t dat_q[$];
 
 
   function automatic longint k(bit [45:0] la, int w);
@@ -101,28 +101,37 @@ class acc_model;
   // Outgoing messages
   // ---------------------------------------------------------------------------
   function automatic void send_req(int txn);
-    flit_t f = make_req(out[txn].op, (out[txn].op == REQ_S) ? GRAN_LINE : GRAN_WORD, out[txn].wmask,
-                        out[txn].laddr, CLIENT, txn, out[txn].amo_op, out[txn].amo_size);
+    flit_t f = make_req(
+        out[txn].op,
+        (out[txn].op == REQ_S) ? GRAN_LINE : GRAN_WORD,
+        out[txn].wmask,
+        out[txn].laddr,
+        CLIENT,
+        txn,
+        out[txn].amo_op,
+        out[txn].amo_size
+    );
     if (out[txn].op == REQ_WB) wbq_q.push_back(f);
     else req_q.push_back(f);
   endfunction
 
   // one DAT message, a flit for each chunk holding a carried word
-  function automatic void send_dat(bit [2:0] op, int slice, int txn, int trk, bit [31:0] mask, bit [31:0] val[32],
-                                   bit [3:0] be[32], bit keeps, bit [15:0] marks);
+  function automatic void send_dat(bit [2:0] op, int slice, int txn, int trk, bit [31:0] mask,
+                                   bit [31:0] val[32], bit [3:0] be[32], bit keeps,
+                                   bit [15:0] marks);
     int last_c = -1;
-    for (int c = 0; c < CHUNKS; c++) if (mask[c*8 +: 8] != 0) last_c = c;
+    for (int c = 0; c < CHUNKS; c++) if (mask[c*8+:8] != 0) last_c = c;
     for (int c = 0; c < CHUNKS; c++) begin
-      if (mask[c*8 +: 8] != 0) begin
+      if (mask[c*8+:8] != 0) begin
         bit [255:0] d = '0;
         bit [31:0] bev = '0;
         flit_t f;
         for (int i = 0; i < 8; i++) begin
-          d[32*i +: 32] = val[c*8 + i];
-          if (mask[c*8 + i]) bev[4*i +: 4] = be[c*8 + i];
+          d[32*i+:32] = val[c*8+i];
+          if (mask[c*8+i]) bev[4*i+:4] = be[c*8+i];
         end
-        f = make_dat(op, CLIENT, slice, txn, trk, c, mask[c*8 +: 8], bev, c == last_c, d, keeps);
-        f[DAT_POISON_LSB +: 4] = marks[c*4 +: 4];
+        f = make_dat(op, CLIENT, slice, txn, trk, c, mask[c*8+:8], bev, c == last_c, d, keeps);
+        f[DAT_POISON_LSB+:4] = marks[c*4+:4];
         dat_q.push_back(f);
       end
     end
@@ -132,28 +141,28 @@ class acc_model;
   // Forwards
   // ---------------------------------------------------------------------------
   function automatic bit fwd_blocked(flit_t f);
-    bit [45:0] la = f[FWD_LADDR_LSB +: 46];
-    bit [31:0] m  = f[FWD_WMASK_LSB +: 32];
+    bit [45:0] la = f[FWD_LADDR_LSB+:46];
+    bit [31:0] m = f[FWD_WMASK_LSB+:32];
     for (int w = 0; w < WORDS; w++) if (m[w] && pend_own.exists(k(la, w))) return 1;
     return 0;
   endfunction
 
   function automatic void answer_fwd(flit_t f);
-    bit [2:0]  op    = f[FWD_OP_LSB +: 3];
-    int        slice = int'(f[FWD_SLICE_LSB +: 4]);
-    bit [45:0] la    = f[FWD_LADDR_LSB +: 46];
-    bit [31:0] m     = f[FWD_WMASK_LSB +: 32];
-    int        trk   = int'(f[FWD_TRK_LSB +: 6]);
+    bit [ 2:0] op = f[FWD_OP_LSB+:3];
+    int        slice = int'(f[FWD_SLICE_LSB+:4]);
+    bit [45:0] la = f[FWD_LADDR_LSB+:46];
+    bit [31:0] m = f[FWD_WMASK_LSB+:32];
+    int        trk = int'(f[FWD_TRK_LSB+:6]);
     bit [31:0] have = 0;
     bit [31:0] sent;
     bit [15:0] marks = 0;
     bit        wrong = 0;
-    bit [31:0] val [32];
-    bit [3:0]  be [32];
+    bit [31:0] val                               [32];
+    bit [ 3:0] be                                [32];
     bit        keeps;
     for (int w = 0; w < 32; w++) begin
       val[w] = 0;
-      be[w] = 4'hF;
+      be[w]  = 4'hF;
     end
     for (int w = 0; w < WORDS; w++) begin
       if (m[w] && own_val.exists(k(la, w)) && own_dropped.exists(wkey(la, w))) begin
@@ -164,10 +173,10 @@ class acc_model;
     for (int w = 0; w < WORDS; w++) begin
       if (m[w] && own_val.exists(k(la, w))) begin
         have[w] = 1;
-        val[w] = own_val[k(la, w)];
+        val[w]  = own_val[k(la, w)];
       end else if (m[w] && wb_val.exists(k(la, w))) begin
         have[w] = 1;
-        val[w] = wb_val[k(la, w)];
+        val[w]  = wb_val[k(la, w)];
       end
     end
     if (have == 0) begin
@@ -178,25 +187,28 @@ class acc_model;
     // armed words are left out of a FwdData, as long as one word is still sent
     sent = have;
     if (op != FWD_REQO) begin
-      for (int w = 0; w < WORDS; w++) if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 1) sent[w] = 0;
+      for (int w = 0; w < WORDS; w++)
+      if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 1) sent[w] = 0;
       if (sent == 0) sent = have;
 
       // a word armed with 3 turns the answer into FwdAck, which carries no word
-      for (int w = 0; w < WORDS; w++) if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 3) wrong = 1;
+      for (int w = 0; w < WORDS; w++)
+      if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 3) wrong = 1;
       if (wrong) sent = 0;
       for (int w = 0; w < WORDS; w++) if (have[w] && !sent[w]) fwd_short[k(la, w)] = 2;
 
       // granules a test has the owner hold poisoned
       for (int w = 0; w < WORDS; w++) begin
         if (sent[w] && fwd_mark.exists(k(la, w))) begin
-          marks[w / 2] = 1'b1;
+          marks[w/2] = 1'b1;
           fwd_mark.delete(k(la, w));
         end
       end
     end
     keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (sent == m);
     if (op != FWD_REQV) begin
-      for (int w = 0; w < WORDS; w++) if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
+      for (int w = 0; w < WORDS; w++)
+      if (have[w] && own_val.exists(k(la, w))) own_val.delete(k(la, w));
       for (int w = 0; w < WORDS; w++) if (have[w] && wb_txn.exists(k(la, w))) wb_gone[k(la, w)] = 1;
       bel_clr_own(CLIENT, la, have);
     end
@@ -213,15 +225,16 @@ class acc_model;
       s_val.delete(longint'(la));
       bel_clr_s(CLIENT, la);
     end
-    for (int t = 0; t < 256; t++) if (out[t].valid && out[t].op == REQ_S && out[t].laddr == la) out[t].noinstall = 1;
+    for (int t = 0; t < 256; t++)
+    if (out[t].valid && out[t].op == REQ_S && out[t].laddr == la) out[t].noinstall = 1;
   endfunction
 
   function automatic void take_fwd(flit_t f);
-    bit [2:0]  op    = f[FWD_OP_LSB +: 3];
-    int        slice = int'(f[FWD_SLICE_LSB +: 4]);
-    bit [45:0] la    = f[FWD_LADDR_LSB +: 46];
-    int        trk   = int'(f[FWD_TRK_LSB +: 6]);
-    fwd_t h;
+    bit   [ 2:0] op = f[FWD_OP_LSB+:3];
+    int          slice = int'(f[FWD_SLICE_LSB+:4]);
+    bit   [45:0] la = f[FWD_LADDR_LSB+:46];
+    int          trk = int'(f[FWD_TRK_LSB+:6]);
+    fwd_t        h;
     if (op == FWD_INV) begin
       drop_s(la);
       rsp_q.push_back(make_rsp(RSP_INVACK, CLIENT, slice, 0, trk, 0, 0));
@@ -260,16 +273,20 @@ class acc_model;
 
   function automatic void clear_pend(int txn);
     for (int w = 0; w < WORDS; w++) begin
-      if (out[txn].wmask[w] && pend_own.exists(k(out[txn].laddr, w)) && pend_own[k(out[txn].laddr, w)] == txn)
+      if (out[txn].wmask[w] && pend_own.exists(
+              k(out[txn].laddr, w)
+          ) && pend_own[k(
+              out[txn].laddr, w
+          )] == txn)
         pend_own.delete(k(out[txn].laddr, w));
     end
   endfunction
 
   function automatic void take_rsp(flit_t f);
-    bit [3:0] op  = f[RSP_OP_LSB +: 4];
-    int       txn = int'(f[RSP_TXN_LSB +: 8]);
-    int       trk = int'(f[RSP_TRK_LSB +: 6]);
-    int       slice = int'(f[RSP_SLICE_LSB +: 4]);
+    bit [ 3:0] op = f[RSP_OP_LSB+:4];
+    int        txn = int'(f[RSP_TXN_LSB+:8]);
+    int        trk = int'(f[RSP_TRK_LSB+:6]);
+    int        slice = int'(f[RSP_SLICE_LSB+:4]);
     bit [45:0] la;
     if (!out[txn].valid) begin
       fail($sformatf("client %0d response op%0d for idle txn %0d", CLIENT, op, txn));
@@ -278,11 +295,11 @@ class acc_model;
     la = out[txn].laddr;
     case (op)
       RSP_PULL: begin
-        bit [31:0] val [32];
-        bit [3:0] be [32];
+        bit [31:0] val[32];
+        bit [ 3:0] be [32];
         for (int w = 0; w < 32; w++) begin
           val[w] = out[txn].data[w];
-          be[w] = out[txn].be[w];
+          be[w]  = out[txn].be[w];
         end
         if (out[txn].op == REQ_WB) begin
           for (int w = 0; w < WORDS; w++) begin
@@ -338,10 +355,10 @@ class acc_model;
   endfunction
 
   function automatic void take_dat(flit_t f);
-    bit [2:0] op    = f[DAT_OP_LSB +: 3];
-    int       txn   = int'(f[DAT_TXN_LSB +: 8]);
-    int       chunk = int'(f[DAT_CHUNK_LSB +: 2]);
-    bit [7:0] wval  = f[DAT_WVAL_LSB +: 8];
+    bit [ 2:0] op = f[DAT_OP_LSB+:3];
+    int        txn = int'(f[DAT_TXN_LSB+:8]);
+    int        chunk = int'(f[DAT_CHUNK_LSB+:2]);
+    bit [ 7:0] wval = f[DAT_WVAL_LSB+:8];
     bit [45:0] la;
     if (!out[txn].valid) begin
       fail($sformatf("client %0d data op%0d for idle txn %0d", CLIENT, op, txn));
@@ -350,8 +367,8 @@ class acc_model;
     la = out[txn].laddr;
     for (int i = 0; i < 8; i++) begin
       if (wval[i]) begin
-        out[txn].rx_val[chunk*8 + i] = f[DAT_DATA_LSB + 32*i +: 32];
-        out[txn].rx_mask[chunk*8 + i] = 1'b1;
+        out[txn].rx_val[chunk*8+i]  = f[DAT_DATA_LSB+32*i+:32];
+        out[txn].rx_mask[chunk*8+i] = 1'b1;
       end
     end
     if (!f[DAT_LAST_LSB]) return;
@@ -393,7 +410,8 @@ class acc_model;
   endfunction
 
   function automatic bit any_out_on(bit [45:0] la, bit [31:0] m);
-    for (int t = 0; t < 256; t++) if (out[t].valid && out[t].laddr == la && (out[t].wmask & m) != 0) return 1;
+    for (int t = 0; t < 256; t++)
+    if (out[t].valid && out[t].laddr == la && (out[t].wmask & m) != 0) return 1;
     return 0;
   endfunction
 
@@ -415,9 +433,10 @@ class acc_model;
     out[t].rx_mask = 0;
     for (int w = 0; w < 32; w++) begin
       out[t].data[w] = c.data[w];
-      out[t].be[w] = c.be[w];
+      out[t].be[w]   = c.be[w];
     end
-    for (int w = 0; w < WORDS; w++) if (m[w]) out_words[k(la, w)] = out_words.exists(k(la, w)) ? out_words[k(la, w)] + 1 : 1;
+    for (int w = 0; w < WORDS; w++)
+    if (m[w]) out_words[k(la, w)] = out_words.exists(k(la, w)) ? out_words[k(la, w)] + 1 : 1;
     n_out++;
     busy[CLIENT]++;
     issued[CLIENT]++;
@@ -439,8 +458,16 @@ class acc_model;
         if (n_out >= int'(knob_max_out[CLIENT])) return 0;
         t = new_txn(c.raw_op, la, c.wmask, c);
         out[t].raw = 1;
-        f = make_req(c.raw_op, c.raw_gran, c.wmask, la, (c.raw_src >= 0) ? c.raw_src : CLIENT, t, c.amo_op,
-                     c.amo_size);
+        f = make_req(
+            c.raw_op,
+            c.raw_gran,
+            c.wmask,
+            la,
+            (c.raw_src >= 0) ? c.raw_src : CLIENT,
+            t,
+            c.amo_op,
+            c.amo_size
+        );
         if (c.raw_op == REQ_WB) wbq_q.push_back(f);
         else req_q.push_back(f);
         // a request under another source is answered to that source
@@ -461,7 +488,7 @@ class acc_model;
         end
         return 1;
       end
-      default: ;
+      default:   ;
     endcase
 
     for (int w = 0; w < WORDS; w++) if (m[w] && word_busy(la, w)) return 0;
@@ -550,28 +577,28 @@ class acc_model;
     int w0 = -1;
     bit [63:0] old = 0, opd = 0, cmp = 0, nv;
     for (int w = 0; w < WORDS; w++) if (owned[w] && w0 < 0) w0 = w;
-    if (c.amo_size == AMO_SIZE_64 && (!owned[w0 + 1] || w0[0])) return;
+    if (c.amo_size == AMO_SIZE_64 && (!owned[w0+1] || w0[0])) return;
     old[31:0] = own_val[k(la, w0)];
     opd[31:0] = c.data[w0];
-    cmp[31:0] = c.data[w0 ^ 4];
+    cmp[31:0] = c.data[w0^4];
     if (c.amo_size == AMO_SIZE_64) begin
-      old[63:32] = own_val[k(la, w0 + 1)];
-      opd[63:32] = c.data[w0 + 1];
-      cmp[63:32] = c.data[(w0 + 1) ^ 4];
+      old[63:32] = own_val[k(la, w0+1)];
+      opd[63:32] = c.data[w0+1];
+      cmp[63:32] = c.data[(w0+1)^4];
     end
     local_read(CLIENT, la, w0, old[31:0], "owned atomic");
     nv = amo_apply(c.amo_op, c.amo_size, old, opd, cmp);
     own_val[k(la, w0)] = nv[31:0];
     owner_write(CLIENT, la, w0, nv[31:0]);
     if (c.amo_size == AMO_SIZE_64) begin
-      own_val[k(la, w0 + 1)] = nv[63:32];
+      own_val[k(la, w0+1)] = nv[63:32];
       owner_write(CLIENT, la, w0 + 1, nv[63:32]);
     end
   endfunction
 
   // flush: write back every owned word, one ReqWB per line
   function automatic void flush_all();
-    bit [31:0] lines [longint];
+    bit [31:0] lines[longint];
     foreach (own_val[key]) begin
       longint la = key >> 5;
       lines[la] = (lines.exists(la) ? lines[la] : 0) | (32'd1 << (key & 31));

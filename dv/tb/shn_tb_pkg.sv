@@ -4,33 +4,33 @@
 
 package shn_tb_pkg;
 
-`include "shn_msg.vh"
-`include "shn_regs.vh"
+  `include "shn_msg.vh"
+  `include "shn_regs.vh"
 
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  int unsigned cfg_slices       = 1;
-  int unsigned cfg_sets         = 16;
-  int unsigned cfg_ways         = 4;
-  int unsigned cfg_line_bytes   = 64;
-  int unsigned cfg_words        = 16;
-  int unsigned cfg_clients      = 4;
-  int unsigned cfg_trackers     = 8;
-  int unsigned cfg_laddr_w      = 42;
-  int unsigned cfg_sharers_en   = 1;
-  bit [31:0]   cfg_s_capable    = 32'hFFFF_FFFF;
-  bit [31:0]   cfg_line_owners  = 32'hFFFF_FFFF;
-  int unsigned cfg_bound        = 20000;
-  int unsigned cfg_max_errors   = 20;
-  bit          cfg_verbose      = 0;
-  string       cfg_test         = "";
+  int unsigned cfg_slices = 1;
+  int unsigned cfg_sets = 16;
+  int unsigned cfg_ways = 4;
+  int unsigned cfg_line_bytes = 64;
+  int unsigned cfg_words = 16;
+  int unsigned cfg_clients = 4;
+  int unsigned cfg_trackers = 8;
+  int unsigned cfg_laddr_w = 42;
+  int unsigned cfg_sharers_en = 1;
+  bit [31:0] cfg_s_capable = 32'hFFFF_FFFF;
+  bit [31:0] cfg_line_owners = 32'hFFFF_FFFF;
+  int unsigned cfg_bound = 20000;
+  int unsigned cfg_max_errors = 20;
+  bit cfg_verbose = 0;
+  string cfg_test = "";
 
   // client kinds
-  localparam int KIND_ACC  = 0;
+  localparam int KIND_ACC = 0;
   localparam int KIND_MESI = 1;
-  localparam int KIND_GPU  = 2;
-  int client_kind [32];
+  localparam int KIND_GPU = 2;
+  int client_kind[32];
 
   longint unsigned cycle = 0;
   int unsigned errors = 0;
@@ -45,53 +45,64 @@ package shn_tb_pkg;
   // ---------------------------------------------------------------------------
   typedef logic [DAT_W-1:0] flit_t;
 
-  function automatic bit [45:0] req_laddr(flit_t f); return f[REQ_LADDR_LSB +: 46]; endfunction
-  function automatic bit [31:0] req_wmask(flit_t f); return f[REQ_WMASK_LSB +: 32]; endfunction
-  function automatic bit [2:0]  req_op(flit_t f);    return f[REQ_OP_LSB +: 3]; endfunction
-  function automatic int        req_src(flit_t f);   return int'(f[REQ_SRC_LSB +: 5]); endfunction
-  function automatic int        req_txn(flit_t f);   return int'(f[REQ_TXN_LSB +: 8]); endfunction
+  function automatic bit [45:0] req_laddr(flit_t f);
+    return f[REQ_LADDR_LSB+:46];
+  endfunction
+  function automatic bit [31:0] req_wmask(flit_t f);
+    return f[REQ_WMASK_LSB+:32];
+  endfunction
+  function automatic bit [2:0] req_op(flit_t f);
+    return f[REQ_OP_LSB+:3];
+  endfunction
+  function automatic int req_src(flit_t f);
+    return int'(f[REQ_SRC_LSB+:5]);
+  endfunction
+  function automatic int req_txn(flit_t f);
+    return int'(f[REQ_TXN_LSB+:8]);
+  endfunction
 
-  function automatic flit_t make_req(bit [2:0] op, bit gran, bit [31:0] wmask, bit [45:0] laddr, int src,
-                                     int txn, bit [2:0] amo_op, bit amo_size);
+  function automatic flit_t make_req(bit [2:0] op, bit gran, bit [31:0] wmask, bit [45:0] laddr,
+                                     int src, int txn, bit [2:0] amo_op, bit amo_size);
     flit_t f = '0;
-    f[REQ_OP_LSB +: 3]    = op;
-    f[REQ_GRAN_LSB]       = gran;
-    f[REQ_WMASK_LSB +: 32] = wmask;
-    f[REQ_LADDR_LSB +: 46] = laddr;
-    f[REQ_SRC_LSB +: 5]   = src[4:0];
-    f[REQ_TXN_LSB +: 8]   = txn[7:0];
-    f[REQ_AMO_LSB +: 3]   = amo_op;
-    f[REQ_AMOSZ_LSB]      = amo_size;
+    f[REQ_OP_LSB+:3]     = op;
+    f[REQ_GRAN_LSB]      = gran;
+    f[REQ_WMASK_LSB+:32] = wmask;
+    f[REQ_LADDR_LSB+:46] = laddr;
+    f[REQ_SRC_LSB+:5]    = src[4:0];
+    f[REQ_TXN_LSB+:8]    = txn[7:0];
+    f[REQ_AMO_LSB+:3]    = amo_op;
+    f[REQ_AMOSZ_LSB]     = amo_size;
     return f;
   endfunction
 
-  function automatic flit_t make_rsp(bit [3:0] op, int client, int slice, int txn, int trk, bit [31:0] wmask,
-                                     bit [3:0] err);
+  function automatic flit_t make_rsp(bit [3:0] op, int client, int slice, int txn, int trk,
+                                     bit [31:0] wmask, bit [3:0] err);
     flit_t f = '0;
-    f[RSP_OP_LSB +: 4]     = op;
-    f[RSP_CLIENT_LSB +: 5] = client[4:0];
-    f[RSP_SLICE_LSB +: 4]  = slice[3:0];
-    f[RSP_TXN_LSB +: 8]    = txn[7:0];
-    f[RSP_TRK_LSB +: 6]    = trk[5:0];
-    f[RSP_WMASK_LSB +: 32] = wmask;
-    f[RSP_ERR_LSB +: 4]    = err;
+    f[RSP_OP_LSB+:4]     = op;
+    f[RSP_CLIENT_LSB+:5] = client[4:0];
+    f[RSP_SLICE_LSB+:4]  = slice[3:0];
+    f[RSP_TXN_LSB+:8]    = txn[7:0];
+    f[RSP_TRK_LSB+:6]    = trk[5:0];
+    f[RSP_WMASK_LSB+:32] = wmask;
+    f[RSP_ERR_LSB+:4]    = err;
     return f;
   endfunction
 
-  function automatic flit_t make_dat(bit [2:0] op, int client, int slice, int txn, int trk, int chunk,
-                                     bit [7:0] wval, bit [31:0] be, bit last, bit [255:0] data, bit keeps);
+  function automatic flit_t make_dat(bit [2:0] op, int client, int slice, int txn, int trk,
+                                     int chunk, bit [7:0] wval, bit [31:0] be, bit last,
+                                     bit [255:0] data, bit keeps);
     flit_t f = '0;
-    f[DAT_OP_LSB +: 3]     = op;
-    f[DAT_CLIENT_LSB +: 5] = client[4:0];
-    f[DAT_SLICE_LSB +: 4]  = slice[3:0];
-    f[DAT_TXN_LSB +: 8]    = txn[7:0];
-    f[DAT_TRK_LSB +: 6]    = trk[5:0];
-    f[DAT_CHUNK_LSB +: 2]  = chunk[1:0];
-    f[DAT_WVAL_LSB +: 8]   = wval;
-    f[DAT_BE_LSB +: 32]    = be;
-    f[DAT_LAST_LSB]        = last;
-    f[DAT_KEEPS_LSB]       = keeps;
-    f[DAT_DATA_LSB +: 256] = data;
+    f[DAT_OP_LSB+:3]     = op;
+    f[DAT_CLIENT_LSB+:5] = client[4:0];
+    f[DAT_SLICE_LSB+:4]  = slice[3:0];
+    f[DAT_TXN_LSB+:8]    = txn[7:0];
+    f[DAT_TRK_LSB+:6]    = trk[5:0];
+    f[DAT_CHUNK_LSB+:2]  = chunk[1:0];
+    f[DAT_WVAL_LSB+:8]   = wval;
+    f[DAT_BE_LSB+:32]    = be;
+    f[DAT_LAST_LSB]      = last;
+    f[DAT_KEEPS_LSB]     = keeps;
+    f[DAT_DATA_LSB+:256] = data;
     return f;
   endfunction
 
@@ -115,10 +126,10 @@ package shn_tb_pkg;
   // ---------------------------------------------------------------------------
   // Shadow memory and home state of the reference model
   // ---------------------------------------------------------------------------
-  bit [31:0] shadow [longint];
-  int        owner  [longint];
-  bit [31:0] sharers [longint];
-  bit [31:0] touched_lines [longint];
+  bit [31:0] shadow[longint];
+  int owner[longint];
+  bit [31:0] sharers[longint];
+  bit [31:0] touched_lines[longint];
 
   function automatic longint wkey(bit [45:0] laddr, int w);
     return (longint'(laddr) << 5) | longint'(w);
@@ -134,7 +145,7 @@ package shn_tb_pkg;
 
   function automatic bit [31:0] be_merge(bit [31:0] old, bit [31:0] nv, bit [3:0] be);
     bit [31:0] r = old;
-    for (int b = 0; b < 4; b++) if (be[b]) r[8*b +: 8] = nv[8*b +: 8];
+    for (int b = 0; b < 4; b++) if (be[b]) r[8*b+:8] = nv[8*b+:8];
     return r;
   endfunction
 
@@ -161,14 +172,14 @@ package shn_tb_pkg;
   endfunction
 
   typedef class rand_stream;
-  rand_stream streams [$];
+  rand_stream streams[$];
 
   class rand_stream;
-    string           name;
-    bit [63:0]       state;
-    bit [63:0]       name_hash;
-    bit [63:0]       digest;
-    longint unsigned draws;
+    string                  name;
+    bit              [63:0] state;
+    bit              [63:0] name_hash;
+    bit              [63:0] digest;
+    longint unsigned        draws;
 
     function new(string stream_name);
       bit [63:0] h = 64'hCBF2_9CE4_8422_2325;
@@ -211,17 +222,17 @@ package shn_tb_pkg;
   );
     static function logic [WIDTH-1:0] random_row(rand_stream rng);
       logic [WIDTH+31:0] row = '0;
-      for (int b = 0; b < WIDTH; b += 32) row[b +: 32] = rng.next();
+      for (int b = 0; b < WIDTH; b += 32) row[b+:32] = rng.next();
       return row[WIDTH-1:0];
     endfunction
 
     static function void digest_row(rand_stream rng, logic [WIDTH-1:0] value);
       logic [WIDTH+31:0] row = {32'd0, value};
-      for (int b = 0; b < WIDTH; b += 32) rng.digest = mix64(rng.digest ^ 64'(row[b +: 32]));
+      for (int b = 0; b < WIDTH; b += 32) rng.digest = mix64(rng.digest ^ 64'(row[b+:32]));
     endfunction
   endclass
 
-  rand_stream cmd_rng [32];
+  rand_stream cmd_rng[32];
   rand_stream test_rng;
 
   // command data and random choices for one client
@@ -244,7 +255,13 @@ package shn_tb_pkg;
     foreach (streams[i]) begin
       total = total + mix64(streams[i].name_hash ^ streams[i].digest);
       draws += streams[i].draws;
-      if (each) $display("  stream %-10s %0d draws, digest %016h", streams[i].name, streams[i].draws, streams[i].digest);
+      if (each)
+        $display(
+            "  stream %-10s %0d draws, digest %016h",
+            streams[i].name,
+            streams[i].draws,
+            streams[i].digest
+        );
     end
     $display("  stimulus %0d streams, %0d draws, digest %016h", streams.size(), draws, total);
   endfunction
@@ -252,28 +269,28 @@ package shn_tb_pkg;
   // ---------------------------------------------------------------------------
   // Client commands
   // ---------------------------------------------------------------------------
-  localparam int CMD_READ      = 0;
-  localparam int CMD_SHARE     = 1;
-  localparam int CMD_WRITE     = 2;
-  localparam int CMD_OWN       = 3;
-  localparam int CMD_AMO       = 4;
-  localparam int CMD_OWN_DATA  = 5;
-  localparam int CMD_WB        = 6;
-  localparam int CMD_RAW       = 7;
-  localparam int CMD_LOCAL_WR  = 8;
-  localparam int CMD_FLUSH     = 9;
-  localparam int CMD_DROP_S    = 10;
-  localparam int CMD_ACQUIRE   = 11;
-  localparam int CMD_RELEASE   = 12;
-  localparam int CMD_EVICT     = 13;
-  localparam int CMD_FENCE     = 14;
+  localparam int CMD_READ = 0;
+  localparam int CMD_SHARE = 1;
+  localparam int CMD_WRITE = 2;
+  localparam int CMD_OWN = 3;
+  localparam int CMD_AMO = 4;
+  localparam int CMD_OWN_DATA = 5;
+  localparam int CMD_WB = 6;
+  localparam int CMD_RAW = 7;
+  localparam int CMD_LOCAL_WR = 8;
+  localparam int CMD_FLUSH = 9;
+  localparam int CMD_DROP_S = 10;
+  localparam int CMD_ACQUIRE = 11;
+  localparam int CMD_RELEASE = 12;
+  localparam int CMD_EVICT = 13;
+  localparam int CMD_FENCE = 14;
 
   typedef struct {
     int        kind;
     bit [45:0] laddr;
     bit [31:0] wmask;
-    bit [31:0] data [32];
-    bit [3:0]  be [32];
+    bit [31:0] data[32];
+    bit [3:0]  be[32];
     bit [2:0]  amo_op;
     bit        amo_size;
     bit [2:0]  raw_op;
@@ -282,34 +299,34 @@ package shn_tb_pkg;
     longint    t_put;
   } cmd_t;
 
-  cmd_t cmd_q [32][$];
-  int unsigned knob_stall   [32] = '{default: 10};
-  int unsigned knob_max_out [32] = '{default: 16};
-  int unsigned knob_fwd_delay [32] = '{default: 0};
-  int          out_words [longint];
+  cmd_t cmd_q[32][$];
+  int unsigned knob_stall[32] = '{default: 10};
+  int unsigned knob_max_out[32] = '{default: 16};
+  int unsigned knob_fwd_delay[32] = '{default: 0};
+  int out_words[longint];
 
   // ---------------------------------------------------------------------------
   // Memory behind every slice, one 32-byte beat per entry
   // ---------------------------------------------------------------------------
   // Slices never share a line, so one store serves every AXI4 memory.
-  bit [255:0] axi_mem  [longint];
-  bit [3:0]   axi_pois [longint];
-  bit [3:0]   axi_rerr [longint];
-  bit         axi_werr [longint];
+  bit [255:0] axi_mem[longint];
+  bit [3:0] axi_pois[longint];
+  bit [3:0] axi_rerr[longint];
+  bit axi_werr[longint];
 
   // per-line write and read bursts, and writes still waiting for their B
   // handshake, kept by the AXI4 memories
-  int axi_wr_count [longint];
-  int axi_rd_count [longint];
-  int axi_wr_open  [16];
+  int axi_wr_count[longint];
+  int axi_rd_count[longint];
+  int axi_wr_open[16];
 
   function automatic int beat_shift();
     return (cfg_line_bytes == 128) ? 2 : 1;
   endfunction
 
-  int   busy  [32];
-  int   issued [32];
-  longint unsigned last_acquire [32];
+  int busy[32];
+  int issued[32];
+  longint unsigned last_acquire[32];
 
   // class methods are not inlined, which keeps the test code small
   class cmd_maker;
@@ -336,7 +353,7 @@ package shn_tb_pkg;
       c.raw_src = -1;
       for (int w = 0; w < 32; w++) begin
         c.data[w] = rng.next();
-        c.be[w] = 4'hF;
+        c.be[w]   = 4'hF;
       end
       c.t_put = 0;
       return c;
@@ -346,7 +363,8 @@ package shn_tb_pkg;
       push(client, make(client, kind, la, wmask));
     endfunction
 
-    static function void put_be(int client, int kind, bit [45:0] la, bit [31:0] wmask, bit [3:0] be);
+    static function void put_be(int client, int kind, bit [45:0] la, bit [31:0] wmask,
+                                bit [3:0] be);
       cmd_t c = make(client, kind, la, wmask);
       for (int w = 0; w < 32; w++) c.be[w] = be;
       push(client, c);
@@ -359,27 +377,27 @@ package shn_tb_pkg;
     endfunction
 
     // CAS compares against the lanes at word index XOR 4
-    static function void put_amo(int client, bit [45:0] la, int w, bit [2:0] op, bit size, bit [63:0] opd,
-                                 bit [63:0] cmpv);
+    static function void put_amo(int client, bit [45:0] la, int w, bit [2:0] op, bit size,
+                                 bit [63:0] opd, bit [63:0] cmpv);
       cmd_t c = make(client, CMD_AMO, la, size ? (32'd3 << w) : (32'd1 << w));
       c.amo_op = op;
       c.amo_size = size;
       c.data[w] = opd[31:0];
-      c.data[w ^ 4] = cmpv[31:0];
+      c.data[w^4] = cmpv[31:0];
       if (size) begin
-        c.data[w + 1] = opd[63:32];
-        c.data[(w + 1) ^ 4] = cmpv[63:32];
+        c.data[w+1] = opd[63:32];
+        c.data[(w+1)^4] = cmpv[63:32];
       end
       push(client, c);
     endfunction
 
-    static function void put_raw(int client, bit [2:0] op, bit gran, bit [45:0] la, bit [31:0] wmask, int src,
-                                 bit [2:0] amo_op, bit amo_size);
+    static function void put_raw(int client, bit [2:0] op, bit gran, bit [45:0] la,
+                                 bit [31:0] wmask, int src, bit [2:0] amo_op, bit amo_size);
       cmd_t c = make(client, CMD_RAW, la, wmask);
-      c.raw_op = op;
+      c.raw_op   = op;
       c.raw_gran = gran;
-      c.raw_src = src;
-      c.amo_op = amo_op;
+      c.raw_src  = src;
+      c.amo_op   = amo_op;
       c.amo_size = amo_size;
       push(client, c);
     endfunction
@@ -400,62 +418,62 @@ package shn_tb_pkg;
     longint    t;
     bit [31:0] v;
   } hist_t;
-  hist_t hist [longint][$];
+  hist_t hist[longint][$];
 
   // ---------------------------------------------------------------------------
   // Requests in flight
   // ---------------------------------------------------------------------------
   typedef struct {
-    int          client;
-    int          txn;
-    bit [2:0]    op;
-    bit          gran;
-    bit [31:0]   wmask;
-    bit [45:0]   laddr;
-    bit [2:0]    amo_op;
-    bit          amo_size;
-    int          slice;
-    int          trk;
-    bit          pulled;
-    bit          committed;
-    bit          is_err;
-    bit [3:0]    exp_err;
-    bit [31:0]   own_wait;
-    int          inv_wait;
-    bit [31:0]   done;
-    bit [31:0]   exp_val [32];
-    bit [31:0]   got;
-    bit          got_last;
-    bit          pay_done;
-    bit [31:0]   pay_mask;
-    bit [31:0]   pay_val [32];
-    bit [3:0]    pay_be [32];
-    bit [31:0]   cap_val [32];
-    bit [31:0]   cap_mask;
-    bit [31:0]   cap_pois;
-    bit [31:0]   cap_unspec;
-    bit [31:0]   cap_exact;
-    bit [15:0]   cap_gpois;
-    bit          ids_done;
-    bit [15:0]   pay_pois;
-    bit [31:0]   wb_words;
-    bit          wb_checked;
-    bit          fill_err_ok;
-    bit [31:0]   undo_val [32];
-    int          undo_own [32];
-    bit [31:0]   undo_mask;
-    longint      t_sent;
-    longint      t_acc;
-    longint      t_commit;
-    int          older;
+    int        client;
+    int        txn;
+    bit [2:0]  op;
+    bit        gran;
+    bit [31:0] wmask;
+    bit [45:0] laddr;
+    bit [2:0]  amo_op;
+    bit        amo_size;
+    int        slice;
+    int        trk;
+    bit        pulled;
+    bit        committed;
+    bit        is_err;
+    bit [3:0]  exp_err;
+    bit [31:0] own_wait;
+    int        inv_wait;
+    bit [31:0] done;
+    bit [31:0] exp_val[32];
+    bit [31:0] got;
+    bit        got_last;
+    bit        pay_done;
+    bit [31:0] pay_mask;
+    bit [31:0] pay_val[32];
+    bit [3:0]  pay_be[32];
+    bit [31:0] cap_val[32];
+    bit [31:0] cap_mask;
+    bit [31:0] cap_pois;
+    bit [31:0] cap_unspec;
+    bit [31:0] cap_exact;
+    bit [15:0] cap_gpois;
+    bit        ids_done;
+    bit [15:0] pay_pois;
+    bit [31:0] wb_words;
+    bit        wb_checked;
+    bit        fill_err_ok;
+    bit [31:0] undo_val[32];
+    int        undo_own[32];
+    bit [31:0] undo_mask;
+    longint    t_sent;
+    longint    t_acc;
+    longint    t_commit;
+    int        older;
   } req_t;
 
-  req_t reqs [int];
-  int   trk_req [int];
+  req_t reqs[int];
+  int trk_req[int];
   // line of the last completed request of a tracker, for victim forwards that
   // leave after a ReqV miss has had its response
-  bit [45:0] trk_gone [int];
-  int   pull_req [int];
+  bit [45:0] trk_gone[int];
+  int pull_req[int];
 
   // Forwards expected from a committed request, kept per request. A slice
   // may give a tracker to a new request before the last response flit of
@@ -466,7 +484,7 @@ package shn_tb_pkg;
     bit [45:0] laddr;
     bit [31:0] mask;
   } fexp_t;
-  fexp_t fexp [int][$];
+  fexp_t fexp[int][$];
 
   // forwards delivered to a client and not yet answered
   typedef struct {
@@ -481,48 +499,48 @@ package shn_tb_pkg;
     longint    t;
     bit        mnt;
   } fout_t;
-  fout_t fout [32][$];
+  fout_t fout[32][$];
 
   // per-test allowances for injected faults
-  bit fill_err_line [longint];
+  bit fill_err_line[longint];
 
   // Owned words that their owner drops without a writeback, keyed by line and
   // word. The owner answers the next revocation with NotOwner, and the home
   // must then store the word's granule poisoned.
-  bit own_dropped [longint];
+  bit own_dropped[longint];
 
   // Owned words that their owner leaves out of its next FwdData, keyed by line
   // and word. A test arms a word with 1, and the owner sets 2 once it sent the
   // short answer. The home counts such an answer as complete and poisons the
   // word's granule wherever the word's data goes.
-  int fwd_short [longint];
+  int fwd_short[longint];
 
   // Owned words whose granule their owner marks poisoned in its next FwdData
   // that carries them, as an owner that received the granule poisoned must
-  bit fwd_mark [longint];
+  bit fwd_mark[longint];
 
   // Owned words whose owner-ID copies a test corrupted through the array
   // backdoor, so that they vote for an ID of NUM_CLIENTS or more. The home
   // sends no forward or RvkO for such a word and takes it as answered
   // NotOwner. The model records the tracker of the last request that met one.
-  bit own_vote_void [longint];
+  bit own_vote_void[longint];
   int vote_void_trk = -1;
 
   // Words whose value is lost, after a short answer that gave them up. The
   // first value seen outside a poisoned granule is taken, and a write of every
   // byte defines it again.
-  bit sh_unknown [longint];
+  bit sh_unknown[longint];
 
   // Granules whose value in the home array or in memory is lost, keyed by
   // line and granule. A word read from the array there must come back
   // poisoned, and a write of every byte of the granule in one request clears
   // it.
-  bit pois_gran [longint];
+  bit pois_gran[longint];
 
   // Words of a lost granule whose value is still defined, keyed by line and
   // word. A word left out of an owner's answer is stored as zero, and a read
   // must return it poisoned with the value the model holds.
-  bit pois_exact [longint];
+  bit pois_exact[longint];
 
   function automatic bit gran_lost(bit [45:0] la, int w);
     return pois_gran.exists(wkey(la, w / 2));
@@ -555,10 +573,10 @@ package shn_tb_pkg;
   // recorded owner of every owned word of a line in its scope, and with
   // invalidate an Inv to a recorded sharer, are expected from any tracker.
   localparam int MAINT_CLEAN = 1;
-  localparam int MAINT_INV   = 2;
-  localparam int SCOPE_ADDR   = 0;
+  localparam int MAINT_INV = 2;
+  localparam int SCOPE_ADDR = 0;
   localparam int SCOPE_SETWAY = 1;
-  localparam int SCOPE_ALL    = 2;
+  localparam int SCOPE_ALL = 2;
 
   typedef struct {
     bit        active;
@@ -567,13 +585,13 @@ package shn_tb_pkg;
     bit [45:0] laddr;
     int        set;
   } maint_t;
-  maint_t maint [16];
+  maint_t maint[16];
 
   longint unsigned n_maint_fwd = 0;
-  int              maint_lines [longint];
-  int              inv_lines [longint];
-  longint unsigned n_rvk_s [16];
-  longint unsigned n_inv_s [16];
+  int maint_lines[longint];
+  int inv_lines[longint];
+  longint unsigned n_rvk_s[16];
+  longint unsigned n_inv_s[16];
 
   // counters
   longint unsigned n_commit = 0;
@@ -604,18 +622,18 @@ package shn_tb_pkg;
   // ---------------------------------------------------------------------------
   // same fold and table as the design's shared header
   function automatic int home_of(bit [45:0] la);
-    bit [3:0] fold = 0;
+    bit [ 3:0] fold = 0;
     bit [47:0] x = {2'b00, la};
-    for (int i = 0; i < 12; i++) fold ^= x[i*4 +: 4];
+    for (int i = 0; i < 12; i++) fold ^= x[i*4+:4];
     return int'(fold) % int'(cfg_slices);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Client-side beliefs and owner-local accesses
   // ---------------------------------------------------------------------------
-  int        bel_own [longint];
-  bit [31:0] bel_s   [longint];
-  bit [31:0] bel_own_line [longint];
+  int bel_own[longint];
+  bit [31:0] bel_s[longint];
+  bit [31:0] bel_own_line[longint];
 
   function automatic int in_flight();
     return reqs.num();
@@ -628,16 +646,16 @@ package shn_tb_pkg;
   // bound into the RAM wrappers register here and take commands from the
   // tests, which locate a line by searching for the words they wrote.
   localparam int DOOR_ROW_W = 288;
-  localparam int DOOR_FIND  = 0;
-  localparam int DOOR_FLIP  = 1;
-  localparam int DOOR_READ  = 2;
+  localparam int DOOR_FIND = 0;
+  localparam int DOOR_FLIP = 1;
+  localparam int DOOR_READ = 2;
 
   typedef struct {
-    int                    kind;
-    bit [31:0]             pattern;
-    int                    row;
-    int                    pos;
-    bit [DOOR_ROW_W-1:0]   mask;
+    int                  kind;
+    bit [31:0]           pattern;
+    int                  row;
+    int                  pos;
+    bit [DOOR_ROW_W-1:0] mask;
   } door_cmd_t;
 
   typedef struct {
@@ -646,9 +664,9 @@ package shn_tb_pkg;
     int pos;
   } door_hit_t;
 
-  string     door_path [$];
-  door_cmd_t door_q [int][$];
-  door_hit_t door_hits [$];
+  string door_path[$];
+  door_cmd_t door_q[int][$];
+  door_hit_t door_hits[$];
   bit [31:0] door_value;
 
   function automatic int door_register(string path, int depth);
@@ -681,19 +699,20 @@ package shn_tb_pkg;
     int pos;
   } tag_flip_t;
 
-  int        tag_door_id [longint];
-  int        tag_door_width [int];
-  tag_flip_t tag_door_q [int][$];
+  int tag_door_id[longint];
+  int tag_door_width[int];
+  tag_flip_t tag_door_q[int][$];
 
   // Sets refused with ERR_TAG_PAR, keyed by slice and set
-  bit        tpar_set [longint];
+  bit tpar_set[longint];
 
   function automatic int path_index(string path, string name);
     int n = name.len();
     for (int i = 0; i + n < path.len(); i++) begin
       if (path.substr(i, i + n - 1) == name && path[i+n] == "[") begin
         int v = 0;
-        for (int j = i + n + 1; j < path.len() && path[j] != "]"; j++) v = v * 10 + int'(path[j] - "0");
+        for (int j = i + n + 1; j < path.len() && path[j] != "]"; j++)
+        v = v * 10 + int'(path[j] - "0");
         return v;
       end
     end
@@ -702,7 +721,11 @@ package shn_tb_pkg;
 
   function automatic void tag_door_register(string path, int width);
     int id = tag_door_width.size();
-    longint key = (longint'(path_index(path, "g_slice")) << 16) | longint'(path_index(path, "g_tag"));
+    longint key = (longint'(path_index(
+        path, "g_slice"
+    )) << 16) | longint'(path_index(
+        path, "g_tag"
+    ));
     tag_door_id[key] = id;
     tag_door_width[id] = width;
     tag_door_q[id] = {};
@@ -756,8 +779,8 @@ package shn_tb_pkg;
       sh_unknown.delete(wkey(laddr, w));
       sh_put(laddr, w, 32'd0);
       if (stored) begin
-        pois_gran[wkey(laddr, w / 2)] = 1;
-        pois_exact[wkey(laddr, w)] = 1;
+        pois_gran[wkey(laddr, w/2)] = 1;
+        pois_exact[wkey(laddr, w)]  = 1;
       end
     endfunction
 
@@ -790,7 +813,8 @@ package shn_tb_pkg;
       end
     endfunction
 
-    static function automatic bit [63:0] amo_apply(bit [2:0] op, bit size, bit [63:0] old, bit [63:0] opd, bit [63:0] cmp);
+    static function automatic bit [63:0] amo_apply(bit [2:0] op, bit size, bit [63:0] old,
+                                                   bit [63:0] opd, bit [63:0] cmp);
       bit [63:0] r;
       if (size == AMO_SIZE_32) begin
         bit [31:0] o = old[31:0], a = opd[31:0], c = cmp[31:0], n;
@@ -825,13 +849,13 @@ package shn_tb_pkg;
       bit [45:0] la = 46'(b >> beat_shift());
       int ch = int'(b & ((longint'(1) << beat_shift()) - 1));
       if (axi_mem.exists(b)) return axi_mem[b];
-      for (int i = 0; i < 8; i++) d[32*i +: 32] = mem_init_word(la, ch * 8 + i);
+      for (int i = 0; i < 8; i++) d[32*i+:32] = mem_init_word(la, ch * 8 + i);
       return d;
     endfunction
 
     static function automatic bit [31:0] mem_peek_word(bit [45:0] la, int w);
       bit [255:0] d = mem_beat((longint'(la) << beat_shift()) | longint'(w / 8));
-      return d[32*(w%8) +: 32];
+      return d[32*(w%8)+:32];
     endfunction
 
     static function automatic void push_cmd(int client, cmd_t c);
@@ -844,7 +868,7 @@ package shn_tb_pkg;
 
     static function automatic void hist_note(bit [45:0] la, int w, bit [31:0] v, longint t);
       longint k = wkey(la, w);
-      hist_t h;
+      hist_t  h;
       h.t = t;
       h.v = v;
       hist[k].push_back(h);
@@ -865,23 +889,29 @@ package shn_tb_pkg;
 
     static function automatic string rname(int rk);
       if (!reqs.exists(rk)) return $sformatf("c%0d/t%0d", rk / 256, rk % 256);
-      return $sformatf("c%0d/t%0d op%0d L%0h m%0h", reqs[rk].client, reqs[rk].txn, reqs[rk].op,
-                       reqs[rk].laddr, reqs[rk].wmask);
+      return $sformatf(
+          "c%0d/t%0d op%0d L%0h m%0h",
+          reqs[rk].client,
+          reqs[rk].txn,
+          reqs[rk].op,
+          reqs[rk].laddr,
+          reqs[rk].wmask
+      );
     endfunction
 
     // -------------------------------------------------------------------------
     // Ingress checks, in the order the specification gives
     // -------------------------------------------------------------------------
     static function automatic bit [3:0] ingress_err(flit_t f, int slice);
-      bit [2:0]  op    = f[REQ_OP_LSB +: 3];
-      bit        gran  = f[REQ_GRAN_LSB];
-      bit [31:0] wmask = f[REQ_WMASK_LSB +: 32];
-      bit [45:0] la    = f[REQ_LADDR_LSB +: 46];
-      int        src   = int'(f[REQ_SRC_LSB +: 5]);
-      bit [2:0]  amo   = f[REQ_AMO_LSB +: 3];
-      bit        asz   = f[REQ_AMOSZ_LSB];
-      bit [31:0] lm    = line_mask();
-      bit [45:0] hi    = (cfg_laddr_w >= 46) ? 46'd0 : (la >> cfg_laddr_w);
+      bit [ 2:0] op = f[REQ_OP_LSB+:3];
+      bit        gran = f[REQ_GRAN_LSB];
+      bit [31:0] wmask = f[REQ_WMASK_LSB+:32];
+      bit [45:0] la = f[REQ_LADDR_LSB+:46];
+      int        src = int'(f[REQ_SRC_LSB+:5]);
+      bit [ 2:0] amo = f[REQ_AMO_LSB+:3];
+      bit        asz = f[REQ_AMOSZ_LSB];
+      bit [31:0] lm = line_mask();
+      bit [45:0] hi = (cfg_laddr_w >= 46) ? 46'd0 : (la >> cfg_laddr_w);
       if (op == 3'd7) return ERR_OPCODE;
       if (src >= int'(cfg_clients)) return ERR_SRC;
       if (hi != 0) return ERR_ADDR;
@@ -906,39 +936,43 @@ package shn_tb_pkg;
     // -------------------------------------------------------------------------
     static function automatic void obs_req(int client, flit_t f, int slice);
       req_t r;
-      int rk;
-      r.client   = int'(f[REQ_SRC_LSB +: 5]);
-      r.txn      = int'(f[REQ_TXN_LSB +: 8]);
-      r.op       = f[REQ_OP_LSB +: 3];
-      r.gran     = f[REQ_GRAN_LSB];
-      r.wmask    = f[REQ_WMASK_LSB +: 32];
-      r.laddr    = f[REQ_LADDR_LSB +: 46];
-      r.amo_op   = f[REQ_AMO_LSB +: 3];
-      r.amo_size = f[REQ_AMOSZ_LSB];
-      r.slice    = slice;
-      r.trk      = -1;
-      r.t_sent   = longint'(cycle);
-      r.t_acc    = -1;
-      r.exp_err  = ingress_err(f, slice);
-      r.is_err   = (r.exp_err != ERR_NONE);
+      int   rk;
+      r.client      = int'(f[REQ_SRC_LSB+:5]);
+      r.txn         = int'(f[REQ_TXN_LSB+:8]);
+      r.op          = f[REQ_OP_LSB+:3];
+      r.gran        = f[REQ_GRAN_LSB];
+      r.wmask       = f[REQ_WMASK_LSB+:32];
+      r.laddr       = f[REQ_LADDR_LSB+:46];
+      r.amo_op      = f[REQ_AMO_LSB+:3];
+      r.amo_size    = f[REQ_AMOSZ_LSB];
+      r.slice       = slice;
+      r.trk         = -1;
+      r.t_sent      = longint'(cycle);
+      r.t_acc       = -1;
+      r.exp_err     = ingress_err(f, slice);
+      r.is_err      = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
-      if (reqs.exists(rk)) fail($sformatf("client %0d reused txn %0d while in flight", client, r.txn));
+      if (reqs.exists(rk))
+        fail($sformatf("client %0d reused txn %0d while in flight", client, r.txn));
       reqs[rk] = r;
       note($sformatf("req %s exp_err %0d", rname(rk), r.exp_err));
     endfunction
 
     static function automatic void obs_req_accept(int client, flit_t f);
-      int rk = rkey(int'(f[REQ_SRC_LSB +: 5]), int'(f[REQ_TXN_LSB +: 8]));
+      int rk = rkey(int'(f[REQ_SRC_LSB+:5]), int'(f[REQ_TXN_LSB+:8]));
       int older = 0;
       if (!reqs.exists(rk)) return;
       // A set with a tag parity error refuses the request after its payload
       // pull. The test marks the set while the request can still be queued.
-      if (reqs[rk].exp_err == ERR_NONE && tpar_set.exists(tpar_key(reqs[rk].slice, set_of(reqs[rk].laddr))))
+      if (reqs[rk].exp_err == ERR_NONE && tpar_set.exists(
+              tpar_key(reqs[rk].slice, set_of(reqs[rk].laddr))
+          ))
         reqs[rk].exp_err = ERR_TAG_PAR;
-      foreach (reqs[j]) if (j != rk && reqs[j].t_acc >= 0 && reqs[j].slice == reqs[rk].slice) older++;
+      foreach (reqs[j])
+      if (j != rk && reqs[j].t_acc >= 0 && reqs[j].slice == reqs[rk].slice) older++;
       // a maintenance line operation on the line counts as an older request
       // with a bound below twice that of a request
       if (maint[reqs[rk].slice].active) older += 2;
@@ -949,24 +983,29 @@ package shn_tb_pkg;
     // -------------------------------------------------------------------------
     // Commit report
     // -------------------------------------------------------------------------
-    static function automatic void add_fexp(int rk, int dst, bit [2:0] op, bit [45:0] la, bit [31:0] mask);
+    static function automatic void add_fexp(int rk, int dst, bit [2:0] op, bit [45:0] la,
+                                            bit [31:0] mask);
       fexp_t e;
-      e.dst = dst; e.op = op; e.laddr = la; e.mask = mask;
+      e.dst = dst;
+      e.op = op;
+      e.laddr = la;
+      e.mask = mask;
       fexp[rk].push_back(e);
     endfunction
 
-    static function automatic void commit(int slice, int trk, int src, int txn, bit [2:0] op, bit [45:0] la,
-                                   bit [31:0] wmask);
+    static function automatic void commit(int slice, int trk, int src, int txn, bit [2:0] op,
+                                          bit [45:0] la, bit [31:0] wmask);
       int rk = rkey(src, txn);
       int tk = tkey(slice, trk);
       bit [31:0] lm = line_mask();
-      bit [31:0] own_by [int];
+      bit [31:0] own_by[int];
       bit [31:0] shr;
       bit self_owned = 0;
       n_commit++;
       checks++;
       if (!reqs.exists(rk)) begin
-        fail($sformatf("slice %0d commit of c%0d/t%0d, no such request in flight", slice, src, txn));
+        fail($sformatf("slice %0d commit of c%0d/t%0d, no such request in flight", slice, src, txn
+             ));
         return;
       end
       if (reqs[rk].committed) begin
@@ -974,14 +1013,25 @@ package shn_tb_pkg;
         return;
       end
       if (reqs[rk].is_err || reqs[rk].exp_err == ERR_TAG_PAR) begin
-        fail($sformatf("slice %0d commit of %s, expected error %0d", slice, rname(rk), reqs[rk].exp_err));
+        fail($sformatf(
+             "slice %0d commit of %s, expected error %0d", slice, rname(rk), reqs[rk].exp_err));
         return;
       end
       if (reqs[rk].op != op || reqs[rk].laddr != la || reqs[rk].wmask != wmask || reqs[rk].slice != slice)
-        fail($sformatf("slice %0d commit fields op%0d L%0h m%0h differ from request %s at slice %0d", slice, op,
-                       la, wmask, rname(rk), reqs[rk].slice));
+        fail($sformatf(
+             "slice %0d commit fields op%0d L%0h m%0h differ from request %s at slice %0d",
+             slice,
+             op,
+             la,
+             wmask,
+             rname(
+                 rk
+             ),
+             reqs[rk].slice
+             ));
       if (reqs[rk].pulled && reqs[rk].trk != trk)
-        fail($sformatf("commit of %s on tracker %0d, pulled on tracker %0d", rname(rk), trk, reqs[rk].trk));
+        fail($sformatf(
+             "commit of %s on tracker %0d, pulled on tracker %0d", rname(rk), trk, reqs[rk].trk));
       reqs[rk].committed = 1;
       reqs[rk].trk       = trk;
       reqs[rk].t_commit  = longint'(cycle);
@@ -1013,7 +1063,11 @@ package shn_tb_pkg;
         REQ_S: begin
           if (own_by.num() == 0) begin
             // plain share, performed at once
-          end else if (own_by.num() == 1 && own_by[only_owner(own_by)] == lm && cfg_s_capable[only_owner(own_by)]) begin
+          end else if (own_by.num() == 1 && own_by[only_owner(
+                  own_by
+              )] == lm && cfg_s_capable[only_owner(
+                  own_by
+              )]) begin
             add_fexp(rk, only_owner(own_by), FWD_REQS, la, own_by[only_owner(own_by)]);
           end else begin
             foreach (own_by[o]) add_fexp(rk, o, FWD_RVKO, la, own_by[o]);
@@ -1021,7 +1075,7 @@ package shn_tb_pkg;
         end
         REQ_WT, REQ_WTDATA, REQ_O, REQ_ODATA: begin
           bit [2:0] fop = (op == REQ_O) ? FWD_REQO : (op == REQ_ODATA) ? FWD_REQODATA : FWD_RVKO;
-          bit [31:0] held [int];
+          bit [31:0] held[int];
           bit full = 1;
           for (int w = 0; w < int'(cfg_words); w++) begin
             int o = own_get(la, w);
@@ -1059,8 +1113,15 @@ package shn_tb_pkg;
 
       foreach (own_by[o]) reqs[rk].own_wait |= own_by[o];
       vote_void_answer(rk);
-      note($sformatf("commit %s trk %0d own_wait %0h inv_wait %0d", rname(rk), trk, reqs[rk].own_wait,
-                     reqs[rk].inv_wait));
+      note($sformatf(
+           "commit %s trk %0d own_wait %0h inv_wait %0d",
+           rname(
+               rk
+           ),
+           trk,
+           reqs[rk].own_wait,
+           reqs[rk].inv_wait
+           ));
       try_perform(rk);
     endfunction
 
@@ -1081,7 +1142,7 @@ package shn_tb_pkg;
         bit [31:0] lost = 0;
         if (fexp[rk][i].op == FWD_INV) continue;
         for (int w = 0; w < int'(cfg_words); w++)
-          if (fexp[rk][i].mask[w] && own_vote_void.exists(wkey(la, w))) lost[w] = 1'b1;
+        if (fexp[rk][i].mask[w] && own_vote_void.exists(wkey(la, w))) lost[w] = 1'b1;
         if (lost == 0) continue;
         for (int w = 0; w < int'(cfg_words); w++) begin
           if (lost[w]) begin
@@ -1096,7 +1157,14 @@ package shn_tb_pkg;
             reqs[rk].own_wait[w]  = 1'b0;
           end
         end
-        note($sformatf("commit %s: words %0h of client %0d vote for no client", rname(rk), lost, fexp[rk][i].dst));
+        note($sformatf(
+             "commit %s: words %0h of client %0d vote for no client",
+             rname(
+                 rk
+             ),
+             lost,
+             fexp[rk][i].dst
+             ));
         vote_void_trk = reqs[rk].trk;
         fexp[rk][i].mask &= ~lost;
         if (fexp[rk][i].op == FWD_REQS) fexp[rk][i].op = FWD_RVKO;
@@ -1113,10 +1181,15 @@ package shn_tb_pkg;
         longint beat = (longint'(la) << beat_shift()) | longint'(w / 8);
         if (!own_vote_void.exists(wkey(la, w))) continue;
         checks++;
-        if (!axi_werr.exists(longint'(la)) && (!axi_pois.exists(beat) || !axi_pois[beat][(w / 2) % 4]))
-          fail($sformatf("line %0h written to memory with granule %0d not poisoned, word %0d votes for no client", la,
-                         w / 2, w));
-        note($sformatf("write of L%0h: word %0d of client %0d votes for no client", la, w, own_get(la, w)));
+        if (!axi_werr.exists(longint'(la)) && (!axi_pois.exists(beat) || !axi_pois[beat][(w/2)%4]))
+          fail($sformatf(
+               "line %0h written to memory with granule %0d not poisoned, word %0d votes for no client",
+               la,
+               w / 2,
+               w
+               ));
+        note($sformatf(
+             "write of L%0h: word %0d of client %0d votes for no client", la, w, own_get(la, w)));
         own_vote_void.delete(wkey(la, w));
         bel_clr_own(own_get(la, w), la, 32'd1 << w);
         own_put(la, w, -1);
@@ -1124,7 +1197,7 @@ package shn_tb_pkg;
       end
     endfunction
 
-    static function automatic int only_owner(bit [31:0] m [int]);
+    static function automatic int only_owner(bit [31:0] m[int]);
       int k;
       void'(m.first(k));
       return k;
@@ -1147,7 +1220,7 @@ package shn_tb_pkg;
       bit ready_all;
       if (!reqs.exists(rk) || !reqs[rk].committed) return;
       if (reqs[rk].exp_err != ERR_NONE) return;
-      la = reqs[rk].laddr;
+      la   = reqs[rk].laddr;
       todo = reqs[rk].wmask & ~reqs[rk].done;
 
       // ReqWB: check the payload against the owner's last value once both are here
@@ -1162,8 +1235,18 @@ package shn_tb_pkg;
               else if (sh_unknown.exists(wkey(la, w)) && reqs[rk].pay_be[w] == 4'hF)
                 sh_adopt(la, w, reqs[rk].pay_val[w]);
               else if (reqs[rk].pay_val[w] != sh_get(la, w) || reqs[rk].pay_be[w] != 4'hF)
-                fail($sformatf("%s payload word %0d = %08h be %h, owner's last value %08h", rname(rk), w,
-                               reqs[rk].pay_val[w], reqs[rk].pay_be[w], sh_get(la, w)));
+                fail($sformatf(
+                     "%s payload word %0d = %08h be %h, owner's last value %08h",
+                     rname(
+                         rk
+                     ),
+                     w,
+                     reqs[rk].pay_val[w],
+                     reqs[rk].pay_be[w],
+                     sh_get(
+                         la, w
+                     )
+                     ));
             end
           end
           reqs[rk].done = reqs[rk].wmask;
@@ -1184,11 +1267,11 @@ package shn_tb_pkg;
         for (int w = 0; w < int'(cfg_words); w++) if (todo[w] && w0 < 0) w0 = w;
         old[31:0] = sh_get(la, w0);
         opd[31:0] = reqs[rk].pay_val[w0];
-        cmp[31:0] = reqs[rk].pay_val[w0 ^ 4];
+        cmp[31:0] = reqs[rk].pay_val[w0^4];
         if (reqs[rk].amo_size == AMO_SIZE_64) begin
           old[63:32] = sh_get(la, w0 + 1);
-          opd[63:32] = reqs[rk].pay_val[w0 + 1];
-          cmp[63:32] = reqs[rk].pay_val[(w0 + 1) ^ 4];
+          opd[63:32] = reqs[rk].pay_val[w0+1];
+          cmp[63:32] = reqs[rk].pay_val[(w0+1)^4];
         end
         nv = amo_apply(reqs[rk].amo_op, reqs[rk].amo_size, old, opd, cmp);
         save_undo(rk, w0);
@@ -1202,14 +1285,22 @@ package shn_tb_pkg;
           own_put(la, w0 + 1, -1);
         end
         // an operand of unknown value leaves the old value and the result unknown
-        if (sh_unknown.exists(wkey(la, w0)) ||
-            (reqs[rk].amo_size == AMO_SIZE_64 && sh_unknown.exists(wkey(la, w0 + 1)))) begin
+        if (sh_unknown.exists(
+                wkey(la, w0)
+            ) || (reqs[rk].amo_size == AMO_SIZE_64 && sh_unknown.exists(
+                wkey(la, w0 + 1)
+            ))) begin
           reqs[rk].cap_unspec |= reqs[rk].wmask;
-          for (int w = 0; w < int'(cfg_words); w++) if (reqs[rk].wmask[w]) sh_unknown[wkey(la, w)] = 1;
+          for (int w = 0; w < int'(cfg_words); w++)
+          if (reqs[rk].wmask[w]) sh_unknown[wkey(la, w)] = 1;
         end
         for (int w = 0; w < int'(cfg_words); w++)
-          if (reqs[rk].wmask[w] && !reqs[rk].cap_mask[w] && pois_exact.exists(wkey(la, w)) && gran_lost(la, w))
-            reqs[rk].cap_exact[w] = 1'b1;
+        if (reqs[rk].wmask[w] && !reqs[rk].cap_mask[w] && pois_exact.exists(
+                wkey(la, w)
+            ) && gran_lost(
+                la, w
+            ))
+          reqs[rk].cap_exact[w] = 1'b1;
         amo_poison(rk, w0);
         reqs[rk].done = reqs[rk].wmask;
         return;
@@ -1218,17 +1309,24 @@ package shn_tb_pkg;
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (todo[w] && !reqs[rk].own_wait[w]) begin
           bit [31:0] v = reqs[rk].cap_mask[w] ? reqs[rk].cap_val[w] : sh_get(la, w);
-          if (!reqs[rk].cap_mask[w] && sh_unknown.exists(wkey(la, w))) reqs[rk].cap_unspec[w] = 1'b1;
+          if (!reqs[rk].cap_mask[w] && sh_unknown.exists(wkey(la, w)))
+            reqs[rk].cap_unspec[w] = 1'b1;
           if (!reqs[rk].cap_mask[w] && pois_exact.exists(wkey(la, w)) && gran_lost(la, w))
             reqs[rk].cap_exact[w] = 1'b1;
           case (reqs[rk].op)
             REQ_V, REQ_S: reqs[rk].exp_val[w] = v;
             REQ_WT: begin
               save_undo(rk, w);
-              sh_put(la, w, be_merge(sh_get(la, w), reqs[rk].pay_val[w],
-                                     reqs[rk].pay_mask[w] ? reqs[rk].pay_be[w] : 4'h0));
+              sh_put(la, w, be_merge(
+                     sh_get(
+                         la, w
+                     ),
+                     reqs[rk].pay_val[w],
+                     reqs[rk].pay_mask[w] ? reqs[rk].pay_be[w] : 4'h0
+                     ));
               own_put(la, w, -1);
-              if (reqs[rk].pay_mask[w] && reqs[rk].pay_be[w] == 4'hF) sh_unknown.delete(wkey(la, w));
+              if (reqs[rk].pay_mask[w] && reqs[rk].pay_be[w] == 4'hF)
+                sh_unknown.delete(wkey(la, w));
             end
             REQ_O: begin
               save_undo(rk, w);
@@ -1251,7 +1349,8 @@ package shn_tb_pkg;
         for (int w = 0; w < int'(cfg_words); w++) begin
           full[w] = reqs[rk].done[w] && reqs[rk].pay_mask[w] && reqs[rk].pay_be[w] == 4'hF &&
                     !reqs[rk].pay_pois[w / 2];
-          if (reqs[rk].done[w] && reqs[rk].pay_mask[w] && reqs[rk].pay_pois[w / 2]) pois_gran[wkey(la, w / 2)] = 1;
+          if (reqs[rk].done[w] && reqs[rk].pay_mask[w] && reqs[rk].pay_pois[w/2])
+            pois_gran[wkey(la, w/2)] = 1;
         end
         gran_clear(la, full);
       end
@@ -1271,7 +1370,7 @@ package shn_tb_pkg;
     // The response takes the poison a granule had before the write, because
     // the flit has one poison bit for both words.
     static function automatic void freeze_poison(int rk, int g);
-      if (gran_lost(reqs[rk].laddr, 2 * g) || reqs[rk].cap_pois[2 * g] || reqs[rk].cap_pois[2 * g + 1])
+      if (gran_lost(reqs[rk].laddr, 2 * g) || reqs[rk].cap_pois[2*g] || reqs[rk].cap_pois[2*g+1])
         reqs[rk].cap_gpois[g] = 1'b1;
     endfunction
 
@@ -1300,50 +1399,62 @@ package shn_tb_pkg;
     // Data pull and payloads
     // -------------------------------------------------------------------------
     static function automatic void obs_pull(int slice, flit_t f);
-      int client = int'(f[RSP_CLIENT_LSB +: 5]);
-      int txn    = int'(f[RSP_TXN_LSB +: 8]);
-      int trk    = int'(f[RSP_TRK_LSB +: 6]);
-      int rk     = rkey(client, txn);
+      int client = int'(f[RSP_CLIENT_LSB+:5]);
+      int txn = int'(f[RSP_TXN_LSB+:8]);
+      int trk = int'(f[RSP_TRK_LSB+:6]);
+      int rk = rkey(client, txn);
       checks++;
       if (!reqs.exists(rk)) begin
         fail($sformatf("slice %0d DataPull for c%0d/t%0d, no such request", slice, client, txn));
         return;
       end
-      if (!is_payload_op(reqs[rk].op) || reqs[rk].is_err || reqs[rk].pulled || reqs[rk].slice != slice) begin
-        fail($sformatf("slice %0d unexpected DataPull on tracker %0d for %s", slice, trk, rname(rk)));
+      if (!is_payload_op(
+              reqs[rk].op
+          ) || reqs[rk].is_err || reqs[rk].pulled || reqs[rk].slice != slice) begin
+        fail($sformatf("slice %0d unexpected DataPull on tracker %0d for %s", slice, trk, rname(rk)
+             ));
         return;
       end
       if (reqs[rk].committed && reqs[rk].trk != trk)
-        fail($sformatf("DataPull of %s names tracker %0d, committed on %0d", rname(rk), trk, reqs[rk].trk));
+        fail($sformatf(
+             "DataPull of %s names tracker %0d, committed on %0d", rname(rk), trk, reqs[rk].trk));
       reqs[rk].pulled = 1;
       reqs[rk].trk    = trk;
       pull_req[tkey(slice, trk)] = rk;
     endfunction
 
     static function automatic void obs_payload(int client, int slice, flit_t f);
-      int trk   = int'(f[DAT_TRK_LSB +: 6]);
-      int chunk = int'(f[DAT_CHUNK_LSB +: 2]);
-      bit [7:0] wval = f[DAT_WVAL_LSB +: 8];
+      int trk = int'(f[DAT_TRK_LSB+:6]);
+      int chunk = int'(f[DAT_CHUNK_LSB+:2]);
+      bit [7:0] wval = f[DAT_WVAL_LSB+:8];
       int tk = tkey(slice, trk);
       int rk;
       checks++;
       if (!pull_req.exists(tk)) begin
-        fail($sformatf("client %0d payload for slice %0d tracker %0d without a DataPull", client, slice, trk));
+        fail($sformatf(
+             "client %0d payload for slice %0d tracker %0d without a DataPull", client, slice, trk
+             ));
         return;
       end
       rk = pull_req[tk];
       if (!reqs.exists(rk) || reqs[rk].client != client) begin
-        fail($sformatf("client %0d payload for slice %0d tracker %0d belongs to another request", client, slice, trk));
+        fail($sformatf(
+             "client %0d payload for slice %0d tracker %0d belongs to another request",
+             client,
+             slice,
+             trk
+             ));
         return;
       end
       for (int i = 0; i < 8; i++) begin
         int w = chunk * 8 + i;
-        reqs[rk].pay_val[w] = f[DAT_DATA_LSB + 32*i +: 32];
+        reqs[rk].pay_val[w] = f[DAT_DATA_LSB+32*i+:32];
         if (wval[i]) begin
-          if (!reqs[rk].wmask[w]) fail($sformatf("%s payload carries unnamed word %0d", rname(rk), w));
-          if (f[DAT_POISON_LSB + i / 2]) reqs[rk].pay_pois[w / 2] = 1'b1;
+          if (!reqs[rk].wmask[w])
+            fail($sformatf("%s payload carries unnamed word %0d", rname(rk), w));
+          if (f[DAT_POISON_LSB+i/2]) reqs[rk].pay_pois[w/2] = 1'b1;
           reqs[rk].pay_mask[w] = 1'b1;
-          reqs[rk].pay_be[w]   = f[DAT_BE_LSB + 4*i +: 4];
+          reqs[rk].pay_be[w]   = f[DAT_BE_LSB+4*i+:4];
         end
       end
       if (f[DAT_LAST_LSB]) begin
@@ -1357,14 +1468,14 @@ package shn_tb_pkg;
     // Forwards from a slice
     // -------------------------------------------------------------------------
     static function automatic void obs_fwd(int slice, flit_t f);
-      bit [2:0]  op   = f[FWD_OP_LSB +: 3];
-      int        dst  = int'(f[FWD_DST_LSB +: 5]);
-      bit [45:0] la   = f[FWD_LADDR_LSB +: 46];
-      bit [31:0] mask = f[FWD_WMASK_LSB +: 32];
-      int        trk  = int'(f[FWD_TRK_LSB +: 6]);
-      int        tk   = tkey(slice, trk);
-      fout_t     o;
-      int        matched = 0;
+      bit    [ 2:0] op = f[FWD_OP_LSB+:3];
+      int           dst = int'(f[FWD_DST_LSB+:5]);
+      bit    [45:0] la = f[FWD_LADDR_LSB+:46];
+      bit    [31:0] mask = f[FWD_WMASK_LSB+:32];
+      int           trk = int'(f[FWD_TRK_LSB+:6]);
+      int           tk = tkey(slice, trk);
+      fout_t        o;
+      int           matched = 0;
       n_fwd++;
       checks++;
       if (op == FWD_RVKO) begin
@@ -1376,7 +1487,14 @@ package shn_tb_pkg;
         n_inv_s[slice]++;
         inv_lines[longint'(la)] = inv_lines.exists(longint'(la)) ? inv_lines[longint'(la)] + 1 : 1;
       end
-      o.slice = slice; o.trk = trk; o.op = op; o.laddr = la; o.mask = mask; o.rk = -1; o.seen = 0; o.pois = 0;
+      o.slice = slice;
+      o.trk = trk;
+      o.op = op;
+      o.laddr = la;
+      o.mask = mask;
+      o.rk = -1;
+      o.seen = 0;
+      o.pois = 0;
       o.mnt = 0;
       o.t = longint'(cycle);
 
@@ -1384,8 +1502,14 @@ package shn_tb_pkg;
       if (op != FWD_INV) begin
         for (int w = 0; w < int'(cfg_words); w++) begin
           if (mask[w] && own_vote_void.exists(wkey(la, w))) begin
-            fail($sformatf("slice %0d sent op%0d to client %0d for line %0h word %0d, whose vote names no client",
-                           slice, op, dst, la, w));
+            fail($sformatf(
+                 "slice %0d sent op%0d to client %0d for line %0h word %0d, whose vote names no client",
+                 slice,
+                 op,
+                 dst,
+                 la,
+                 w
+                 ));
             return;
           end
         end
@@ -1408,16 +1532,27 @@ package shn_tb_pkg;
       // A tracker that finished its request can run a maintenance operation
       // next, which the commit report does not show, so its last line only
       // explains a forward that no running command can have sent.
-      if (!matched && ((trk_req.exists(tk) && reqs.exists(trk_req[tk])) ||
-                       (trk_gone.exists(tk) && !maint_in_scope(slice, la)))) begin
-        bit [45:0] miss_la = (trk_req.exists(tk) && reqs.exists(trk_req[tk])) ? reqs[trk_req[tk]].laddr : trk_gone[tk];
+      if (!matched && ((trk_req.exists(
+              tk
+          ) && reqs.exists(
+              trk_req[tk]
+          )) || (trk_gone.exists(
+              tk
+          ) && !maint_in_scope(
+              slice, la
+          )))) begin
+        bit [45:0] miss_la = (trk_req.exists(
+            tk
+        ) && reqs.exists(
+            trk_req[tk]
+        )) ? reqs[trk_req[tk]].laddr : trk_gone[tk];
         if (miss_la != la && set_of(miss_la) == set_of(la)) begin
           if (op == FWD_RVKO) begin
             bit ok = 1;
             for (int w = 0; w < int'(cfg_words); w++) if (mask[w] && own_get(la, w) != dst) ok = 0;
             if (ok) matched = 2;
           end else if (op == FWD_INV) begin
-            if (shr_get(la)[dst]) begin
+            if (shr_get(la) [dst]) begin
               matched = 2;
               shr_put(la, shr_get(la) & ~(32'd1 << dst));
             end
@@ -1430,16 +1565,32 @@ package shn_tb_pkg;
         matched = 3;
         n_maint_fwd++;
         o.mnt = 1;
-        maint_lines[longint'(la)] = maint_lines.exists(longint'(la)) ? maint_lines[longint'(la)] + 1 : 1;
+        maint_lines[longint'(la)] = maint_lines.exists(longint'(la)) ?
+            maint_lines[longint'(la)] + 1 : 1;
       end
 
       if (!matched) begin
-        fail($sformatf("slice %0d unexpected forward op%0d to client %0d line %0h mask %0h tracker %0d", slice, op,
-                       dst, la, mask, trk));
+        fail($sformatf(
+             "slice %0d unexpected forward op%0d to client %0d line %0h mask %0h tracker %0d",
+             slice,
+             op,
+             dst,
+             la,
+             mask,
+             trk
+             ));
         return;
       end
-      note($sformatf("fwd s%0d trk%0d op%0d -> c%0d L%0h m%0h %s", slice, trk, op, dst, la, mask,
-                     matched == 2 ? "evict" : matched == 3 ? "maintenance" : ""));
+      note($sformatf(
+           "fwd s%0d trk%0d op%0d -> c%0d L%0h m%0h %s",
+           slice,
+           trk,
+           op,
+           dst,
+           la,
+           mask,
+           matched == 2 ? "evict" : matched == 3 ? "maintenance" : ""
+           ));
       fout[dst].push_back(o);
     endfunction
 
@@ -1457,15 +1608,16 @@ package shn_tb_pkg;
 
     // RvkO names exactly the words dst owns in the line, Inv goes to a sharer
     // and only for invalidate
-    static function automatic bit maint_fwd_ok(int slice, bit [2:0] op, int dst, bit [45:0] la, bit [31:0] mask);
+    static function automatic bit maint_fwd_ok(int slice, bit [2:0] op, int dst, bit [45:0] la,
+                                               bit [31:0] mask);
       bit [31:0] owned = 0;
       if (!maint_in_scope(slice, la)) return 0;
       if (op == FWD_RVKO) begin
         for (int w = 0; w < int'(cfg_words); w++)
-          if (own_get(la, w) == dst && !own_vote_void.exists(wkey(la, w))) owned[w] = 1'b1;
+        if (own_get(la, w) == dst && !own_vote_void.exists(wkey(la, w))) owned[w] = 1'b1;
         return owned != 0 && owned == mask;
       end
-      if (op == FWD_INV && maint[slice].action == MAINT_INV && shr_get(la)[dst]) begin
+      if (op == FWD_INV && maint[slice].action == MAINT_INV && shr_get(la) [dst]) begin
         shr_put(la, shr_get(la) & ~(32'd1 << dst));
         return 1;
       end
@@ -1484,8 +1636,8 @@ package shn_tb_pkg;
     endfunction
 
     // the owner gave up or reported words; w is answered with value v when has_v
-    static function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps,
-                                               bit pz);
+    static function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v,
+                                               bit keeps, bit pz);
       bit [45:0] la = o.laddr;
       int rk = o.rk;
       // An owner keeps the word after a forwarded ReqV and can write it again
@@ -1493,14 +1645,29 @@ package shn_tb_pkg;
       // word held at some time after the forward left the slice.
       if (has_v) begin
         checks++;
-        if (sh_unknown.exists(wkey(la, w)))
-          sh_adopt(la, w, v);
+        if (sh_unknown.exists(wkey(la, w))) sh_adopt(la, w, v);
         else if (o.op == FWD_REQV && !hist_ok(la, w, v, o.t))
-          fail($sformatf("client %0d answered forward op%0d line %0h word %0d with %08h, not held since cycle %0d",
-                         client, o.op, la, w, v, o.t));
+          fail($sformatf(
+               "client %0d answered forward op%0d line %0h word %0d with %08h, not held since cycle %0d",
+               client,
+               o.op,
+               la,
+               w,
+               v,
+               o.t
+               ));
         else if (o.op != FWD_REQV && v != sh_get(la, w))
-          fail($sformatf("client %0d answered forward op%0d line %0h word %0d with %08h, its last value is %08h",
-                         client, o.op, la, w, v, sh_get(la, w)));
+          fail($sformatf(
+               "client %0d answered forward op%0d line %0h word %0d with %08h, its last value is %08h",
+               client,
+               o.op,
+               la,
+               w,
+               v,
+               sh_get(
+                   la, w
+               )
+               ));
       end
       if (o.op != FWD_REQV) begin
         if (own_get(la, w) == client) own_put(la, w, -1);
@@ -1515,14 +1682,20 @@ package shn_tb_pkg;
     endfunction
 
     static function automatic void obs_cli_rsp(int client, int slice, flit_t f);
-      bit [3:0]  op   = f[RSP_OP_LSB +: 4];
-      int        trk  = int'(f[RSP_TRK_LSB +: 6]);
-      int        i;
-      fout_t     o;
+      bit    [3:0] op = f[RSP_OP_LSB+:4];
+      int          trk = int'(f[RSP_TRK_LSB+:6]);
+      int          i;
+      fout_t       o;
       checks++;
       i = find_fout(client, slice, trk, op == RSP_INVACK);
       if (i < 0) begin
-        fail($sformatf("client %0d answer op%0d to slice %0d tracker %0d without a forward", client, op, slice, trk));
+        fail($sformatf(
+             "client %0d answer op%0d to slice %0d tracker %0d without a forward",
+             client,
+             op,
+             slice,
+             trk
+             ));
         return;
       end
       o = fout[client][i];
@@ -1539,7 +1712,8 @@ package shn_tb_pkg;
         end
         RSP_FWDACK: begin
           if (o.op == FWD_REQO) begin
-            for (int w = 0; w < int'(cfg_words); w++) if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
+            for (int w = 0; w < int'(cfg_words); w++)
+            if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
           end else begin
             ack_for_data(client, o);
           end
@@ -1548,10 +1722,12 @@ package shn_tb_pkg;
         RSP_NOTOWNER: begin
           for (int w = 0; w < int'(cfg_words); w++) begin
             if (o.mask[w] && own_get(o.laddr, w) == client) begin
-              if (own_dropped.exists(wkey(o.laddr, w)))
-                own_dropped.delete(wkey(o.laddr, w));
+              if (own_dropped.exists(wkey(o.laddr, w))) own_dropped.delete(wkey(o.laddr, w));
               else
-                fail($sformatf("client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w));
+                fail(
+                    $sformatf(
+                    "client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w
+                    ));
             end
             if (o.mask[w]) begin
               // Even after a forwarded ReqV the words are given up, and they
@@ -1582,11 +1758,11 @@ package shn_tb_pkg;
       if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].laddr == o.laddr) begin
         case (reqs[o.rk].op)
           REQ_O: if (reqs[o.rk].wmask[w]) stored = 0;
-          REQ_ODATA: if (reqs[o.rk].wmask[w] && reqs[o.rk].wmask[w ^ 1]) stored = 0;
+          REQ_ODATA: if (reqs[o.rk].wmask[w] && reqs[o.rk].wmask[w^1]) stored = 0;
           REQ_WT: if (reqs[o.rk].pay_mask[w] && reqs[o.rk].pay_be[w] == 4'hF) stored = 0;
           default: ;
         endcase
-        if (reqs[o.rk].op != REQ_O || !reqs[o.rk].wmask[w]) reqs[o.rk].cap_gpois[w / 2] = 1'b1;
+        if (reqs[o.rk].op != REQ_O || !reqs[o.rk].wmask[w]) reqs[o.rk].cap_gpois[w/2] = 1'b1;
         reqs[o.rk].cap_val[w]   = 32'd0;
         reqs[o.rk].cap_exact[w] = 1'b1;
       end
@@ -1604,8 +1780,10 @@ package shn_tb_pkg;
         if (o.mask[w] && left) any = 1;
         if (o.mask[w] && own_get(o.laddr, w) == client && !left) armed = 0;
       end
-      if (!armed || !any) fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
-      note($sformatf("answer c%0d -> s%0d trk%0d FwdAck for data L%0h", client, o.slice, o.trk, o.laddr));
+      if (!armed || !any)
+        fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
+      note($sformatf(
+           "answer c%0d -> s%0d trk%0d FwdAck for data L%0h", client, o.slice, o.trk, o.laddr));
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (o.mask[w]) begin
           fwd_short.delete(wkey(o.laddr, w));
@@ -1617,10 +1795,10 @@ package shn_tb_pkg;
     endfunction
 
     static function automatic void obs_cli_dat(int client, int slice, flit_t f);
-      bit [2:0] op    = f[DAT_OP_LSB +: 3];
-      int       trk   = int'(f[DAT_TRK_LSB +: 6]);
-      int       chunk = int'(f[DAT_CHUNK_LSB +: 2]);
-      bit [7:0] wval  = f[DAT_WVAL_LSB +: 8];
+      bit [2:0] op = f[DAT_OP_LSB+:3];
+      int       trk = int'(f[DAT_TRK_LSB+:6]);
+      int       chunk = int'(f[DAT_CHUNK_LSB+:2]);
+      bit [7:0] wval = f[DAT_WVAL_LSB+:8];
       int       i;
       if (op == DAT_PAYLOAD) begin
         obs_payload(client, slice, f);
@@ -1633,7 +1811,10 @@ package shn_tb_pkg;
       end
       i = find_fout(client, slice, trk, 0);
       if (i < 0) begin
-        fail($sformatf("client %0d forward data to slice %0d tracker %0d without a forward", client, slice, trk));
+        fail(
+            $sformatf(
+            "client %0d forward data to slice %0d tracker %0d without a forward", client, slice, trk
+            ));
         return;
       end
       if (fout[client][i].op == FWD_REQO)
@@ -1644,9 +1825,9 @@ package shn_tb_pkg;
           if (!fout[client][i].mask[w])
             fail($sformatf("client %0d forward data carries unnamed word %0d", client, w));
           fout[client][i].seen[w] = 1'b1;
-          answer_word(client, fout[client][i], w, 1, f[DAT_DATA_LSB + 32*k +: 32], f[DAT_KEEPS_LSB],
-                      f[DAT_POISON_LSB + k / 2]);
-          if (f[DAT_POISON_LSB + k / 2]) fout[client][i].pois[w / 2] = 1'b1;
+          answer_word(client, fout[client][i], w, 1, f[DAT_DATA_LSB+32*k+:32], f[DAT_KEEPS_LSB],
+                      f[DAT_POISON_LSB+k/2]);
+          if (f[DAT_POISON_LSB+k/2]) fout[client][i].pois[w/2] = 1'b1;
         end
       end
       if (f[DAT_LAST_LSB]) begin
@@ -1665,7 +1846,14 @@ package shn_tb_pkg;
               fail($sformatf("client %0d forward data left out word %0d it owns", client, w));
             answer_word(client, o, w, 0, 0, 0, 0);
             if (short_word) begin
-              note($sformatf("answer c%0d -> s%0d trk%0d left out L%0h word %0d", client, slice, trk, o.laddr, w));
+              note($sformatf(
+                   "answer c%0d -> s%0d trk%0d left out L%0h word %0d",
+                   client,
+                   slice,
+                   trk,
+                   o.laddr,
+                   w
+                   ));
               // a maintenance line operation stores the word poisoned
               if (o.mnt) lost_zero(o.laddr, w, 1);
               else short_poison(o, w);
@@ -1690,8 +1878,15 @@ package shn_tb_pkg;
         tk = tkey(reqs[rk].slice, reqs[rk].trk);
         if (fexp.exists(rk)) begin
           foreach (fexp[rk][i])
-            fail($sformatf("%s completed without forward op%0d to client %0d mask %0h", rname(rk), fexp[rk][i].op,
-                           fexp[rk][i].dst, fexp[rk][i].mask));
+          fail($sformatf(
+               "%s completed without forward op%0d to client %0d mask %0h",
+               rname(
+                   rk
+               ),
+               fexp[rk][i].op,
+               fexp[rk][i].dst,
+               fexp[rk][i].mask
+               ));
           fexp.delete(rk);
         end
         if (trk_req.exists(tk) && trk_req[tk] == rk) begin
@@ -1715,71 +1910,103 @@ package shn_tb_pkg;
     // A word taken from a forward answer is poisoned exactly when the answer
     // marked it, and any other word when its granule is lost.
     static function automatic bit pois_expected(int rk, int w);
-      if (reqs[rk].cap_gpois[w / 2]) return 1;
+      if (reqs[rk].cap_gpois[w/2]) return 1;
       if (reqs[rk].cap_mask[w]) return reqs[rk].cap_pois[w];
       return gran_lost(reqs[rk].laddr, w);
     endfunction
 
     static function automatic void obs_home_rsp(int slice, flit_t f);
-      bit [3:0] op     = f[RSP_OP_LSB +: 4];
-      int       client = int'(f[RSP_CLIENT_LSB +: 5]);
-      int       txn    = int'(f[RSP_TXN_LSB +: 8]);
-      bit [3:0] err    = f[RSP_ERR_LSB +: 4];
-      int       rk     = rkey(client, txn);
+      bit [3:0] op = f[RSP_OP_LSB+:4];
+      int       client = int'(f[RSP_CLIENT_LSB+:5]);
+      int       txn = int'(f[RSP_TXN_LSB+:8]);
+      bit [3:0] err = f[RSP_ERR_LSB+:4];
+      int       rk = rkey(client, txn);
       checks++;
       if (op == RSP_PULL) begin
         obs_pull(slice, f);
         return;
       end
       if (!reqs.exists(rk)) begin
-        fail($sformatf("slice %0d response op%0d to c%0d/t%0d, no such request", slice, op, client, txn));
+        fail($sformatf(
+             "slice %0d response op%0d to c%0d/t%0d, no such request", slice, op, client, txn));
         return;
       end
       if (op == RSP_ERR) begin
         if (err == ERR_FILL && reqs[rk].fill_err_ok && reqs[rk].op != REQ_V && reqs[rk].exp_err == ERR_NONE) begin
           undo(rk);
         end else if (err != reqs[rk].exp_err) begin
-          fail($sformatf("slice %0d RspErr %0d for %s, expected error %0d", slice, err, rname(rk), reqs[rk].exp_err));
+          fail($sformatf(
+               "slice %0d RspErr %0d for %s, expected error %0d",
+               slice,
+               err,
+               rname(
+                   rk
+               ),
+               reqs[rk].exp_err
+               ));
         end
         complete(rk);
         return;
       end
       if (reqs[rk].exp_err != ERR_NONE) begin
-        fail($sformatf("slice %0d response op%0d for %s, expected RspErr %0d", slice, op, rname(rk),
-                       reqs[rk].exp_err));
+        fail($sformatf(
+             "slice %0d response op%0d for %s, expected RspErr %0d",
+             slice,
+             op,
+             rname(
+                 rk
+             ),
+             reqs[rk].exp_err
+             ));
         complete(rk);
         return;
       end
       case (op)
-        RSP_RSPO:  if (reqs[rk].op != REQ_O)  fail($sformatf("RspO for %s", rname(rk)));
+        RSP_RSPO:  if (reqs[rk].op != REQ_O) fail($sformatf("RspO for %s", rname(rk)));
         RSP_RSPWT: if (reqs[rk].op != REQ_WT) fail($sformatf("RspWT for %s", rname(rk)));
         RSP_RSPWB: if (reqs[rk].op != REQ_WB) fail($sformatf("RspWB for %s", rname(rk)));
         default:   fail($sformatf("slice %0d sent RSP op%0d", slice, op));
       endcase
       if (reqs[rk].done != reqs[rk].wmask)
-        fail($sformatf("slice %0d response op%0d for %s before its words were performed (done %0h, waiting on %s)",
-                       slice, op, rname(rk), reqs[rk].done,
-                       reqs[rk].inv_wait > 0 ? "InvAcks" : reqs[rk].own_wait != 0 ? "owner answers" : "payload"));
+        fail($sformatf(
+             "slice %0d response op%0d for %s before its words were performed (done %0h, waiting on %s)",
+             slice,
+             op,
+             rname(
+                 rk
+             ),
+             reqs[rk].done,
+             reqs[rk].inv_wait > 0 ? "InvAcks" : reqs[rk].own_wait != 0 ? "owner answers" : "payload"
+             ));
       complete(rk);
     endfunction
 
     static function automatic void obs_home_dat(int slice, flit_t f);
-      bit [2:0] op     = f[DAT_OP_LSB +: 3];
-      int       client = int'(f[DAT_CLIENT_LSB +: 5]);
-      int       txn    = int'(f[DAT_TXN_LSB +: 8]);
-      int       chunk  = int'(f[DAT_CHUNK_LSB +: 2]);
-      bit [7:0] wval   = f[DAT_WVAL_LSB +: 8];
-      bit [3:0] poison = f[DAT_POISON_LSB +: 4];
-      int       rk     = rkey(client, txn);
-      bit [2:0] want;
+      bit [ 2:0] op = f[DAT_OP_LSB+:3];
+      int        client = int'(f[DAT_CLIENT_LSB+:5]);
+      int        txn = int'(f[DAT_TXN_LSB+:8]);
+      int        chunk = int'(f[DAT_CHUNK_LSB+:2]);
+      bit [ 7:0] wval = f[DAT_WVAL_LSB+:8];
+      bit [ 3:0] poison = f[DAT_POISON_LSB+:4];
+      int        rk = rkey(client, txn);
+      bit [ 2:0] want;
       bit [31:0] exp_words;
       checks++;
       if (!reqs.exists(rk)) begin
-        fail($sformatf("slice %0d data response op%0d to c%0d/t%0d, no such request", slice, op, client, txn));
+        fail($sformatf(
+             "slice %0d data response op%0d to c%0d/t%0d, no such request", slice, op, client, txn
+             ));
         return;
       end
       if (reqs[rk].exp_err != ERR_NONE) begin
-        fail($sformatf("slice %0d data response for %s, expected RspErr %0d", slice, rname(rk), reqs[rk].exp_err));
+        fail($sformatf(
+             "slice %0d data response for %s, expected RspErr %0d",
+             slice,
+             rname(
+                 rk
+             ),
+             reqs[rk].exp_err
+             ));
         complete(rk);
         return;
       end
@@ -1800,11 +2027,13 @@ package shn_tb_pkg;
       for (int k = 0; k < 8; k++) begin
         int w = chunk * 8 + k;
         if (wval[k]) begin
-          bit [31:0] d = f[DAT_DATA_LSB + 32*k +: 32];
+          bit [31:0] d = f[DAT_DATA_LSB+32*k+:32];
           bit pz = poison[k/2];
           checks++;
-          if (!exp_words[w]) fail($sformatf("%s response carries unrequested word %0d", rname(rk), w));
-          else if (reqs[rk].got[w]) fail($sformatf("%s response carries word %0d twice", rname(rk), w));
+          if (!exp_words[w])
+            fail($sformatf("%s response carries unrequested word %0d", rname(rk), w));
+          else if (reqs[rk].got[w])
+            fail($sformatf("%s response carries word %0d twice", rname(rk), w));
           else if (!reqs[rk].done[w])
             fail($sformatf("%s response word %0d sent before it was performed", rname(rk), w));
           else if (reqs[rk].cap_unspec[w]) begin
@@ -1813,27 +2042,41 @@ package shn_tb_pkg;
             // over by the requester, then holds the value returned here.
             bit kept_by_owner = reqs[rk].op == REQ_V && reqs[rk].cap_mask[w];
             if (!pz && pois_expected(rk, w))
-              fail($sformatf("%s response word %0d of a lost granule returned without poison", rname(rk), w));
-            else if (!pz && !kept_by_owner && sh_unknown.exists(wkey(reqs[rk].laddr, w)) &&
-                     reqs[rk].op != REQ_WTDATA)
+              fail($sformatf(
+                   "%s response word %0d of a lost granule returned without poison", rname(rk), w));
+            else if (!pz && !kept_by_owner && sh_unknown.exists(
+                    wkey(reqs[rk].laddr, w)
+                ) && reqs[rk].op != REQ_WTDATA)
               sh_adopt(reqs[rk].laddr, w, d);
-            note($sformatf("%s response word %0d = %08h poison %0d, not specified", rname(rk), w, d, pz));
-          end
-          else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w))
+            note($sformatf(
+                 "%s response word %0d = %08h poison %0d, not specified", rname(rk), w, d, pz));
+          end else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w))
             fail($sformatf("%s response word %0d poisoned", rname(rk), w));
           else if (!pz && pois_expected(rk, w))
-            fail($sformatf("%s response word %0d of a lost granule returned without poison", rname(rk), w));
+            fail($sformatf(
+                 "%s response word %0d of a lost granule returned without poison", rname(rk), w));
           else if (!pz && d != reqs[rk].exp_val[w])
-            fail($sformatf("%s response word %0d = %08h, expected %08h", rname(rk), w, d, reqs[rk].exp_val[w]));
+            fail($sformatf(
+                 "%s response word %0d = %08h, expected %08h", rname(rk), w, d, reqs[rk].exp_val[w]
+                 ));
           else if (pz && reqs[rk].cap_exact[w] && d != reqs[rk].exp_val[w])
-            fail($sformatf("%s response word %0d = %08h poisoned, expected %08h poisoned", rname(rk), w, d,
-                           reqs[rk].exp_val[w]));
+            fail($sformatf(
+                 "%s response word %0d = %08h poisoned, expected %08h poisoned",
+                 rname(
+                     rk
+                 ),
+                 w,
+                 d,
+                 reqs[rk].exp_val[w]
+                 ));
           reqs[rk].got[w] = 1'b1;
         end
       end
       if (f[DAT_LAST_LSB]) begin
         if (reqs[rk].got != exp_words)
-          fail($sformatf("%s response ended with words %0h, expected %0h", rname(rk), reqs[rk].got, exp_words));
+          fail($sformatf(
+               "%s response ended with words %0h, expected %0h", rname(rk), reqs[rk].got, exp_words
+               ));
         complete(rk);
       end
     endfunction
@@ -1845,18 +2088,32 @@ package shn_tb_pkg;
       bit [31:0] s = bel_s.exists(longint'(la)) ? bel_s[longint'(la)] : 0;
       checks++;
       if ((s & ~(32'd1 << c)) != 0)
-        fail($sformatf("client %0d owns words of line %0h while clients %0h hold it in S", c, la, s & ~(32'd1 << c)));
+        fail($sformatf(
+             "client %0d owns words of line %0h while clients %0h hold it in S",
+             c,
+             la,
+             s & ~(32'd1 << c)
+             ));
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (mask[w]) begin
           longint k = wkey(la, w);
           if (bel_own.exists(k) && bel_own[k] != c)
             fail($sformatf("clients %0d and %0d both own line %0h word %0d", bel_own[k], c, la, w));
           if (own_get(la, w) != c)
-            fail($sformatf("client %0d took line %0h word %0d, the home order gives owner %0d", c, la, w, own_get(la, w)));
+            fail($sformatf(
+                 "client %0d took line %0h word %0d, the home order gives owner %0d",
+                 c,
+                 la,
+                 w,
+                 own_get(
+                     la, w
+                 )
+                 ));
           bel_own[k] = c;
         end
       end
-      bel_own_line[longint'(la)] = (bel_own_line.exists(longint'(la)) ? bel_own_line[longint'(la)] : 0) | mask;
+      bel_own_line[longint'(la)] = (bel_own_line.exists(longint'(la)) ? bel_own_line[longint'(la)] :
+                                    0) | mask;
     endfunction
 
     static function automatic void bel_clr_own(int c, bit [45:0] la, bit [31:0] mask);
@@ -1871,7 +2128,9 @@ package shn_tb_pkg;
       for (int w = 0; w < int'(cfg_words); w++) begin
         longint k = wkey(la, w);
         if (bel_own.exists(k) && bel_own[k] != c)
-          fail($sformatf("client %0d holds line %0h in S while client %0d owns word %0d", c, la, bel_own[k], w));
+          fail($sformatf(
+               "client %0d holds line %0h in S while client %0d owns word %0d", c, la, bel_own[k], w
+               ));
       end
       bel_s[longint'(la)] = (bel_s.exists(longint'(la)) ? bel_s[longint'(la)] : 0) | (32'd1 << c);
     endfunction
@@ -1888,19 +2147,37 @@ package shn_tb_pkg;
       checks++;
       n_local++;
       if (own_get(la, w) != c)
-        fail($sformatf("client %0d wrote line %0h word %0d locally, the home order gives owner %0d", c, la, w,
-                       own_get(la, w)));
+        fail($sformatf(
+             "client %0d wrote line %0h word %0d locally, the home order gives owner %0d",
+             c,
+             la,
+             w,
+             own_get(
+                 la, w
+             )
+             ));
       sh_put(la, w, v);
       sh_unknown.delete(wkey(la, w));
     endfunction
 
     // a read of a local owned or S copy
-    static function automatic void local_read(int c, bit [45:0] la, int w, bit [31:0] v, string what);
+    static function automatic void local_read(int c, bit [45:0] la, int w, bit [31:0] v,
+                                              string what);
       checks++;
       n_local++;
       if (sh_unknown.exists(wkey(la, w))) sh_adopt(la, w, v);
       else if (v != sh_get(la, w))
-        fail($sformatf("client %0d read %s line %0h word %0d = %08h, expected %08h", c, what, la, w, v, sh_get(la, w)));
+        fail($sformatf(
+             "client %0d read %s line %0h word %0d = %08h, expected %08h",
+             c,
+             what,
+             la,
+             w,
+             v,
+             sh_get(
+                 la, w
+             )
+             ));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1910,9 +2187,16 @@ package shn_tb_pkg;
       foreach (reqs[rk]) begin
         longint bound = longint'(reqs[rk].older + 1) * longint'(cfg_bound);
         if (reqs[rk].t_acc >= 0 && longint'(cycle) - reqs[rk].t_acc > bound) begin
-          fail($sformatf("%s not completed %0d cycles after acceptance (bound %0d)%s%s", rname(rk),
-                         longint'(cycle) - reqs[rk].t_acc, bound, reqs[rk].committed ? "" : ", never committed",
-                         reqs[rk].committed && reqs[rk].own_wait != 0 ? ", waiting on owners" : ""));
+          fail($sformatf(
+               "%s not completed %0d cycles after acceptance (bound %0d)%s%s",
+               rname(
+                   rk
+               ),
+               longint'(cycle) - reqs[rk].t_acc,
+               bound,
+               reqs[rk].committed ? "" : ", never committed",
+               reqs[rk].committed && reqs[rk].own_wait != 0 ? ", waiting on owners" : ""
+               ));
           reqs[rk].t_acc = longint'(cycle);
         end
       end
@@ -1958,7 +2242,8 @@ package shn_tb_pkg;
     ref_model::shr_put(laddr, v);
   endfunction
 
-  function automatic bit [63:0] amo_apply(bit [2:0] op, bit size, bit [63:0] old, bit [63:0] opd, bit [63:0] cmp);
+  function automatic bit [63:0] amo_apply(bit [2:0] op, bit size, bit [63:0] old, bit [63:0] opd,
+                                          bit [63:0] cmp);
     return ref_model::amo_apply(op, size, old, opd, cmp);
   endfunction
 
@@ -2015,7 +2300,7 @@ package shn_tb_pkg;
     ref_model::commit(slice, trk, src, txn, op, la, wmask);
   endfunction
 
-  function automatic int only_owner(bit [31:0] m [int]);
+  function automatic int only_owner(bit [31:0] m[int]);
     return ref_model::only_owner(m);
   endfunction
 
@@ -2043,7 +2328,8 @@ package shn_tb_pkg;
     return ref_model::find_fout(client, slice, trk, inv);
   endfunction
 
-  function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v, bit keeps, bit pz);
+  function automatic void answer_word(int client, fout_t o, int w, bit has_v, bit [31:0] v,
+                                      bit keeps, bit pz);
     ref_model::answer_word(client, o, w, has_v, v, keeps, pz);
   endfunction
 
@@ -2103,6 +2389,6 @@ package shn_tb_pkg;
     ref_model::reset_model();
   endfunction
 
-`include "shn_tb_acc_model.svh"
+  `include "shn_tb_acc_model.svh"
 
 endpackage
