@@ -131,21 +131,21 @@ Other results:
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean | `make lint` |
+| Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, six builds (main, acc, big, slices16, trackers64, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 140 list lines and 53 unit runs pass from random initial state, and the known-failures list is empty | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,068 of 3,084 (99.5%), branches 984 of 992 (99.2%), cover points 60 of 60, over 140 test list lines and 53 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 31 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; about 200 s in the two-core CI run | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran a second CI run, a synthesis, a gate-level run and a layout | 70 minutes (4,225 s) in one run, every step passing; the run before it, on the RTL without the last one-line change to the room waiters' gate, took 77 minutes (4,608 s) beside it | `.ci/run` |
-| Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on builds of this revision before the same change | `make -C dv build BUILDS="acc acc_alt"` |
-| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big) | 120 of 120 pass on the RTL of this revision before its last change, which took the T3 tracker alone into the room waiters' gate; seeds 101 to 130 on main, 60 of 60, on the RTL before the last tracker and owner-engine changes (earlier revisions: seeds 1 to 40, 240 of 240, and seeds 1 to 60, 360 of 360) | loop below |
+| Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
+| Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on the RTL of this revision before its last change, which zeroes victim words whose owner-ID vote names no client and stores the lost-word poison of a partly named ReqO granule (neither occurs in these tests); no run evicted a line with owned words or sharers | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,252,343 cells, 581,036 flops, 2,192 macros, 655,343 um2 cell area; one slice 652,660 cells, 72,036 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +88.2 ps with none of 139,859 endpoints failing; top level and register block +585.7 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 50 ps slice clock skew budget | shn_llc_ingress, shn_llc_maint and shn_llc_merge routed with no DRC violation and pass; shn_llc_shr routed twice and shn_llc_resp once with no DRC violation and positive slack but own sink spreads of 57.4 ps at best and 69.2 ps; the other units unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,210,531 cells, 583,940 flops, 2,192 macros, 654,657 um2 cell area; one slice 647,434 cells, 72,399 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +69.5 ps with none of 140,360 endpoints failing; top level and register block +504.7 ps | `make synth` |
+| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | shn_llc_maint, shn_llc_shr, shn_llc_ingress and shn_llc_owner routed with no DRC violation and pass (own sink spreads 20.0 to 49.3 ps); the owner engine on RTL one output older than this revision; the other units not yet laid out under this budget or unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (247,287 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -179,9 +179,12 @@ found by a probe, with its reason.
   budget was raised from 50 ps to 100 ps before the present round of runs,
   because the units that hold RAM macros spread their own sinks by 57 to
   89 ps once routed, and every unit is now laid out at 30 % utilization and a
-  placement density of 0.50. Under these constraints shn_llc_maint passes.
-  The state of every other unit, including the runs stopped before the end
-  and those made under the 50 ps budget, is in syn/README.rst section 4.2.
+  placement density of 0.50. Under these constraints shn_llc_maint,
+  shn_llc_shr, shn_llc_ingress and shn_llc_owner pass, the owner engine on
+  RTL that has since gained one output, so it must be laid out again. A
+  first run of the data bank was stopped by the kernel for lack of memory in
+  detailed routing. The state of every other unit, including those made
+  under the 50 ps budget, is in syn/README.rst section 4.2.
   The skew budget itself is a requirement on slice assembly that no slice
   clock tree has yet been built to check, and output delays are still counted
   from the ideal clock edge.
@@ -267,6 +270,10 @@ found by a probe, with its reason.
   cycle with +axi_ready=50 or +axi_w_toggle=1, below the 8.0 floor the test
   sets for it, with the same figure under both, so the 8 trackers and not the
   W path limit it. The run is not in the test list.
+- No run of test_random or test_maint_walk_random in the seed sweep evicted
+  a line with owned words or sharers, so evictions that revoke or
+  invalidate, and a ReqO that meets one, are reached by directed tests only
+  (test_race_evict_reqo, test_r4_revoked_victim_and_fill and others).
 - The tag pipeline still takes the transaction IDs of all trackers as one
   flat bus (384 bits at 48 trackers) to select one by its T3 index, where the
   owner engine and response builder now use read ports of the tracker.
