@@ -622,3 +622,58 @@ in which they were fixed.
        testbenches check it.
      - dv/unit/gpu_tu, dv/unit/mesi_tu and every top-level test with a MESI
        or GPU client, pass
+   * - C30
+     - The owner engine and response builder took the fields of every
+       tracker as flat buses (12,406 and 8,139 ports at 48 trackers and 32
+       clients) and selected one entry by an index they already held, so the
+       slice carried some 15,000 wires where a few hundred carry
+       information.
+     - minor
+     - The tracker has one read port per index and selects the entry
+       itself, with the same timing. The owner engine has 1,516 ports and
+       the response builder 2,924.
+     - make synth (+69.5 ps at 400 MHz), make pnr (shn_llc_owner at 30 %
+       utilization), test_target_latency and test_target_throughput on main
+       and acc, pass
+   * - C31
+     - A granule that an owner's FwdData marked poisoned stayed poisoned
+       when the ReqWT that revoked it wrote it whole, and a word that an
+       answer left out was returned and stored with whatever the tracker's
+       line buffer held, possibly a word of another line.
+     - major
+     - A whole write with good data clears answer poison (section 8.4), and
+       the words an answer can leave out are zeroed in the line buffer
+       before any answer arrives, so they read as zeros under the poison.
+       Words whose owner-ID vote names no client are written to the victim
+       buffer as zeros.
+     - test_fwd_poison_whole_write, test_fwd_short_zero,
+       test_fwd_notowner_commit (main and acc), test_vote_void_evict_maint
+       (main and clients6), slice testbench case 48, pass
+   * - C32
+     - No build had a client count that is not a power of two, so a client
+       ID field wider than the count was never exercised.
+     - minor
+     - The clients6 build (6 clients, 3 slices, 8 ways, 12 trackers) runs
+       the random, maintenance walk and vote tests.
+     - the four clients6 lines of the test list, pass
+   * - C33
+     - At 128-byte lines the victim buffer RAM read enable came from the AXI
+       W-channel ready through logic.
+     - minor
+     - Beats are read ahead into a two-register prefetch pair, so the read
+       enable depends on registers only, and WVALID stays up from the first
+       beat of a burst to the last.
+     - dv/unit/miss (w_stream in four configurations), the W lines of the
+       test list on main, acc and big, test_target_membw (23.59 bytes per
+       cycle), pass
+   * - C34
+     - Every miss parked for a victim buffer was woken by any free buffer.
+       All of them replayed ahead of a new request at every freed buffer,
+       and with W at half rate one tracker waited 129 cycles against the
+       issue bound of 128.
+     - major
+     - Victim buffer waiters wake one per freed buffer, oldest first, with
+       the buffer kept for the woken one, as the owner-engine and Inv room
+       waiters do.
+     - acc test_r11_dirty_victim_bandwidth +axi_w_toggle=1 (longest wait 51
+       cycles), a_wait_total in every test, pass
