@@ -79,7 +79,7 @@ OPT_main ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_ram_fill.sv \
            dv/tb/shn_tb_net.sv dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv \
            dv/tb/shn_tb_mesi.sv dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
-TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh)
+TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh) $(wildcard $(REPO)/rtl/include/*.vh)
 
 # Loop unrolling and the DFG pass stay at Verilator's defaults, apart from
 # acc_alt, which changes the order in which processes of one time step run.
