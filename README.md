@@ -136,8 +136,8 @@ Other results:
 | Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 156 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,082 of 3,098 (99.5%), branches 1,014 of 1,022 (99.2%), cover points 62 of 62, over 156 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 32 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
-| Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM and the tag pipeline's registered RAM inputs; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran a second CI run, a synthesis, a gate-level run and a layout | 70 minutes (4,225 s) in one run, every step passing; the run before it, on the RTL without the last one-line change to the room waiters' gate, took 77 minutes (4,608 s) beside it | `.ci/run` |
+| Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, a gate-level run and test builds | 75 minutes (4,522 s) in one run, every step passing, on the RTL of this revision (the commits after it change documents and one testbench build dependency) | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on the RTL of this revision before its last change, which zeroes victim words whose owner-ID vote names no client and stores the lost-word poison of a partly named ReqO granule (neither occurs in these tests); no run evicted a line with owned words or sharers | loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
@@ -166,11 +166,12 @@ found by a probe, with its reason.
 - Release 1.0 is not declared, because `make pnr` does not pass for every
   slice unit (below).
 - `.ci/run` limited to two cores misses the aim of 30 minutes. It took
-  70 minutes on a machine whose other six cores ran a second CI run, a
-  synthesis, a gate-level run and a layout (the runs before measured 68,
-  71 and 74). Instrumented test builds are most of it, the 16-slice build
-  alone about 18 CPU-minutes, and the 44 planted faults take over 20
-  minutes on two cores.
+  75 minutes on a machine whose other six cores ran two layouts, a gate-level
+  run and test builds (the runs before measured 70, 68, 71 and 74). This
+  revision added the clients6 build (about 5 CPU-minutes) and 16 list lines.
+  Instrumented test builds are most of it, the 16-slice build alone about
+  18 CPU-minutes, and the 44 planted faults take about 25 minutes on two
+  cores.
 - The 16-slice build still compiles the slice code once per slice. A Verilator
   hierarchical block for shn_llc_slice saved nothing, because the commit
   monitor, RAM doors and cover points bound into the slice call the testbench
