@@ -181,7 +181,10 @@ found by a probe, with its reason.
   because the units that hold RAM macros spread their own sinks by 57 to
   89 ps once routed, and every unit is now laid out at 30 % utilization and a
   placement density of 0.50. Under these constraints shn_llc_maint,
-  shn_llc_shr, shn_llc_ingress and shn_llc_owner pass. The first runs of the
+  shn_llc_shr, shn_llc_ingress and shn_llc_owner pass. shn_llc_lbuf routed
+  with no violation and positive slack but its own sinks spread 147.7 ps,
+  between the read clocks of two macro columns of its atomic operand bank,
+  so it fails the budget on its first attempt. The first runs of the
   data bank and the network port were stopped by the kernel for lack of
   memory in detailed routing, with two routes and a CI run on the machine. The state of every other unit, including those made
   under the 50 ps budget, is in syn/README.rst section 4.2.
