@@ -186,9 +186,9 @@ found by a probe, with its reason.
   between the read clocks of two macro columns of its atomic operand bank,
   so it fails the budget on its first attempt. The first runs of the
   data bank and the network port were stopped by the kernel for lack of
-  memory in detailed routing, with two routes and a CI run on the machine. The state of every other unit, including those made
-  under the 50 ps budget, is in syn/README.rst section 4.2.
-  The skew budget itself is a requirement on slice assembly that no slice
+  memory in detailed routing, with two routes and a CI run on the machine.
+  The state of every other unit, including those made under the 50 ps
+  budget, is in syn/README.rst section 4.2. The skew budget itself is a requirement on slice assembly that no slice
   clock tree has yet been built to check, and output delays are still counted
   from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
