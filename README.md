@@ -145,7 +145,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,210,531 cells, 583,940 flops, 2,192 macros, 654,657 um2 cell area; one slice 647,434 cells, 72,399 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +69.5 ps with none of 140,360 endpoints failing; top level and register block +504.7 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | shn_llc_maint, shn_llc_shr, shn_llc_ingress and shn_llc_owner routed with no DRC violation and pass (own sink spreads 20.1 to 49.3 ps); shn_llc_lbuf routed with no DRC violation and positive slack but a spread of 147.7 ps; the other units not yet laid out under this budget or unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner and shn_llc_merge routed with no DRC violation and pass (own sink spreads 20.1 to 49.3 ps, none in the merge unit); shn_llc_lbuf routed with no DRC violation and positive slack but a spread of 147.7 ps; the other units not yet laid out under this budget or unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (249,225 cells, 52 of them macros) | passes, zero-delay in Icarus; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 13 minutes | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -181,7 +181,7 @@ found by a probe, with its reason.
   because the units that hold RAM macros spread their own sinks by 57 to
   89 ps once routed, and every unit is now laid out at 30 % utilization and a
   placement density of 0.50. Under these constraints shn_llc_maint,
-  shn_llc_shr, shn_llc_ingress and shn_llc_owner pass. shn_llc_lbuf routed
+  shn_llc_shr, shn_llc_ingress, shn_llc_owner and shn_llc_merge pass. shn_llc_lbuf routed
   with no violation and positive slack but its own sinks spread 147.7 ps,
   between the read clocks of two macro columns of its atomic operand bank,
   so it fails the budget on its first attempt. The first runs of the
