@@ -97,3 +97,15 @@ export TNS_END_PERCENT      = 100
 # line buffer lost 3 ps of hold slack at the fast corner between global
 # routing and the extracted parasitics of the routed design.
 export HOLD_SLACK_MARGIN    = 20
+
+# ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+# By default macro clock pins are grouped four to a 56 um cluster behind one
+# leaf buffer, which left the line buffer's macro read clocks 148 ps apart.
+# Macro clusters of 20 um and register clusters of 40 um bring its estimated
+# spread after clock tree synthesis from 141 ps to 84 ps. Every unit uses
+# these settings.
+export CTS_ARGS             = -sink_clustering_enable -repair_clock_nets \
+                              -macro_clustering_max_diameter 20 \
+                              -sink_clustering_max_diameter 40
