@@ -13,6 +13,8 @@ rtl/llc/shn_llc_netport.v
 rtl/llc/shn_llc_ingress.v
 rtl/llc/shn_llc_trk.v
 rtl/llc/shn_llc_trk_ent.v
+rtl/llc/shn_llc_trk_word.v
+rtl/llc/shn_llc_trk_room.v
 rtl/llc/shn_llc_trk_iss.v
 rtl/llc/shn_llc_trk_hold.v
 rtl/llc/shn_llc_trk_rsp.v

@@ -1453,7 +1453,7 @@ endtask
 // buffer. The clean's replay must not wait for that older parked store.
 function automatic int mnt_vb_parked(bit [45:0] la);
   for (int t = 0; t < NUM_TRACKERS; t++)
-  if (u_dut.g_slice[0].u_slice.u_trk.u_ent.g_room[2].sleep_q[t] &&
+  if (u_dut.g_slice[0].u_slice.u_trk.u_room.g_room[2].sleep_q[t] &&
           u_dut.g_slice[0].u_slice.u_trk.u_ent.mnt_vec[t] &&
           46'(u_dut.g_slice[0].u_slice.u_trk.u_ent.laddr_q[t]) == la)
     return t;

@@ -30,10 +30,11 @@ module shn_llc_trk_ent #(
     rsp_take,
     drsp_take,
     vdone_gnt,
-    vpz_take,
     mnt_vec,
     w_b_vec,
     mdone_take,
+    room_wait,
+    vmiss_all,
     tp_up_valid,
     tp_up_trk,
     tp_up_next,
@@ -42,8 +43,7 @@ module shn_llc_trk_ent #(
     tp_up_rsp_err,
     tp_up_dep,
     tp_up_wpt,
-    tp_up_retry_vb,
-    tp_up_retry_rsc,
+    tp_up_retry_way,
     tp_up_hold_words,
     tp_up_park_hold,
     tp_up_w_dp,
@@ -53,10 +53,8 @@ module shn_llc_trk_ent #(
     tp_up_w_vdp,
     tp_up_way_valid,
     tp_up_way,
-    tp_up_fwd_words,
     tp_up_vic_act,
     tp_up_vic_laddr,
-    tp_up_vic_owned,
     tp_up_vb_valid,
     tp_up_vb_id,
     tp_up_vb_write,
@@ -66,18 +64,12 @@ module shn_llc_trk_ent #(
     dp_res_valid,
     dp_res_trk,
     dp_res_kind,
-    dp_res_poison,
     dp_res_own_match,
     oe_sent_valid,
     oe_sent_trk,
     oe_done_valid,
     oe_done_trk,
     oe_done_err,
-    oe_done_sown_valid,
-    oe_done_sown,
-    oe_left_valid,
-    oe_left_trk,
-    oe_left_words,
     sd_sent_valid,
     sd_sent_trk,
     sd_done_valid,
@@ -85,35 +77,16 @@ module shn_llc_trk_ent #(
     an_rsp_valid,
     an_rsp_trk,
     an_rsp_op,
-    an_rsp_wmask,
     an_dat_valid,
     an_dat_trk,
-    an_dat_keeps,
     pl_valid,
     pl_trk,
-    pl_chunk,
-    pl_be,
     pl_last,
-    pz_valid,
-    pz_trk,
-    pz_gran,
-    ax_valid,
-    ax_trk,
-    ax_words,
     bt_valid,
     bt_trk,
-    bt_chunk,
-    bt_poison,
-    bt_err,
     bt_last,
     bt_last_sure,
     ms_wpt_free,
-    ms_vb_free,
-    ms_vb_freed,
-    oe_room,
-    sd_room,
-    older_all,
-    room_open,
     free_vec,
     valid_vec,
     hold_vec,
@@ -128,6 +101,7 @@ module shn_llc_trk_ent #(
     drsp_req,
     vpz_req,
     vdone_req,
+    main_done,
     st_all,
     op_all,
     wmask_all,
@@ -136,7 +110,6 @@ module shn_llc_trk_ent #(
     txn_all,
     amo_op_all,
     amo_size_all,
-    be_all,
     reported_all,
     hold_all,
     hpark_all,
@@ -145,24 +118,14 @@ module shn_llc_trk_ent #(
     way_all,
     rsp_op_all,
     rsp_err_all,
-    fwd_all,
-    notown_all,
-    keeps_all,
-    sown_all,
     wbmiss_all,
-    fill_err_all,
-    fpois_all,
-    dpois_all,
-    apois_all,
+    err_owned_all,
     vact_all,
     vladdr_all,
-    vowned_all,
-    vmiss_all,
     vb_id_all,
     vb_write_all,
     ans_ok_all,
-    payld_all,
-    fmode_all
+    payld_all
 );
 
   `include "shn_msg.vh"
@@ -172,8 +135,6 @@ module shn_llc_trk_ent #(
   localparam NT = NUM_TRACKERS;
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam CNT_W = 7;
-
-  `include "shn_age.vh"
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -198,10 +159,11 @@ module shn_llc_trk_ent #(
   input wire [NT-1:0] rsp_take;
   input wire [NT-1:0] drsp_take;
   input wire [NT-1:0] vdone_gnt;
-  input wire [NT-1:0] vpz_take;
   input wire [NT-1:0] mnt_vec;
   input wire [NT-1:0] w_b_vec;
   input wire [NT-1:0] mdone_take;
+  input wire [NT-1:0] room_wait;
+  input wire [NT*WORDS-1:0] vmiss_all;
 
   input wire tp_up_valid;
   input wire [TRK_W-1:0] tp_up_trk;
@@ -211,8 +173,7 @@ module shn_llc_trk_ent #(
   input wire [3:0] tp_up_rsp_err;
   input wire [NT-1:0] tp_up_dep;
   input wire tp_up_wpt;
-  input wire tp_up_retry_vb;
-  input wire [RR_W-1:0] tp_up_retry_rsc;
+  input wire tp_up_retry_way;
   input wire [WORDS-1:0] tp_up_hold_words;
   input wire tp_up_park_hold;
   input wire tp_up_w_dp;
@@ -222,10 +183,8 @@ module shn_llc_trk_ent #(
   input wire tp_up_w_vdp;
   input wire tp_up_way_valid;
   input wire [WAY_W-1:0] tp_up_way;
-  input wire [WORDS-1:0] tp_up_fwd_words;
   input wire tp_up_vic_act;
   input wire [LADDR_W-1:0] tp_up_vic_laddr;
-  input wire [WORDS-1:0] tp_up_vic_owned;
   input wire tp_up_vb_valid;
   input wire [VB_W-1:0] tp_up_vb_id;
   input wire tp_up_vb_write;
@@ -236,7 +195,6 @@ module shn_llc_trk_ent #(
   input wire dp_res_valid;
   input wire [TRK_W-1:0] dp_res_trk;
   input wire [DK_W-1:0] dp_res_kind;
-  input wire [GRANULES-1:0] dp_res_poison;
   input wire [WORDS-1:0] dp_res_own_match;
 
   input wire oe_sent_valid;
@@ -244,11 +202,6 @@ module shn_llc_trk_ent #(
   input wire oe_done_valid;
   input wire [TRK_W-1:0] oe_done_trk;
   input wire oe_done_err;
-  input wire oe_done_sown_valid;
-  input wire [CLIENT_W-1:0] oe_done_sown;
-  input wire oe_left_valid;
-  input wire [TRK_W-1:0] oe_left_trk;
-  input wire [WORDS-1:0] oe_left_words;
   input wire sd_sent_valid;
   input wire [TRK_W-1:0] sd_sent_trk;
   input wire sd_done_valid;
@@ -257,35 +210,16 @@ module shn_llc_trk_ent #(
   input wire an_rsp_valid;
   input wire [TRK_W-1:0] an_rsp_trk;
   input wire [3:0] an_rsp_op;
-  input wire [WORDS-1:0] an_rsp_wmask;
   input wire an_dat_valid;
   input wire [TRK_W-1:0] an_dat_trk;
-  input wire an_dat_keeps;
   input wire pl_valid;
   input wire [TRK_W-1:0] pl_trk;
-  input wire [CHUNK_IDX_W-1:0] pl_chunk;
-  input wire [31:0] pl_be;
   input wire pl_last;
-  input wire pz_valid;
-  input wire [TRK_W-1:0] pz_trk;
-  input wire [GRANULES-1:0] pz_gran;
-  input wire ax_valid;
-  input wire [TRK_W-1:0] ax_trk;
-  input wire [WORDS-1:0] ax_words;
   input wire bt_valid;
   input wire [TRK_W-1:0] bt_trk;
-  input wire [CHUNK_IDX_W-1:0] bt_chunk;
-  input wire [3:0] bt_poison;
-  input wire bt_err;
   input wire bt_last;
   input wire bt_last_sure;
   input wire ms_wpt_free;
-  input wire ms_vb_free;
-  input wire ms_vb_freed;
-  input wire oe_room;
-  input wire sd_room;
-  input wire [NT*NT-1:0] older_all;
-  output wire [2:0] room_open;
 
   output reg [NT-1:0] free_vec;
   output reg [NT-1:0] valid_vec;
@@ -301,6 +235,7 @@ module shn_llc_trk_ent #(
   output reg [NT-1:0] drsp_req;
   output reg [NT-1:0] vpz_req;
   output reg [NT-1:0] vdone_req;
+  output reg [NT-1:0] main_done;
 
   output wire [NT*TS_W-1:0] st_all;
   output wire [NT*3-1:0] op_all;
@@ -310,7 +245,6 @@ module shn_llc_trk_ent #(
   output wire [NT*8-1:0] txn_all;
   output wire [NT*3-1:0] amo_op_all;
   output wire [NT-1:0] amo_size_all;
-  output wire [NT*LINE_BYTES-1:0] be_all;
   output wire [NT-1:0] reported_all;
   output wire [NT*WORDS-1:0] hold_all;
   output wire [NT-1:0] hpark_all;
@@ -319,24 +253,14 @@ module shn_llc_trk_ent #(
   output wire [NT*WAY_W-1:0] way_all;
   output wire [NT*4-1:0] rsp_op_all;
   output wire [NT*4-1:0] rsp_err_all;
-  output wire [NT*WORDS-1:0] fwd_all;
-  output wire [NT*WORDS-1:0] notown_all;
-  output wire [NT-1:0] keeps_all;
-  output wire [NT*CLIENT_W-1:0] sown_all;
   output wire [NT*WORDS-1:0] wbmiss_all;
-  output wire [NT-1:0] fill_err_all;
-  output wire [NT*GRANULES-1:0] fpois_all;
-  output wire [NT*GRANULES-1:0] dpois_all;
-  output wire [NT*GRANULES-1:0] apois_all;
+  output wire [NT-1:0] err_owned_all;
   output wire [NT-1:0] vact_all;
   output wire [NT*LADDR_W-1:0] vladdr_all;
-  output wire [NT*WORDS-1:0] vowned_all;
-  output wire [NT*WORDS-1:0] vmiss_all;
   output wire [NT*VB_W-1:0] vb_id_all;
   output wire [NT-1:0] vb_write_all;
   output wire [NT-1:0] ans_ok_all;
   output wire [NT-1:0] payld_all;
-  output wire [NT-1:0] fmode_all;
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -349,7 +273,6 @@ module shn_llc_trk_ent #(
   reg [7:0] txn_q[0:NT-1];
   reg [2:0] amo_op_q[0:NT-1];
   reg amo_size_q[0:NT-1];
-  reg [LINE_BYTES-1:0] be_q[0:NT-1];
   reg [NT-1:0] cwait_q[0:NT-1];
   reg reported_q[0:NT-1];
 
@@ -374,52 +297,21 @@ module shn_llc_trk_ent #(
   reg w_fill_q[0:NT-1];
   reg w_vdp_q[0:NT-1];
   reg [CNT_W-1:0] cnt_q[0:NT-1];
-  reg [WORDS-1:0] fwd_q[0:NT-1];
-  reg [WORDS-1:0] notown_q[0:NT-1];
-  reg [WORDS-1:0] rx_q[0:NT-1];
-  reg keeps_q[0:NT-1];
-  reg sown_valid_q[0:NT-1];
-  reg [CLIENT_W-1:0] sown_q[0:NT-1];
   reg err_owned_q[0:NT-1];
   reg [WORDS-1:0] wbmiss_q[0:NT-1];
-  reg fill_err_q[0:NT-1];
-  reg [GRANULES-1:0] fpois_q[0:NT-1];
-  reg [GRANULES-1:0] dpois_q[0:NT-1];
-  reg [GRANULES-1:0] apois_q[0:NT-1];
 
   // victim
   reg vact_q[0:NT-1];
   reg [LADDR_W-1:0] vladdr_q[0:NT-1];
-  reg [WORDS-1:0] vowned_q[0:NT-1];
   reg vb_valid_q[0:NT-1];
   reg vb_write_q[0:NT-1];
   reg [VB_W-1:0] vb_id_q[0:NT-1];
 
-  `include "shn_gran.vh"
-
-  function automatic [WORDS-1:0] full_words;
-    input [LINE_BYTES-1:0] bytes;
-    integer w;
-    begin
-      for (w = 0; w < WORDS; w = w + 1) begin
-        full_words[w] = &bytes[4*w+:4];
-      end
-    end
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Entry status vectors
   // ---------------------------------------------------------------------------
-  reg [WORDS-1:0] vmiss[0:NT-1];
-  reg [WORDS-1:0] fwd_miss[0:NT-1];
-  reg [WORDS-1:0] fwd_nodata[0:NT-1];
-  reg [GRANULES-1:0] short_gran[0:NT-1];
-  reg [GRANULES-1:0] pz_add[0:NT-1];
-  reg [GRANULES-1:0] short_add[0:NT-1];
-  reg [GRANULES-1:0] apois_add[0:NT-1];
-  reg [GRANULES-1:0] dpois_add[0:NT-1];
   reg [NT-1:0] vic_done;
-  reg [NT-1:0] main_done;
+  reg [NT-1:0] vmiss_any;
   integer s;
 
   always @(*) begin
@@ -432,49 +324,13 @@ module shn_llc_trk_ent #(
       drsp_req[s] = (st_q[s] == TS_DRSP);
       vic_done[s] = vact_q[s] && !w_vdp_q[s] && !w_own_q[s] && !w_inv_q[s] &&
                     (cnt_q[s] == {CNT_W{1'b0}});
-      vmiss[s] = vowned_q[s] & ~rx_q[s];
-      vpz_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] != {WORDS{1'b0}});
-      vdone_req[s] = vic_done[s] && vb_valid_q[s] && (vmiss[s] == {WORDS{1'b0}});
+      vmiss_any[s] = (vmiss_all[s*WORDS+:WORDS] != {WORDS{1'b0}});
+      vpz_req[s] = vic_done[s] && vb_valid_q[s] && vmiss_any[s];
+      vdone_req[s] = vic_done[s] && vb_valid_q[s] && !vmiss_any[s];
       main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
                      !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
                      (!w_fill_q[s] || (bt_last_sure && (bt_trk == s[TRK_W-1:0])));
       opv_vec[s] = (op_q[s] == REQ_V);
-      fwd_miss[s] = fwd_q[s] & ~rx_q[s] & ~notown_q[s];
-      // words whose data an answer need not carry
-      case (op_q[s])
-        REQ_O:   fwd_nodata[s] = wmask_q[s];
-        REQ_WT:  fwd_nodata[s] = full_words(be_q[s]);
-        default: fwd_nodata[s] = {WORDS{1'b0}};
-      endcase
-      short_gran[s] = word_gran(fwd_miss[s] & ~fwd_nodata[s]);
-      if (mnt_vec[s] || err_owned_q[s]) begin
-        short_gran[s] = {GRANULES{1'b0}};
-      end
-      // Owner poison is dropped on a granule that the ReqWT payload covers in
-      // every byte, because the commit replaces all of its data.
-      pz_add[s] = {GRANULES{1'b0}};
-      if (pz_valid && (pz_trk == s[TRK_W-1:0])) begin
-        if ((pl_valid && (pl_trk == s[TRK_W-1:0])) || (op_q[s] != REQ_WT)) begin
-          pz_add[s] = pz_gran;
-        end else begin
-          pz_add[s] = pz_gran & ~full_gran(be_q[s]);
-        end
-      end
-
-      // answer poison for the commit pass and the response
-      // A ReqO or ReqO+data writes owner IDs into its named words, so the
-      // poison of its answers, marked or lost, is not stored in a granule it
-      // names whole. The response still carries all of it.
-      short_add[s] = main_done[s] ? short_gran[s] : {GRANULES{1'b0}};
-      apois_add[s] = pz_add[s] | short_add[s];
-      dpois_add[s] = {GRANULES{1'b0}};
-      if ((op_q[s] == REQ_O) || (op_q[s] == REQ_ODATA)) begin
-        apois_add[s] = (pz_add[s] | short_add[s]) & ~pair_gran(wmask_q[s]);
-        dpois_add[s] = pz_add[s] | short_add[s];
-      end
-      if (dp_res_valid && (dp_res_trk == s[TRK_W-1:0]) && (dp_res_kind == DK_LBUF)) begin
-        dpois_add[s] = dpois_add[s] | (dp_res_poison & word_gran(wmask_q[s] & ~fwd_q[s]));
-      end
       inst_now[s] = (st_q[s] == TS_INSTALL) ||
                     (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
@@ -485,7 +341,6 @@ module shn_llc_trk_ent #(
   // Replay readiness reads the hold of every entry. It has its own block, because
   // in the loop above it read entries not yet updated, and the simulated
   // result then depended on process order.
-  wire [NT-1:0] room_wait;
   integer r;
 
   always @(*) begin
@@ -514,70 +369,6 @@ module shn_llc_trk_ent #(
   wire rsc_event = any_release || oe_done_valid || sd_done_valid;
 
   // ---------------------------------------------------------------------------
-  // Room waiters
-  // ---------------------------------------------------------------------------
-  // Kind 0 waits for owner-engine room, kind 1 for Inv fan-out room and kind
-  // 2 for a victim buffer. A freed slot wakes only the oldest sleeper of its
-  // kind, because every woken sleeper replays ahead of new requests and all
-  // but one would park again. While sleepers remain, T3 sees the room only
-  // for a woken waiter, so a pass issued ahead of the woken one cannot take
-  // its slot. While room is free, sleepers remain and no woken waiter of the
-  // kind can reach T3, the oldest is woken as well, so a woken waiter that
-  // parks for another reason leaves no room unused.
-  wire [2:0] room_free = {ms_vb_free, sd_room, oe_room};
-  wire [2:0] room_done = {ms_vb_freed, sd_done_valid, oe_done_valid};
-  wire [2:0] room_park = {tp_up_retry_vb, tp_up_retry_rsc[2:1]};
-  wire [3*NT-1:0] sleep_all;
-  reg [NT-1:0] up_vec;
-  reg [NT-1:0] t3_vec;
-  reg [NT-1:0] alloc_vec;
-  reg [NT-1:0] room_live;
-  integer u;
-
-  always @(*) begin
-    for (u = 0; u < NT; u = u + 1) begin
-      t3_vec[u]    = (tp_up_trk == u[TRK_W-1:0]);
-      up_vec[u]    = tp_up_valid && t3_vec[u];
-      alloc_vec[u] = alloc && (alloc_idx == u[TRK_W-1:0]);
-      room_live[u] = (st_q[u] == TS_PIPE) || ((st_q[u] == TS_PARK) && replay_ok[u]);
-    end
-  end
-
-  genvar kind;
-  generate
-    for (kind = 0; kind < 3; kind = kind + 1) begin : g_room
-      reg [NT-1:0] sleep_q;
-      reg [NT-1:0] woke_q;
-      wire [NT-1:0] oldest = shn_age_oldest(sleep_q, older_all);
-
-      // A request that parks in the cycle a slot is freed takes that slot.
-      wire park = tp_up_valid && (tp_up_next == NX_PARK) && room_park[kind];
-      wire take = park && room_done[kind];
-      wire wake = (room_done[kind] && !take) ||
-                  (room_free[kind] && ((woke_q & room_live) == {NT{1'b0}}));
-      wire [NT-1:0] wake_vec = wake ? oldest : {NT{1'b0}};
-
-      assign sleep_all[kind*NT+:NT] = sleep_q;
-      // The T3 tracker is taken without its update valid, which comes late
-      // out of the T3 decode. A pass without an update makes no forward.
-      assign room_open[kind] = room_free[kind] &&
-                               ((sleep_q == {NT{1'b0}}) || ((woke_q & t3_vec) != {NT{1'b0}}));
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sleep_q <= {NT{1'b0}};
-          woke_q  <= {NT{1'b0}};
-        end else begin
-          sleep_q <= (sleep_q & ~wake_vec & ~alloc_vec) | ((park && !take) ? up_vec : {NT{1'b0}});
-          woke_q  <= ((woke_q | wake_vec) & ~up_vec & ~alloc_vec) | (take ? up_vec : {NT{1'b0}});
-        end
-      end
-    end
-  endgenerate
-
-  assign room_wait = sleep_all[NT-1:0] | sleep_all[2*NT-1:NT] | sleep_all[3*NT-1:2*NT];
-
-  // ---------------------------------------------------------------------------
   // Entry update
   // ---------------------------------------------------------------------------
   integer i;
@@ -586,52 +377,40 @@ module shn_llc_trk_ent #(
     if (!rst_n) begin
       khold_q <= {NT{1'b0}};
       for (i = 0; i < NT; i = i + 1) begin
-        st_q[i]         <= TS_FREE;
-        op_q[i]         <= 3'd0;
-        wmask_q[i]      <= {WORDS{1'b0}};
-        laddr_q[i]      <= {LADDR_W{1'b0}};
-        src_q[i]        <= {CLIENT_W{1'b0}};
-        txn_q[i]        <= 8'd0;
-        amo_op_q[i]     <= 3'd0;
-        amo_size_q[i]   <= 1'b0;
-        be_q[i]         <= {LINE_BYTES{1'b0}};
-        cwait_q[i]      <= {NT{1'b0}};
-        reported_q[i]   <= 1'b0;
-        hold_q[i]       <= {WORDS{1'b0}};
-        hpark_q[i]      <= 1'b0;
-        hvic_q[i]       <= 1'b0;
-        way_valid_q[i]  <= 1'b0;
-        way_q[i]        <= {WAY_W{1'b0}};
-        dep_q[i]        <= {NT{1'b0}};
-        wpt_wait_q[i]   <= 1'b0;
-        retry_way_q[i]  <= 1'b0;
-        after_q[i]      <= AF_RSP;
-        rsp_op_q[i]     <= 4'd0;
-        rsp_err_q[i]    <= ERR_NONE;
-        w_dp_q[i]       <= 1'b0;
-        w_own_q[i]      <= 1'b0;
-        w_inv_q[i]      <= 1'b0;
-        w_fill_q[i]     <= 1'b0;
-        w_vdp_q[i]      <= 1'b0;
-        cnt_q[i]        <= {CNT_W{1'b0}};
-        fwd_q[i]        <= {WORDS{1'b0}};
-        notown_q[i]     <= {WORDS{1'b0}};
-        rx_q[i]         <= {WORDS{1'b0}};
-        keeps_q[i]      <= 1'b0;
-        sown_valid_q[i] <= 1'b0;
-        sown_q[i]       <= {CLIENT_W{1'b0}};
-        err_owned_q[i]  <= 1'b0;
-        wbmiss_q[i]     <= {WORDS{1'b0}};
-        fill_err_q[i]   <= 1'b0;
-        fpois_q[i]      <= {GRANULES{1'b0}};
-        dpois_q[i]      <= {GRANULES{1'b0}};
-        apois_q[i]      <= {GRANULES{1'b0}};
-        vb_write_q[i]   <= 1'b0;
-        vact_q[i]       <= 1'b0;
-        vladdr_q[i]     <= {LADDR_W{1'b0}};
-        vowned_q[i]     <= {WORDS{1'b0}};
-        vb_valid_q[i]   <= 1'b0;
-        vb_id_q[i]      <= {VB_W{1'b0}};
+        st_q[i]        <= TS_FREE;
+        op_q[i]        <= 3'd0;
+        wmask_q[i]     <= {WORDS{1'b0}};
+        laddr_q[i]     <= {LADDR_W{1'b0}};
+        src_q[i]       <= {CLIENT_W{1'b0}};
+        txn_q[i]       <= 8'd0;
+        amo_op_q[i]    <= 3'd0;
+        amo_size_q[i]  <= 1'b0;
+        cwait_q[i]     <= {NT{1'b0}};
+        reported_q[i]  <= 1'b0;
+        hold_q[i]      <= {WORDS{1'b0}};
+        hpark_q[i]     <= 1'b0;
+        hvic_q[i]      <= 1'b0;
+        way_valid_q[i] <= 1'b0;
+        way_q[i]       <= {WAY_W{1'b0}};
+        dep_q[i]       <= {NT{1'b0}};
+        wpt_wait_q[i]  <= 1'b0;
+        retry_way_q[i] <= 1'b0;
+        after_q[i]     <= AF_RSP;
+        rsp_op_q[i]    <= 4'd0;
+        rsp_err_q[i]   <= ERR_NONE;
+        w_dp_q[i]      <= 1'b0;
+        w_own_q[i]     <= 1'b0;
+        w_inv_q[i]     <= 1'b0;
+        w_fill_q[i]    <= 1'b0;
+        w_vdp_q[i]     <= 1'b0;
+        cnt_q[i]       <= {CNT_W{1'b0}};
+        err_owned_q[i] <= 1'b0;
+        wbmiss_q[i]    <= {WORDS{1'b0}};
+        vb_write_q[i]  <= 1'b0;
+        vact_q[i]      <= 1'b0;
+        vladdr_q[i]    <= {LADDR_W{1'b0}};
+        vb_valid_q[i]  <= 1'b0;
+        vb_id_q[i]     <= {VB_W{1'b0}};
       end
     end else begin
       for (i = 0; i < NT; i = i + 1) begin
@@ -653,21 +432,9 @@ module shn_llc_trk_ent #(
                              - {{(CNT_W - 1) {1'b0}}, (an_dat_valid && (an_dat_trk == i[TRK_W-1:0]))};
 
         if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0]) && (an_rsp_op == RSP_NOTOWNER)) begin
-          notown_q[i] <= notown_q[i] | an_rsp_wmask;
           if ((after_q[i] == AF_DRSP) && !vact_q[i]) begin
             after_q[i] <= AF_COMMIT;
           end
-        end
-        if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0])) begin
-          rx_q[i] <= rx_q[i] | ((an_rsp_op == RSP_NOTOWNER) ? an_rsp_wmask : {WORDS{1'b0}}) |
-                     ((ax_valid && (ax_trk == i[TRK_W-1:0])) ? ax_words : {WORDS{1'b0}});
-        end else if (ax_valid && (ax_trk == i[TRK_W-1:0])) begin
-          rx_q[i] <= rx_q[i] | ax_words;
-        end else if (vpz_take[i]) begin
-          rx_q[i] <= rx_q[i] | vmiss[i];
-        end
-        if (an_dat_valid && (an_dat_trk == i[TRK_W-1:0]) && an_dat_keeps) begin
-          keeps_q[i] <= 1'b1;
         end
 
         // owner engine and Inv fan-out
@@ -676,16 +443,9 @@ module shn_llc_trk_ent #(
           if (oe_done_err) begin
             err_owned_q[i] <= 1'b1;
           end
-          if (oe_done_sown_valid) begin
-            sown_valid_q[i] <= 1'b1;
-            sown_q[i]       <= oe_done_sown;
-          end
         end
         if (sd_done_valid && (sd_done_trk == i[TRK_W-1:0])) begin
           w_inv_q[i] <= 1'b0;
-        end
-        if (oe_left_valid && (oe_left_trk == i[TRK_W-1:0])) begin
-          fwd_q[i] <= fwd_q[i] & ~oe_left_words;
         end
 
         // data results
@@ -706,16 +466,8 @@ module shn_llc_trk_ent #(
           endcase
         end
 
-        // poisoned payload and owner data, and words an answer left out
-        apois_q[i] <= apois_q[i] | apois_add[i];
-        dpois_q[i] <= dpois_q[i] | dpois_add[i];
-
         // fill beats
         if (bt_valid && (bt_trk == i[TRK_W-1:0])) begin
-          fpois_q[i][bt_chunk*4+:4] <= fpois_q[i][bt_chunk*4+:4] | bt_poison | {4{bt_err}};
-          if (bt_err) begin
-            fill_err_q[i] <= 1'b1;
-          end
           if (bt_last) begin
             w_fill_q[i] <= 1'b0;
           end
@@ -723,7 +475,6 @@ module shn_llc_trk_ent #(
 
         // payload flits
         if (pl_valid && (pl_trk == i[TRK_W-1:0])) begin
-          be_q[i][pl_chunk*32+:32] <= be_q[i][pl_chunk*32+:32] | pl_be;
           if (pl_last) begin
             st_q[i] <= TS_NEW;
           end
@@ -739,12 +490,6 @@ module shn_llc_trk_ent #(
         end
 
         // waits complete
-        // A forwarded word that no answer carried counts as answered. Its
-        // granule is poisoned, and the line buffer holds zeros for it. A
-        // maintenance revocation treats it as NotOwner.
-        if (main_done[i] && mnt_vec[i] && !err_owned_q[i] && (fwd_miss[i] != {WORDS{1'b0}})) begin
-          notown_q[i] <= notown_q[i] | fwd_miss[i];
-        end
         if (main_done[i]) begin
           if (err_owned_q[i]) begin
             st_q[i]        <= TS_RSP;
@@ -823,7 +568,7 @@ module shn_llc_trk_ent #(
               // An event between the T2 lookup and this park already
               // answers the wait, so it is not taken.
               wpt_wait_q[i]  <= tp_up_wpt && !ms_wpt_free && !wpt_free_q;
-              retry_way_q[i] <= tp_up_retry_rsc[0] && !rsc_event;
+              retry_way_q[i] <= tp_up_retry_way && !rsc_event;
               hold_q[i]      <= tp_up_hold_words;
               hpark_q[i]     <= tp_up_park_hold && !khold_q[i];
             end
@@ -839,13 +584,9 @@ module shn_llc_trk_ent #(
               w_vdp_q[i]     <= tp_up_w_vdp;
               way_valid_q[i] <= tp_up_way_valid;
               way_q[i]       <= tp_up_way;
-              fwd_q[i]       <= tp_up_fwd_words;
-              notown_q[i]    <= {WORDS{1'b0}};
-              rx_q[i]        <= {WORDS{1'b0}};
               if (tp_up_vic_act) begin
                 vact_q[i]     <= 1'b1;
                 vladdr_q[i]   <= tp_up_vic_laddr;
-                vowned_q[i]   <= tp_up_vic_owned;
                 vb_valid_q[i] <= tp_up_vb_valid;
                 vb_write_q[i] <= tp_up_vb_write;
                 vb_id_q[i]    <= tp_up_vb_id;
@@ -877,44 +618,34 @@ module shn_llc_trk_ent #(
 
       // allocation
       if (alloc) begin
-        st_q[alloc_idx]         <= alloc_payload ? TS_PULL : TS_NEW;
-        op_q[alloc_idx]         <= alloc_op;
-        wmask_q[alloc_idx]      <= alloc_wmask;
-        laddr_q[alloc_idx]      <= alloc_laddr;
-        src_q[alloc_idx]        <= alloc_src;
-        txn_q[alloc_idx]        <= alloc_txn;
-        amo_op_q[alloc_idx]     <= alloc_amo_op;
-        amo_size_q[alloc_idx]   <= alloc_amo_size;
-        be_q[alloc_idx]         <= {LINE_BYTES{1'b0}};
-        cwait_q[alloc_idx]      <= alloc_cwait;
-        reported_q[alloc_idx]   <= 1'b0;
-        hold_q[alloc_idx]       <= {WORDS{1'b0}};
-        hpark_q[alloc_idx]      <= 1'b0;
-        khold_q[alloc_idx]      <= 1'b0;
-        hvic_q[alloc_idx]       <= 1'b0;
-        way_valid_q[alloc_idx]  <= 1'b0;
-        dep_q[alloc_idx]        <= {NT{1'b0}};
-        wpt_wait_q[alloc_idx]   <= 1'b0;
-        retry_way_q[alloc_idx]  <= 1'b0;
-        w_dp_q[alloc_idx]       <= 1'b0;
-        w_own_q[alloc_idx]      <= 1'b0;
-        w_inv_q[alloc_idx]      <= 1'b0;
-        w_fill_q[alloc_idx]     <= 1'b0;
-        w_vdp_q[alloc_idx]      <= 1'b0;
-        cnt_q[alloc_idx]        <= {CNT_W{1'b0}};
-        fwd_q[alloc_idx]        <= {WORDS{1'b0}};
-        notown_q[alloc_idx]     <= {WORDS{1'b0}};
-        rx_q[alloc_idx]         <= {WORDS{1'b0}};
-        keeps_q[alloc_idx]      <= 1'b0;
-        sown_valid_q[alloc_idx] <= 1'b0;
-        err_owned_q[alloc_idx]  <= 1'b0;
-        wbmiss_q[alloc_idx]     <= {WORDS{1'b0}};
-        fill_err_q[alloc_idx]   <= 1'b0;
-        fpois_q[alloc_idx]      <= {GRANULES{1'b0}};
-        dpois_q[alloc_idx]      <= {GRANULES{1'b0}};
-        apois_q[alloc_idx]      <= {GRANULES{1'b0}};
-        vact_q[alloc_idx]       <= 1'b0;
-        vb_valid_q[alloc_idx]   <= 1'b0;
+        st_q[alloc_idx]        <= alloc_payload ? TS_PULL : TS_NEW;
+        op_q[alloc_idx]        <= alloc_op;
+        wmask_q[alloc_idx]     <= alloc_wmask;
+        laddr_q[alloc_idx]     <= alloc_laddr;
+        src_q[alloc_idx]       <= alloc_src;
+        txn_q[alloc_idx]       <= alloc_txn;
+        amo_op_q[alloc_idx]    <= alloc_amo_op;
+        amo_size_q[alloc_idx]  <= alloc_amo_size;
+        cwait_q[alloc_idx]     <= alloc_cwait;
+        reported_q[alloc_idx]  <= 1'b0;
+        hold_q[alloc_idx]      <= {WORDS{1'b0}};
+        hpark_q[alloc_idx]     <= 1'b0;
+        khold_q[alloc_idx]     <= 1'b0;
+        hvic_q[alloc_idx]      <= 1'b0;
+        way_valid_q[alloc_idx] <= 1'b0;
+        dep_q[alloc_idx]       <= {NT{1'b0}};
+        wpt_wait_q[alloc_idx]  <= 1'b0;
+        retry_way_q[alloc_idx] <= 1'b0;
+        w_dp_q[alloc_idx]      <= 1'b0;
+        w_own_q[alloc_idx]     <= 1'b0;
+        w_inv_q[alloc_idx]     <= 1'b0;
+        w_fill_q[alloc_idx]    <= 1'b0;
+        w_vdp_q[alloc_idx]     <= 1'b0;
+        cnt_q[alloc_idx]       <= {CNT_W{1'b0}};
+        err_owned_q[alloc_idx] <= 1'b0;
+        wbmiss_q[alloc_idx]    <= {WORDS{1'b0}};
+        vact_q[alloc_idx]      <= 1'b0;
+        vb_valid_q[alloc_idx]  <= 1'b0;
         if (alloc_mnt) begin
           way_q[alloc_idx] <= alloc_way;
         end
@@ -936,7 +667,6 @@ module shn_llc_trk_ent #(
       assign txn_all[e*8+:8] = txn_q[e];
       assign amo_op_all[e*3+:3] = amo_op_q[e];
       assign amo_size_all[e] = amo_size_q[e];
-      assign be_all[e*LINE_BYTES+:LINE_BYTES] = be_q[e];
       assign reported_all[e] = reported_q[e];
       assign hold_all[e*WORDS+:WORDS] = hold_q[e];
       assign hpark_all[e] = hpark_q[e];
@@ -945,25 +675,14 @@ module shn_llc_trk_ent #(
       assign way_all[e*WAY_W+:WAY_W] = way_q[e];
       assign rsp_op_all[e*4+:4] = rsp_op_q[e];
       assign rsp_err_all[e*4+:4] = rsp_err_q[e];
-      assign fwd_all[e*WORDS+:WORDS] = fwd_q[e];
-      assign notown_all[e*WORDS+:WORDS] = notown_q[e];
-      assign keeps_all[e] = keeps_q[e] && sown_valid_q[e];
-      assign sown_all[e*CLIENT_W+:CLIENT_W] = sown_q[e];
       assign wbmiss_all[e*WORDS+:WORDS] = wbmiss_q[e];
-      assign fill_err_all[e] = fill_err_q[e];
-      assign fpois_all[e*GRANULES+:GRANULES] = fpois_q[e];
-      assign dpois_all[e*GRANULES+:GRANULES] = dpois_q[e];
-      assign apois_all[e*GRANULES+:GRANULES] = apois_q[e];
       assign vact_all[e] = vact_q[e];
       assign vladdr_all[e*LADDR_W+:LADDR_W] = vladdr_q[e];
-      assign vowned_all[e*WORDS+:WORDS] = vowned_q[e];
-      assign vmiss_all[e*WORDS+:WORDS] = vmiss[e];
       assign vb_id_all[e*VB_W+:VB_W] = vb_id_q[e];
       assign vb_write_all[e] = vb_write_q[e];
       assign ans_ok_all[e] = (cnt_q[e] != {CNT_W{1'b0}});
       assign payld_all[e] = (st_q[e] == TS_PAYLD);
-      assign fmode_all[e] = vact_q[e] ? (vowned_q[e] != {WORDS{1'b0}}) :
-                                        (fwd_q[e] != {WORDS{1'b0}});
+      assign err_owned_all[e] = err_owned_q[e];
     end
   endgenerate
 

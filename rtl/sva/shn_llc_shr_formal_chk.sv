@@ -271,7 +271,7 @@ bind shn_llc_slice shn_llc_shr_formal_chk #(
     .an_rsp_valid  (an_rsp_valid),
     .an_rsp_trk    (an_rsp_trk),
     .an_rsp_client (u_owner.ri_client),
-    .fmode         (u_trk.u_ent.fmode_all),
+    .fmode         (u_trk.fmode_all),
     .st_all        (u_trk.u_ent.st_all),
     .done_vec      (u_trk.u_ent.main_done | u_trk.u_ent.vic_done),
     .alloc         (u_trk.alloc),
