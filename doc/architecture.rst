@@ -97,7 +97,14 @@ and connects the others.
    * - shn_llc_trk
      - Allocation, same-client order, the ECC error log
    * - shn_llc_trk_ent
-     - Entry state and its update from every event, entry status vectors
+     - Entry phase, holds, waits, answer count and victim state, their
+       update from every event, entry status vectors
+   * - shn_llc_trk_word
+     - Payload byte enables, forwarded, answered and NotOwner words, the
+       owner ID and keep flag from the owner engine, fill and answer poison
+   * - shn_llc_trk_room
+     - Sleepers and woken waiters for owner-engine, Inv fan-out and victim
+       buffer room
    * - shn_llc_trk_iss
      - Issue candidates (S2, S3), the issue pick and the issue field mux
    * - shn_llc_trk_age

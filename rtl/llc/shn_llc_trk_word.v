@@ -183,7 +183,6 @@ module shn_llc_trk_word #(
   // ---------------------------------------------------------------------------
   // Missing words and poison
   // ---------------------------------------------------------------------------
-  reg [WORDS-1:0] vmiss[0:NT-1];
   reg [WORDS-1:0] fwd_miss[0:NT-1];
   reg [WORDS-1:0] fwd_nodata[0:NT-1];
   reg [GRANULES-1:0] short_gran[0:NT-1];
@@ -199,7 +198,6 @@ module shn_llc_trk_word #(
     for (s = 0; s < NT; s = s + 1) begin
       op[s] = op_all[s*3+:3];
       wmask[s] = wmask_all[s*WORDS+:WORDS];
-      vmiss[s] = vowned_q[s] & ~rx_q[s];
       fwd_miss[s] = fwd_q[s] & ~rx_q[s] & ~notown_q[s];
       // words whose data an answer need not carry
       case (op[s])
@@ -273,7 +271,7 @@ module shn_llc_trk_word #(
         end else if (ax_valid && (ax_trk == i[TRK_W-1:0])) begin
           rx_q[i] <= rx_q[i] | ax_words;
         end else if (vpz_take[i]) begin
-          rx_q[i] <= rx_q[i] | vmiss[i];
+          rx_q[i] <= rx_q[i] | vmiss_all[i*WORDS+:WORDS];
         end
         if (an_dat_valid && (an_dat_trk == i[TRK_W-1:0]) && an_dat_keeps) begin
           keeps_q[i] <= 1'b1;
@@ -355,7 +353,7 @@ module shn_llc_trk_word #(
       assign dpois_all[e*GRANULES+:GRANULES] = dpois_q[e];
       assign apois_all[e*GRANULES+:GRANULES] = apois_q[e];
       assign vowned_all[e*WORDS+:WORDS] = vowned_q[e];
-      assign vmiss_all[e*WORDS+:WORDS] = vmiss[e];
+      assign vmiss_all[e*WORDS+:WORDS] = vowned_q[e] & ~rx_q[e];
       assign fmode_all[e] = vact_all[e] ? (vowned_q[e] != {WORDS{1'b0}}) :
                                           (fwd_q[e] != {WORDS{1'b0}});
     end

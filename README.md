@@ -280,7 +280,9 @@ found by a probe, with its reason.
 - The tag pipeline still takes the transaction IDs of all trackers as one
   flat bus (384 bits at 48 trackers) to select one by its T3 index, where the
   owner engine and response builder now use read ports of the tracker.
-  shn_llc_trk.v is about 1,050 lines, most of them ports and sub-unit wiring.
+  shn_llc_trk.v is about 1,120 lines, most of them ports and sub-unit wiring,
+  so it is still past the split limit of about 600 lines. Bringing it under
+  needs part of its slice interface moved to a unit of its own in the slice.
 - The victim buffer waiters of the tracker take the freed-buffer event
   straight from the AXI W-channel ready through the miss unit, a short path
   that starts at a slice input.
