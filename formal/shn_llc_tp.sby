@@ -18,7 +18,7 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I. --top shn_llc_tp_prop shn_ram_1r1w.v shn_llc_tp.v shn_llc_tp_t2.v shn_llc_tp_t3.v shn_llc_tp_dec.v shn_llc_tp_prop.sv
+read_slang -D FORMAL -I. --top shn_llc_tp_prop shn_ram_1r1w.v shn_llc_tp.v shn_llc_tp_t2.v shn_llc_tp_t3.v shn_llc_tp_dec.v shn_llc_tp_dec_req.v shn_llc_tp_dec_upd.v shn_llc_tp_prop.sv
 prep -top shn_llc_tp_prop
 flatten
 memory_map
@@ -34,9 +34,12 @@ setundef -undriven -anyseq
 ../rtl/include/shn_data.vh
 ../rtl/include/shn_core.vh
 ../rtl/include/shn_gran.vh
+../rtl/include/shn_entry.vh
 ../rtl/common/shn_ram_1r1w.v
 ../rtl/llc/shn_llc_tp.v
 ../rtl/llc/shn_llc_tp_t2.v
 ../rtl/llc/shn_llc_tp_t3.v
 ../rtl/llc/shn_llc_tp_dec.v
+../rtl/llc/shn_llc_tp_dec_req.v
+../rtl/llc/shn_llc_tp_dec_upd.v
 shn_llc_tp_prop.sv

@@ -11,7 +11,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I. --top shn_llc_tp_dec_prop shn_llc_tp_dec.v shn_llc_tp_dec_prop.sv
+read_slang -D FORMAL -I. --top shn_llc_tp_dec_prop shn_llc_tp_dec.v shn_llc_tp_dec_req.v shn_llc_tp_dec_upd.v shn_llc_tp_dec_prop.sv
 prep -top shn_llc_tp_dec_prop
 
 [files]
@@ -21,5 +21,8 @@ prep -top shn_llc_tp_dec_prop
 ../rtl/include/shn_data.vh
 ../rtl/include/shn_core.vh
 ../rtl/include/shn_gran.vh
+../rtl/include/shn_entry.vh
 ../rtl/llc/shn_llc_tp_dec.v
+../rtl/llc/shn_llc_tp_dec_req.v
+../rtl/llc/shn_llc_tp_dec_upd.v
 shn_llc_tp_dec_prop.sv

@@ -22,6 +22,8 @@ rtl/llc/shn_llc_tp.v
 rtl/llc/shn_llc_tp_t2.v
 rtl/llc/shn_llc_tp_t3.v
 rtl/llc/shn_llc_tp_dec.v
+rtl/llc/shn_llc_tp_dec_req.v
+rtl/llc/shn_llc_tp_dec_upd.v
 rtl/llc/shn_llc_shr.v
 rtl/llc/shn_llc_owner.v
 rtl/llc/shn_llc_lbuf.v
