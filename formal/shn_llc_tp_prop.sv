@@ -213,7 +213,7 @@ module shn_llc_tp_prop #(
   // operation carries OP_MAINT and the whole line, and only a line operation
   // looks up by set and way. Other fields of a pass are free.
 
-  wire                   t1_valid = u_dut.t1_valid_q;
+  wire                   t1_valid = u_dut.t1_valid;
   wire [      TRK_W-1:0] t1_trk = u_dut.t1_trk;
   wire [     PASS_W-1:0] t1_pass = u_dut.t1_pass;
   wire [            2:0] t1_op = u_dut.t1_op;

@@ -19,6 +19,8 @@ rtl/llc/shn_llc_trk_rsp.v
 rtl/llc/shn_llc_trk_age.v
 rtl/llc/shn_llc_trk_mnt.v
 rtl/llc/shn_llc_tp.v
+rtl/llc/shn_llc_tp_stage.v
+rtl/llc/shn_llc_tp_tags.v
 rtl/llc/shn_llc_tp_t2.v
 rtl/llc/shn_llc_tp_t3.v
 rtl/llc/shn_llc_tp_dec.v

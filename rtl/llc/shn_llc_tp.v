@@ -1,5 +1,5 @@
 // ============================================================================
-// shn_llc_tp.v : tag pipeline, issue to T3 and tag walk
+// shn_llc_tp.v : tag pipeline, issue to T3
 // ============================================================================
 
 module shn_llc_tp #(
@@ -145,44 +145,17 @@ module shn_llc_tp #(
   `include "shn_state.vh"
   `include "shn_data.vh"
   `include "shn_core.vh"
+  `include "shn_tp_bundle.vh"
 
   localparam NT = NUM_TRACKERS;
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam DP_TAG_W = TRK_W + DK_W;
   localparam PLRU_W = NUM_WAYS - 1;
   localparam SHR_ROW_W = NUM_WAYS * NUM_CLIENTS;
-  localparam integer LAST_SET_I = NUM_SETS - 1;
-  localparam [SET_W-1:0] LAST_SET = LAST_SET_I[SET_W-1:0];
 
   // tag entry fields
   localparam TE_W = TAG_W + WORDS + LS_W + 2;
   localparam TAG_ROW_W = NUM_WAYS * TE_W;
-
-  // request bundle carried from issue to T3
-  localparam RB_TRK = 0;
-  localparam RB_PASS = RB_TRK + TRK_W;
-  localparam RB_REPLAY = RB_PASS + PASS_W;
-  localparam RB_REPORTED = RB_REPLAY + 1;
-  localparam RB_OP = RB_REPORTED + 1;
-  localparam RB_WMASK = RB_OP + 3;
-  localparam RB_LADDR = RB_WMASK + WORDS;
-  localparam RB_SRC = RB_LADDR + LADDR_W;
-  localparam RB_AMO_OP = RB_SRC + CLIENT_W;
-  localparam RB_AMO_SIZE = RB_AMO_OP + 3;
-  localparam RB_BE = RB_AMO_SIZE + 1;
-  localparam RB_FWD = RB_BE + LINE_BYTES;
-  localparam RB_NOTOWN = RB_FWD + WORDS;
-  localparam RB_KEEPS = RB_NOTOWN + WORDS;
-  localparam RB_SOWNER = RB_KEEPS + 1;
-  localparam RB_WBMISS = RB_SOWNER + CLIENT_W;
-  localparam RB_FILL_ERR = RB_WBMISS + WORDS;
-  localparam RB_FPOIS = RB_FILL_ERR + 1;
-  localparam RB_WAY = RB_FPOIS + GRANULES;
-  localparam RB_APOIS = RB_WAY + WAY_W;
-  localparam RB_MNT = RB_APOIS + GRANULES;
-  localparam RB_MINV = RB_MNT + 1;
-  localparam RB_MSW = RB_MINV + 1;
-  localparam RB_W = RB_MSW + 1;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -325,95 +298,70 @@ module shn_llc_tp #(
   output wire log_lost_dirty;
 
   // ---------------------------------------------------------------------------
-  // Tag walk after reset
+  // Issue to T3
   // ---------------------------------------------------------------------------
-  reg init_done_q;
-  reg [SET_W-1:0] init_set_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-      init_set_q  <= {SET_W{1'b0}};
-    end else if (!init_done_q) begin
-      init_set_q <= init_set_q + 1'b1;
-      if (init_set_q == LAST_SET) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done = init_done_q;
-
-  // ---------------------------------------------------------------------------
-  // Issue to T1
-  // ---------------------------------------------------------------------------
-  // The tracker presents the pass kind, opcode and line address in the issue
-  // cycle and the other fields in T1, where they join the registered head.
-  localparam HEAD_W = TRK_W + PASS_W + 1 + 3 + LADDR_W;
-
-  reg t1_valid_q;
-  reg t2_valid_q;
-  reg t3_valid_q;
-  reg [HEAD_W-1:0] t1_head_q;
-  reg [RB_W-1:0] t2_rb_q;
-  reg [RB_W-1:0] t3_rb_q;
-
+  wire t1_valid;
   wire [TRK_W-1:0] t1_trk;
   wire [PASS_W-1:0] t1_pass;
-  wire t1_replay;
   wire [2:0] t1_op;
-  wire [LADDR_W-1:0] t1_laddr;
-  assign {t1_laddr, t1_op, t1_replay, t1_pass, t1_trk} = t1_head_q;
+  wire [SET_W-1:0] t1_set;
+  wire t2_valid;
+  wire [TRK_W-1:0] t2_trk;
+  wire [PASS_W-1:0] t2_pass;
+  wire [2:0] t2_op;
+  wire [LADDR_W-1:0] t2_laddr;
+  wire [WORDS-1:0] t2_wmask;
+  wire t3_valid;
+  wire [RB_W-1:0] t3_rb;
 
-  wire [RB_W-1:0] t1_bundle = {
-    tk_iss_msw,
-    tk_iss_minv,
-    tk_iss_mnt,
-    tk_iss_apois,
-    tk_iss_way,
-    tk_iss_fpois,
-    tk_iss_fill_err,
-    tk_iss_wbmiss,
-    tk_iss_sowner,
-    tk_iss_keeps,
-    tk_iss_notown,
-    tk_iss_fwd_words,
-    tk_iss_be,
-    tk_iss_amo_size,
-    tk_iss_amo_op,
-    tk_iss_src,
-    t1_laddr,
-    tk_iss_wmask,
-    t1_op,
-    tk_iss_reported,
-    t1_replay,
-    t1_pass,
-    t1_trk
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t1_valid_q <= 1'b0;
-      t2_valid_q <= 1'b0;
-      t3_valid_q <= 1'b0;
-      t1_head_q  <= {HEAD_W{1'b0}};
-      t2_rb_q    <= {RB_W{1'b0}};
-      t3_rb_q    <= {RB_W{1'b0}};
-    end else begin
-      t1_valid_q <= tk_iss_valid;
-      t2_valid_q <= t1_valid_q;
-      t3_valid_q <= t2_valid_q;
-      if (tk_iss_valid) begin
-        t1_head_q <= {tk_iss_laddr, tk_iss_op, tk_iss_replay, tk_iss_pass, tk_iss_trk};
-      end
-      if (t1_valid_q) begin
-        t2_rb_q <= t1_bundle;
-      end
-      if (t2_valid_q) begin
-        t3_rb_q <= t2_rb_q;
-      end
-    end
-  end
+  shn_llc_tp_stage #(
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH)
+  ) u_stage (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tk_iss_valid    (tk_iss_valid),
+      .tk_iss_trk      (tk_iss_trk),
+      .tk_iss_pass     (tk_iss_pass),
+      .tk_iss_replay   (tk_iss_replay),
+      .tk_iss_reported (tk_iss_reported),
+      .tk_iss_op       (tk_iss_op),
+      .tk_iss_wmask    (tk_iss_wmask),
+      .tk_iss_laddr    (tk_iss_laddr),
+      .tk_iss_src      (tk_iss_src),
+      .tk_iss_amo_op   (tk_iss_amo_op),
+      .tk_iss_amo_size (tk_iss_amo_size),
+      .tk_iss_be       (tk_iss_be),
+      .tk_iss_fwd_words(tk_iss_fwd_words),
+      .tk_iss_notown   (tk_iss_notown),
+      .tk_iss_keeps    (tk_iss_keeps),
+      .tk_iss_sowner   (tk_iss_sowner),
+      .tk_iss_wbmiss   (tk_iss_wbmiss),
+      .tk_iss_fill_err (tk_iss_fill_err),
+      .tk_iss_fpois    (tk_iss_fpois),
+      .tk_iss_way      (tk_iss_way),
+      .tk_iss_apois    (tk_iss_apois),
+      .tk_iss_mnt      (tk_iss_mnt),
+      .tk_iss_minv     (tk_iss_minv),
+      .tk_iss_msw      (tk_iss_msw),
+      .t1_valid        (t1_valid),
+      .t1_trk          (t1_trk),
+      .t1_pass         (t1_pass),
+      .t1_op           (t1_op),
+      .t1_set          (t1_set),
+      .t2_valid        (t2_valid),
+      .t2_trk          (t2_trk),
+      .t2_pass         (t2_pass),
+      .t2_op           (t2_op),
+      .t2_laddr        (t2_laddr),
+      .t2_wmask        (t2_wmask),
+      .t3_valid        (t3_valid),
+      .t3_rb           (t3_rb)
+  );
 
   wire needs_dat_iss = (tk_iss_pass == PASS_REQ) &&
                        ((tk_iss_op == REQ_V) || (tk_iss_op == REQ_S) ||
@@ -421,44 +369,21 @@ module shn_llc_tp #(
   assign tp_resv_iss = tk_iss_valid && needs_dat_iss;
 
   // ---------------------------------------------------------------------------
-  // T1: RAM reads
+  // T1: RAM reads and tag walk
   // ---------------------------------------------------------------------------
-  wire [SET_W-1:0] t1_set = t1_laddr[SET_W-1:0];
-
-  assign tp_t1_valid = t1_valid_q;
+  assign tp_t1_valid = t1_valid;
   assign tp_t1_set   = t1_set;
 
-  // The set index is registered once more for each group of eight tag ways
-  // and for the PLRU RAM. One flop for all of them would drive the read
-  // address pins of every tag and PLRU macro. The copies are kept apart in
-  // synthesis, which would otherwise merge them. The sharer directory
-  // registers its own read, so it is given the set in the issue cycle.
-  localparam TAG_GROUPS = (NUM_WAYS > 8) ? NUM_WAYS / 8 : 1;
-  localparam GROUP_W = TAG_ROW_W / TAG_GROUPS;
+  // The sharer directory registers its own read, so it is given the set in
+  // the issue cycle.
   wire [SET_W-1:0] iss_set = tk_iss_laddr[SET_W-1:0];
-
-  reg  [SET_W-1:0] plru_rset_q;
-
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plru_rset_q <= {SET_W{1'b0}};
-    end else if (tk_iss_valid) begin
-      plru_rset_q <= iss_set;
-    end
-  end
 
   assign sd_rd_en  = tk_iss_valid;
   assign sd_rd_set = iss_set;
 
-  // The T3 write is registered and reaches the tag and PLRU RAMs one cycle
-  // later, so no input of the unit reaches a write pin. The B1 registers hold
-  // the written rows, which are zero through the walk because no pass writes
-  // before it ends. Enable and set are registered per RAM group.
-  wire [SET_W-1:0] t3_set = t3_rb_q[RB_LADDR+:SET_W];
-  wire [SET_W-1:0] wset_t3 = init_done_q ? t3_set : init_set_q;
-
+  wire t3_write;
   wire tag_we;
+  wire [SET_W-1:0] wset_t3;
   wire [TAG_ROW_W-1:0] tag_rrow;
   wire [PLRU_W-1:0] plru_rrow;
 
@@ -468,77 +393,28 @@ module shn_llc_tp #(
   wire [PLRU_W-1:0] b1_plru;
   wire [SHR_ROW_W-1:0] b1_shr;
 
-  reg plru_we_q;
-  reg [SET_W-1:0] plru_wset_q;
-
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plru_we_q   <= 1'b0;
-      plru_wset_q <= {SET_W{1'b0}};
-    end else begin
-      plru_we_q   <= tag_we;
-      plru_wset_q <= wset_t3;
-    end
-  end
-
-  genvar group;
-  generate
-    for (group = 0; group < TAG_GROUPS; group = group + 1) begin : g_tag
-      reg [SET_W-1:0] rset_q;
-      reg             we_q;
-      reg [SET_W-1:0] wset_q;
-
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rset_q <= {SET_W{1'b0}};
-        end else if (tk_iss_valid) begin
-          rset_q <= iss_set;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          we_q   <= 1'b0;
-          wset_q <= {SET_W{1'b0}};
-        end else begin
-          we_q   <= tag_we;
-          wset_q <= wset_t3;
-        end
-      end
-
-      shn_ram_1r1w #(
-          .DEPTH  (NUM_SETS),
-          .WIDTH  (GROUP_W),
-          .WMASK_W(1)
-      ) u_tag_ram (
-          .clk  (clk),
-          .re   (t1_valid_q),
-          .raddr(rset_q),
-          .rdata(tag_rrow[group*GROUP_W+:GROUP_W]),
-          .we   (we_q),
-          .waddr(wset_q),
-          .wdata(b1_tag[group*GROUP_W+:GROUP_W]),
-          .wmask(1'b1)
-      );
-    end
-  endgenerate
-
-  shn_ram_1r1w #(
-      .DEPTH  (NUM_SETS),
-      .WIDTH  (PLRU_W),
-      .WMASK_W(1)
-  ) u_plru_ram (
-      .clk  (clk),
-      .re   (t1_valid_q),
-      .raddr(plru_rset_q),
-      .rdata(plru_rrow),
-      .we   (plru_we_q),
-      .waddr(plru_wset_q),
-      .wdata(b1_plru),
-      .wmask(1'b1)
+  shn_llc_tp_tags #(
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .LINE_BYTES  (LINE_BYTES),
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .PADDR_WIDTH (PADDR_WIDTH)
+  ) u_tags (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tk_iss_valid(tk_iss_valid),
+      .iss_set     (iss_set),
+      .t1_valid    (t1_valid),
+      .t3_set      (t3_rb[RB_LADDR+:SET_W]),
+      .t3_write    (t3_write),
+      .b1_tag      (b1_tag),
+      .b1_plru     (b1_plru),
+      .init_done   (init_done),
+      .tag_we      (tag_we),
+      .wset_t3     (wset_t3),
+      .tag_rrow    (tag_rrow),
+      .plru_rrow   (plru_rrow)
   );
 
   // ---------------------------------------------------------------------------
@@ -547,7 +423,7 @@ module shn_llc_tp #(
   // Payload and commit data are read in T2 and used in T3. The line buffer
   // registers the read, so it is presented in T1.
   wire t1_payload = (t1_op == REQ_WT) || (t1_op == REQ_WTDATA) || (t1_op == REQ_WB);
-  assign lb_ra_valid = t1_valid_q && ((t1_pass != PASS_REQ) || t1_payload);
+  assign lb_ra_valid = t1_valid && ((t1_pass != PASS_REQ) || t1_payload);
   assign lb_ra_trk   = t1_trk;
 
   // ---------------------------------------------------------------------------
@@ -577,12 +453,12 @@ module shn_llc_tp #(
   ) u_t2 (
       .clk            (clk),
       .rst_n          (rst_n),
-      .t2_valid       (t2_valid_q),
-      .t2_trk         (t2_rb_q[RB_TRK+:TRK_W]),
-      .t2_pass        (t2_rb_q[RB_PASS+:PASS_W]),
-      .t2_op          (t2_rb_q[RB_OP+:3]),
-      .t2_laddr       (t2_rb_q[RB_LADDR+:LADDR_W]),
-      .t2_wmask       (t2_rb_q[RB_WMASK+:WORDS]),
+      .t2_valid       (t2_valid),
+      .t2_trk         (t2_trk),
+      .t2_pass        (t2_pass),
+      .t2_op          (t2_op),
+      .t2_laddr       (t2_laddr),
+      .t2_wmask       (t2_wmask),
       .tag_rrow       (tag_rrow),
       .plru_rrow      (plru_rrow),
       .shr_rrow       (sd_rd_row),
@@ -619,7 +495,6 @@ module shn_llc_tp #(
   // ---------------------------------------------------------------------------
   // T3
   // ---------------------------------------------------------------------------
-  wire t3_write;
   wire [SHR_ROW_W-1:0] n_shr_row;
 
   shn_llc_tp_t3 #(
@@ -634,30 +509,30 @@ module shn_llc_tp #(
   ) u_t3 (
       .clk              (clk),
       .rst_n            (rst_n),
-      .init_done        (init_done_q),
-      .t3_valid         (t3_valid_q),
-      .t3_trk           (t3_rb_q[RB_TRK+:TRK_W]),
-      .t3_pass          (t3_rb_q[RB_PASS+:PASS_W]),
-      .t3_reported      (t3_rb_q[RB_REPORTED]),
-      .t3_op            (t3_rb_q[RB_OP+:3]),
-      .t3_wmask         (t3_rb_q[RB_WMASK+:WORDS]),
-      .t3_laddr         (t3_rb_q[RB_LADDR+:LADDR_W]),
-      .t3_src           (t3_rb_q[RB_SRC+:CLIENT_W]),
-      .t3_amo_op        (t3_rb_q[RB_AMO_OP+:3]),
-      .t3_amo_size      (t3_rb_q[RB_AMO_SIZE]),
-      .t3_be            (t3_rb_q[RB_BE+:LINE_BYTES]),
-      .t3_fwd           (t3_rb_q[RB_FWD+:WORDS]),
-      .t3_notown        (t3_rb_q[RB_NOTOWN+:WORDS]),
-      .t3_keeps         (t3_rb_q[RB_KEEPS]),
-      .t3_sowner        (t3_rb_q[RB_SOWNER+:CLIENT_W]),
-      .t3_wbmiss        (t3_rb_q[RB_WBMISS+:WORDS]),
-      .t3_fill_err      (t3_rb_q[RB_FILL_ERR]),
-      .t3_fpois         (t3_rb_q[RB_FPOIS+:GRANULES]),
-      .t3_entry_way     (t3_rb_q[RB_WAY+:WAY_W]),
-      .t3_apois         (t3_rb_q[RB_APOIS+:GRANULES]),
-      .t3_mnt           (t3_rb_q[RB_MNT]),
-      .t3_minv          (t3_rb_q[RB_MINV]),
-      .t3_msw           (t3_rb_q[RB_MSW]),
+      .init_done        (init_done),
+      .t3_valid         (t3_valid),
+      .t3_trk           (t3_rb[RB_TRK+:TRK_W]),
+      .t3_pass          (t3_rb[RB_PASS+:PASS_W]),
+      .t3_reported      (t3_rb[RB_REPORTED]),
+      .t3_op            (t3_rb[RB_OP+:3]),
+      .t3_wmask         (t3_rb[RB_WMASK+:WORDS]),
+      .t3_laddr         (t3_rb[RB_LADDR+:LADDR_W]),
+      .t3_src           (t3_rb[RB_SRC+:CLIENT_W]),
+      .t3_amo_op        (t3_rb[RB_AMO_OP+:3]),
+      .t3_amo_size      (t3_rb[RB_AMO_SIZE]),
+      .t3_be            (t3_rb[RB_BE+:LINE_BYTES]),
+      .t3_fwd           (t3_rb[RB_FWD+:WORDS]),
+      .t3_notown        (t3_rb[RB_NOTOWN+:WORDS]),
+      .t3_keeps         (t3_rb[RB_KEEPS]),
+      .t3_sowner        (t3_rb[RB_SOWNER+:CLIENT_W]),
+      .t3_wbmiss        (t3_rb[RB_WBMISS+:WORDS]),
+      .t3_fill_err      (t3_rb[RB_FILL_ERR]),
+      .t3_fpois         (t3_rb[RB_FPOIS+:GRANULES]),
+      .t3_entry_way     (t3_rb[RB_WAY+:WAY_W]),
+      .t3_apois         (t3_rb[RB_APOIS+:GRANULES]),
+      .t3_mnt           (t3_rb[RB_MNT]),
+      .t3_minv          (t3_rb[RB_MINV]),
+      .t3_msw           (t3_rb[RB_MSW]),
       .t3_hit           (t3_hit),
       .t3_match_way     (t3_match_way),
       .t3_perr          (t3_perr),
@@ -759,12 +634,10 @@ module shn_llc_tp #(
   );
 
   // ---------------------------------------------------------------------------
-  // Tag, PLRU and sharer writes
+  // Sharer writes
   // ---------------------------------------------------------------------------
-  // The walk after reset clears every set before the first request issues.
-  assign tag_we    = !init_done_q || t3_write;
   assign sd_wr_en  = tag_we;
   assign sd_wr_set = wset_t3;
-  assign sd_wr_row = init_done_q ? n_shr_row : {SHR_ROW_W{1'b0}};
+  assign sd_wr_row = init_done ? n_shr_row : {SHR_ROW_W{1'b0}};
 
 endmodule

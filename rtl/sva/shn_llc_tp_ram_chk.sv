@@ -100,7 +100,7 @@ bind shn_llc_tp shn_llc_tp_ram_chk #(
 ) u_tp_ram_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .init_done  (init_done_q),
+    .init_done  (init_done),
     .t3_write   (t3_write),
     .tag_we     (tag_we),
     .wset       (wset_t3),
@@ -109,8 +109,8 @@ bind shn_llc_tp shn_llc_tp_ram_chk #(
     .sd_wr_row  (sd_wr_row),
     .b1_tag     (b1_tag),
     .b1_plru    (b1_plru),
-    .t2_valid   (t2_valid_q),
-    .t2_set     (t2_rb_q[RB_LADDR+:SET_W]),
+    .t2_valid   (t2_valid),
+    .t2_set     (t2_laddr[SET_W-1:0]),
     .t2_tag_row (u_t2.t2_tag_row),
     .t2_plru_row(u_t2.t2_plru_row),
     .t2_shr_row (u_t2.t2_shr_row)

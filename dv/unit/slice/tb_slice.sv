@@ -943,7 +943,7 @@ module tb_slice;
 
   // tag entry of a present line, or state I when absent
   function automatic logic [TE_W-1:0] tag_entry(input logic [LADDR_W-1:0] la);
-    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.g_tag[0].u_tag_ram.mem[la[SET_W-1:0]];
+    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.u_tags.g_tag[0].u_tag_ram.mem[la[SET_W-1:0]];
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (row[w*TE_W+LADDR_W-SET_W+WORDS+:3] != 3'd0 &&
           row[w*TE_W+:LADDR_W-SET_W] == la[LADDR_W-1:SET_W])
@@ -954,7 +954,7 @@ module tb_slice;
 
   // way that holds a present line, or -1
   function automatic int way_of(input logic [LADDR_W-1:0] la);
-    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.g_tag[0].u_tag_ram.mem[la[SET_W-1:0]];
+    logic [TE_W*NUM_WAYS-1:0] row = dut.u_tp.u_tags.g_tag[0].u_tag_ram.mem[la[SET_W-1:0]];
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (row[w*TE_W+LADDR_W-SET_W+WORDS+:3] != 3'd0 &&
           row[w*TE_W+:LADDR_W-SET_W] == la[LADDR_W-1:SET_W])
@@ -1480,7 +1480,7 @@ module tb_slice;
       int c0;
       int t0;
       t0 = tpar_logs;
-      dut.u_tp.g_tag[0].u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
+      dut.u_tp.u_tags.g_tag[0].u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
       c0 = commits;
       do_req(0, REQ_V, lp, wbit(0), '0, '0, r);
       repeat (5) @(posedge clk);
@@ -1490,7 +1490,7 @@ module tb_slice;
         fail($sformatf("tag parity: %0d logs, set %0d", tpar_logs - t0, tpar_set));
       else if (commits != c0) fail("tag parity: refused request reported at T3");
       else $display("[%0d] ok   tag parity error refused and logged", cycle);
-      dut.u_tp.g_tag[0].u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
+      dut.u_tp.u_tags.g_tag[0].u_tag_ram.mem[lp[SET_W-1:0]][0] ^= 1'b1;
       expect_word(0, lp, 0, mem_line(lp) [31:0], "ReqV after the parity repair");
     end
 
@@ -1858,7 +1858,7 @@ module tb_slice;
       bit err;
       int took;
       expect_word(0, lq, 0, mem_line(lq) [31:0], "parity recovery: fill");
-      dut.u_tp.g_tag[0].u_tag_ram.mem[lq[SET_W-1:0]][TE_W+1] ^= 1'b1;
+      dut.u_tp.u_tags.g_tag[0].u_tag_ram.mem[lq[SET_W-1:0]][TE_W+1] ^= 1'b1;
       maint(M_CLEAN, M_SETWAY, '0, int'(lq[SET_W-1:0]), 1, err, took);
       if (!err) fail("clean of a way with a parity error: no error");
       do_req(0, REQ_V, lq, wbit(0), '0, '0, r);
@@ -2013,7 +2013,7 @@ module tb_slice;
 
       // a flipped tag bit leaves the owned mask and dirty bit as they were
       l0 = lost_logs;
-      dut.u_tp.g_tag[0].u_tag_ram.mem[set][way*TE_W] ^= 1'b1;
+      dut.u_tp.u_tags.g_tag[0].u_tag_ram.mem[set][way*TE_W] ^= 1'b1;
       maint(M_INV, M_SETWAY, '0, int'(set), way, err, took);
       if (!err) fail("lost log: invalidate of a bad way reported no error");
       if (lost_logs != l0 + 1) fail($sformatf("lost log: %0d log pulses", lost_logs - l0));
