@@ -85,8 +85,8 @@ The units of a slice and their files are listed below.
        capture, interrupt, one instance in shn_llc for all slices
 
 The tracker and the tag pipeline are each split into the modules below. The
-top module of each holds the allocation or the pipeline registers and RAMs,
-and connects the others.
+top module of the tracker holds the allocation, and the top module of the
+tag pipeline holds no state of its own. Each connects the others.
 
 .. list-table::
    :header-rows: 1
@@ -110,16 +110,27 @@ and connects the others.
      - Line operation state: write-pending entry, B response wait, error
        bit and completion report to the sequencer
    * - shn_llc_tp
-     - Tag walk after reset, issue to T1, stage registers, one set-index
-       register per RAM group, tag and PLRU RAMs with their registered
-       writes, line buffer read request
+     - Data reservation at issue, line buffer read request, sharer RAM
+       ports, connection of the stages
+   * - shn_llc_tp_stage
+     - Pass head at T1 and the request bundle registers from issue to T3
+   * - shn_llc_tp_tags
+     - Tag walk after reset, one set-index register per RAM group, tag and
+       PLRU RAMs with their registered writes
    * - shn_llc_tp_t2
      - B1 and B2 bypasses, way compare, parity, victim choice, T2 to T3
        registers
    * - shn_llc_tp_t3
      - Footprint and dependencies, tag row update, B1 register, reports
    * - shn_llc_tp_dec
-     - The T3 protocol decision
+     - The T3 protocol decision: pass select, atomic operand and poison of
+       the data command
+   * - shn_llc_tp_dec_req
+     - Decision of the request pass: hits, misses and victims, parking,
+       forwards, Inv jobs, line operations
+   * - shn_llc_tp_dec_upd
+     - Decision of the commit and install passes, the merge of answered
+       words into the line state
 
 The blocks below, in rtl/common, are shared by the units and the
 translation units.
