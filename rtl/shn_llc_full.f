@@ -21,9 +21,13 @@ rtl/llc/shn_llc_trk_rsp.v
 rtl/llc/shn_llc_trk_age.v
 rtl/llc/shn_llc_trk_mnt.v
 rtl/llc/shn_llc_tp.v
+rtl/llc/shn_llc_tp_stage.v
+rtl/llc/shn_llc_tp_tags.v
 rtl/llc/shn_llc_tp_t2.v
 rtl/llc/shn_llc_tp_t3.v
 rtl/llc/shn_llc_tp_dec.v
+rtl/llc/shn_llc_tp_dec_req.v
+rtl/llc/shn_llc_tp_dec_upd.v
 rtl/llc/shn_llc_shr.v
 rtl/llc/shn_llc_owner.v
 rtl/llc/shn_llc_lbuf.v
