@@ -19,6 +19,21 @@ function automatic int mesi_id(int k);
   return k % NUM_MESI;
 endfunction
 
+// acc_id wraps, so a test that needs n distinct accelerators checks first
+function automatic bit lacks_acc(int n);
+  if (NUM_ACC >= n) return 0;
+  fail($sformatf("test needs %0d distinct accelerators, the build has %0d", n, NUM_ACC));
+  return 1;
+endfunction
+
+// A role that only loads can go to a GPU client, whose loads are ReqV, once
+// the accelerators run out. -1 when the build has neither.
+function automatic int reader_id(int k);
+  if (k < NUM_ACC) return acc_id(k);
+  if (k - NUM_ACC < NUM_GPU) return gpu_id(k - NUM_ACC);
+  return -1;
+endfunction
+
 string test_name = "test_smoke";
 string run_name;
 string figure = "";
@@ -951,10 +966,17 @@ endtask
 
 // ReqS to a line with words owned by two accelerators
 task automatic test_race_reqs_two_owners();
-  int a = acc_id(0), b = acc_id(1), c = acc_id(2);
+  int a = acc_id(0), b = acc_id(1);
+  int c = (NUM_ACC >= 3) ? acc_id(2) : (NUM_MESI > 0) ? mesi_id(0) : -1;
   if (!SHARERS_EN) begin
     raw(a, REQ_S, GRAN_LINE, line_at(0, 3, 0), all_words(), -1, 0, 0);
     wait_idle();
+    return;
+  end
+
+  // a MESI client's GetS is the ReqS when a third accelerator is missing
+  if (c < 0) begin
+    fail("test needs a third accelerator or a MESI client to send the ReqS");
     return;
   end
   for (int k = 0; k < 10; k++) begin
@@ -976,6 +998,7 @@ endtask
 // eviction of a line owned by two accelerators while a ReqO to it is in flight
 task automatic test_race_evict_reqo();
   int a = acc_id(0), b = acc_id(1), c = acc_id(2);
+  if (lacks_acc(3)) return;
   for (int k = 0; k < 6; k++) begin
     bit [45:0] la = line_at(0, 11, 0);
     ownd(a, la, 32'h0000_0003);
@@ -1457,6 +1480,7 @@ task automatic test_ecc_victim_double_error();
   int g = w / 2;
   longint beat;
   logic [31:0] d;
+  if (lacks_acc(3)) return;
   dirty_line(a, la, w);
   ownd(b, la, wbit(0) | wbit(1));
   fence(b);
@@ -1532,9 +1556,13 @@ endtask
 
 // R7: the owner of a word is found by the five-copy vote through a double error
 task automatic test_r7_owner_id_double_error();
-  int a = acc_id(0), b = acc_id(1), c = acc_id(2);
+  int a = acc_id(0), b = acc_id(1), c = reader_id(2);
   bit [45:0] la = line_at(0, 6, 1);
   int w = 3;
+  if (c < 0) begin
+    fail("test needs a third accelerator or a GPU client for the ReqV");
+    return;
+  end
   dirty_line(a, la, w);
   ecc_arm(0);
   find_word(la, w);

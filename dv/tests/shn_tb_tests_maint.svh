@@ -234,6 +234,7 @@ endtask
 task automatic test_wb_dirty_only_written();
   int a = acc_id(0), b = acc_id(1), c = acc_id(2);
   int set = 27 % NUM_SETS;
+  if (lacks_acc(3)) return;
   for (int k = 0; k < 4; k++) begin
     bit [45:0] la = line_at(0, set, k);
     int w = (3 * k) % WORDS;
@@ -713,6 +714,9 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_maint_race();
   int a = acc_id(0), b = acc_id(1), c = acc_id(2);
+  // the ReqS or ReqV of race 2 must not come from the owner a, so b, which
+  // sends nothing else in that race, stands in for a third accelerator
+  int sharer = (NUM_ACC >= 3) ? c : b;
   int set = 32 % NUM_SETS;
   for (int k = 0; k < 32; k++) begin
     bit [45:0] la = line_at(0, set, k % 6);
@@ -739,8 +743,8 @@ task automatic test_maint_race();
           0: ownd(b, la, m | (m << 1));
           1: wb(a, la, m);
           2:
-          if (SHARERS_EN) share(c, la);
-          else rd(c, la, all_words());
+          if (SHARERS_EN) share(sharer, la);
+          else rd(sharer, la, all_words());
           default: own(b, la, m | (m << 1));
         endcase
       end

@@ -691,6 +691,7 @@ endtask
 task automatic test_tu_mesi_orders();
   int k = 0;
   int only_order = -1, only_fwd = -1;
+  if (lacks_acc(3)) return;
   tu_short_hangs();
   u_net.log_en[mesi_id(0)] = 1;
   g_cli[0].g_mesi.u_l1.log_en = 1;
