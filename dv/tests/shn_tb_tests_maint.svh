@@ -1021,7 +1021,10 @@ endtask
 // runs every client on one pool.
 bit walk_on = 0;
 bit walk_apart = 1;
+bit walk_extend = 0;
 
+// Clients go on past their ops while walk_extend is set, so every command
+// still meets traffic on builds where a walk of all lasts long.
 task automatic walk_traffic(int ops, int lines, int sets);
   int left [NC];
   bit more;
@@ -1029,8 +1032,9 @@ task automatic walk_traffic(int ops, int lines, int sets);
   for (int c = 0; c < NC; c++) left[c] = ops;
   do begin
     @(negedge clk);
-    more = 0;
+    more = walk_extend;
     for (int c = 0; c < NC; c++) begin
+      if (left[c] <= 0 && walk_extend) left[c] = 1;
       if (left[c] > 0 && cmd_q[c].size() < 4) begin
         random_cmd(c, 1);
         if (c < NUM_MESI && cmd_q[c][$].kind == CMD_EVICT) cmd_q[c][$].kind = CMD_READ;
@@ -1051,11 +1055,30 @@ task automatic test_maint_walk_shared();
   test_maint_walk_random();
 endtask
 
+// commands run under traffic, by action and scope
+int walk_count[MAINT_INV+1][SCOPE_ALL+1];
+
+function automatic bit walk_all_seen();
+  foreach (walk_count[action, scope])
+  if (action >= MAINT_CLEAN && walk_count[action][scope] == 0) return 0;
+  return 1;
+endfunction
+
+function automatic string command_name(int action, int scope);
+  case (scope)
+    SCOPE_ADDR:   return {act_name(action), " by address"};
+    SCOPE_SETWAY: return {act_name(action), " by set and way"};
+    default:      return {act_name(action), " all"};
+  endcase
+endfunction
+
 task automatic test_maint_walk_random();
   int ops = 300;
   int done_cmds = 0;
+  string counts = "";
   longint unsigned f0 = n_maint_fwd;
   void'($value$plusargs("ops=%d", ops));
+  walk_extend = 1;
   fork
     walk_traffic(ops, 24, NUM_SETS < 8 ? NUM_SETS : 8);
     begin
@@ -1074,15 +1097,32 @@ task automatic test_maint_walk_random();
         if (st[MST_ERROR] || st[MST_REFUSED])
           fail($sformatf("command %0d: MAINT_STATUS %08h", k, st));
         done_cmds++;
+        walk_count[action][scope]++;
+        if (walk_all_seen()) walk_extend = 0;
         @(negedge clk);
         if (all_idle()) walk_on = 0;
       end
+      walk_extend = 0;
     end
   join
-  figure = $sformatf("%0d commands under traffic, %0d maintenance RvkO and Inv", done_cmds,
-                     n_maint_fwd - f0);
-  checks++;
-  if (done_cmds == 0) fail("no command ran under traffic");
+
+  // every action and scope must have met traffic
+  for (int action = MAINT_CLEAN; action <= MAINT_INV; action++) begin
+    for (int scope = SCOPE_ADDR; scope <= SCOPE_ALL; scope++) begin
+      if (counts != "") counts = {counts, ", "};
+      counts = {counts, command_name(action, scope), $sformatf(" %0d", walk_count[action][scope])};
+      checks++;
+      if (walk_count[action][scope] == 0)
+        fail($sformatf(
+             "no %s ran under traffic in %0d commands", command_name(action, scope), done_cmds));
+    end
+  end
+  figure = $sformatf(
+      "%0d commands under traffic (%s), %0d maintenance RvkO and Inv",
+      done_cmds,
+      counts,
+      n_maint_fwd - f0
+  );
 
   // a clean of everything, then memory must hold every word the model has
   wait_idle();
