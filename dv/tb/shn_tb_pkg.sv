@@ -1076,18 +1076,24 @@ package shn_tb_pkg;
         REQ_WT, REQ_WTDATA, REQ_O, REQ_ODATA: begin
           bit [2:0] fop = (op == REQ_O) ? FWD_REQO : (op == REQ_ODATA) ? FWD_REQODATA : FWD_RVKO;
           bit [31:0] held[int];
+          bit [31:0] bent = 0;
           bit full = 1;
           for (int w = 0; w < int'(cfg_words); w++) begin
             int o = own_get(la, w);
             if (o < 0) full = 0;
+            else if (own_vote_void.exists(wkey(la, w))) bent[w] = 1'b1;
             else held[o] = held.exists(o) ? (held[o] | (32'd1 << w)) : (32'd1 << w);
           end
-          // a line-granular owner of a fully owned line gives up every word it
-          // holds, with RvkO unless the request names them all
+          // A line-granular owner of a fully owned line gives up every word it
+          // holds, with RvkO unless the request names them all. A word whose
+          // vote names no client is owned but held by nobody, so it stays
+          // with its vote unless the request names it.
           foreach (own_by[o]) begin
-            if (full && cfg_line_owners[o] && held[o] != own_by[o]) begin
-              add_fexp(rk, o, FWD_RVKO, la, held[o]);
-              own_by[o] = held[o];
+            bit [31:0] mine = held.exists(o) ? held[o] : 32'd0;
+            bit [31:0] named = own_by[o] & ~bent;
+            if (full && cfg_line_owners[o] && named != 0 && mine != named) begin
+              add_fexp(rk, o, FWD_RVKO, la, mine | (own_by[o] & bent));
+              own_by[o] = mine | (own_by[o] & bent);
             end else begin
               add_fexp(rk, o, fop, la, own_by[o]);
             end
@@ -1101,8 +1107,9 @@ package shn_tb_pkg;
           shr_put(la, 0);
         end
         REQ_WB: begin
+          // a word whose vote names no client is not the sender's to write
           for (int w = 0; w < int'(cfg_words); w++) begin
-            if (wmask[w] && own_get(la, w) == src) begin
+            if (wmask[w] && own_get(la, w) == src && !own_vote_void.exists(wkey(la, w))) begin
               reqs[rk].wb_words[w] = 1'b1;
               own_put(la, w, -1);
             end
@@ -1134,8 +1141,7 @@ package shn_tb_pkg;
     // The recorded owner loses its claim too, because the home no longer
     // knows it. A forwarded ReqS that loses a word becomes RvkO, as a line
     // with several owners gets. Evictions and maintenance are followed at the
-    // line's memory write (vote_void_written). The unnamed words of a
-    // line-granular owner are not modelled.
+    // line's memory write (vote_void_written).
     static function automatic void vote_void_answer(int rk);
       bit [45:0] la = reqs[rk].laddr;
       for (int i = fexp[rk].size() - 1; i >= 0; i--) begin
@@ -1720,10 +1726,20 @@ package shn_tb_pkg;
           if (o.rk >= 0) try_perform(o.rk);
         end
         RSP_NOTOWNER: begin
+          // shn_mesi_tu answers a forward that moves ownership of part of a
+          // line NotOwner without a snoop (section 2.2). Only a word whose vote
+          // names no client leaves such a forward to a MESI owner, and its L1
+          // then keeps a copy that the home no longer records.
+          bit refused = client_kind[client] == KIND_MESI && o.op != FWD_REQV &&
+              (o.mask & line_mask()) != line_mask();
+          if (refused) begin
+            note($sformatf("MESI unit %0d refused op%0d L%0h m%0h", client, o.op, o.laddr, o.mask));
+            bel_clr_own(client, o.laddr, line_mask());
+          end
           for (int w = 0; w < int'(cfg_words); w++) begin
             if (o.mask[w] && own_get(o.laddr, w) == client) begin
               if (own_dropped.exists(wkey(o.laddr, w))) own_dropped.delete(wkey(o.laddr, w));
-              else
+              else if (!refused)
                 fail(
                     $sformatf(
                     "client %0d answered NotOwner for line %0h word %0d it owns", client, o.laddr, w

@@ -289,6 +289,121 @@ task automatic vote_void_maint(string what, int action, int scope, bit [45:0] la
          ));
 endtask
 
+// ---------------------------------------------------------------------------
+// Void vote in the line of a line-granular (MESI) owner
+// ---------------------------------------------------------------------------
+// The MESI client holds the line whole in M and word w is bent, so its vote
+// names no client and every other word still votes for the client. The
+// home revokes only the words that vote for the client, and such an RvkO does
+// not name every word of the line, so shn_mesi_tu answers it NotOwner and
+// raises its protocol error (section 2.2). Every word is then given up with
+// no data. With take set, an accelerator first takes word u by ReqO, which
+// names w neither, so w keeps its vote until the eviction or command.
+task automatic vote_void_mesi(int kind, bit take, int w, int u);
+  int m = mesi_id(0), other = acc_id(0);
+  int set = (23 + kind + 5 * take) % NUM_SETS;
+  bit [45:0] la = line_at(0, set, 3);
+  bit [31:0] rest = all_words() & ~wbit(w);
+  string what;
+  int void_id, trk;
+  longint t0, t1;
+  case (kind)
+    0: what = "MESI line, eviction";
+    1: what = "MESI line, clean by address";
+    2: what = "MESI line, invalidate by address";
+    3: what = "MESI line, clean by set and way";
+    default: what = "MESI line, invalidate by set and way";
+  endcase
+  if (take) what = {what, " after a ReqO of one word"};
+  u_net.log_en[m] = 1;
+  u_net.log_en[other] = 1;
+
+  // the line whole in M, then the bent vote
+  dirty_line(other, la, w);
+  find_word(la, w);
+  wr(m, la, all_words());
+  wait_idle();
+  expect_owner({what, ", before the bend"}, la, all_words(), m);
+  void_vote(m, void_id);
+  own_vote_void[wkey(la, w)] = 1;
+  ecc_arm(0);
+  proto_arm(0);
+
+  // a take of u revokes every word that still votes for the client
+  if (take) begin
+    t0 = longint'(shn_tb_pkg::cycle);
+    own(other, la, wbit(u));
+    fence(other);
+    wait_idle();
+    trk = rvk_trk(m, la, t0);
+    checks++;
+    if (trk < 0) fail($sformatf("%s: no RvkO reached client %0d", what, m));
+    checks++;
+    if (!own_vote_void.exists(wkey(la, w)))
+      fail($sformatf("%s: the ReqO, which does not name word %0d, took its vote", what, w));
+    expect_owner(what, la, wbit(u), other);
+    expect_owner(what, la, rest & ~wbit(u), -1);
+    expect_proto(what, 0, m, trk);
+    lwr(other, la, wbit(u));
+    wb(other, la, wbit(u));
+    wait_idle();
+    proto_arm(0);
+  end
+
+  // eviction or command
+  t0 = longint'(shn_tb_pkg::cycle);
+  case (kind)
+    0: evict_line(other, la, set, 40, 1);
+    1: vote_void_maint(what, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0);
+    2: vote_void_maint(what, MAINT_INV, SCOPE_ADDR, la, 0, 0);
+    3: begin
+      for (int way = 0; way < NUM_WAYS; way++)
+      vote_void_maint(what, MAINT_CLEAN, SCOPE_SETWAY, 0, set, way);
+    end
+    default: begin
+      for (int way = 0; way < NUM_WAYS; way++)
+      vote_void_maint(what, MAINT_INV, SCOPE_SETWAY, 0, set, way);
+    end
+  endcase
+  wait_idle();
+  trk = rvk_trk(m, la, t0);
+  checks++;
+  if (own_vote_void.exists(wkey(la, w))) begin
+    fail($sformatf("%s: line %0h was not written to memory", what, la));
+    own_vote_void.delete(wkey(la, w));
+  end
+  checks++;
+  if (!take && trk < 0) fail($sformatf("%s: no RvkO reached client %0d", what, m));
+  if (take && trk >= 0) fail($sformatf("%s: RvkO to client %0d, which owns nothing", what, m));
+  expect_owner(what, la, all_words(), -1);
+  if (!take) begin
+    expect_proto(what, 0, void_id, trk);
+  end else begin
+    // no RvkO names the tracker of the eviction or command, so only the ID is checked
+    logic [31:0] info;
+    apb_rd(sreg(0, SREG_PROTO_INFO), info);
+    checks++;
+    if (!info[31] || info[7:0] != 8'(void_id))
+      fail($sformatf("%s: PROTO_INFO %08h, voted ID %0d expected", what, info, void_id));
+  end
+
+  // every word reads back poisoned, from the array or from memory
+  t1 = longint'(shn_tb_pkg::cycle);
+  rd(other, la, all_words());
+  wait_idle();
+  for (int g = 0; g < WORDS / 2; g++)
+    expect_got_poison({what, ", read back"}, other, DAT_RSPV, t1, g, 1);
+
+  // the L1 still holds the line in M; its PutM writes nothing
+  checks++;
+  if (!take && !c_proto_err[m])
+    fail($sformatf(
+         "%s: MESI unit answered an RvkO of part of the line without its protocol error", what));
+  cmd_maker::put(m, CMD_FLUSH, 0, 0);
+  wait_idle();
+  reset_client(m);
+endtask
+
 task automatic test_vote_void_evict_maint();
   int w = 6 % WORDS, u = 9 % WORDS;
   int void_id;
@@ -344,3 +459,23 @@ task automatic test_vote_void_evict_maint();
 endtask
 
 `SHN_TB_TEST("test_vote_void_evict_maint", test_vote_void_evict_maint)
+
+// ---------------------------------------------------------------------------
+// test_vote_void_mesi: a void vote in a MESI owner's line
+// ---------------------------------------------------------------------------
+task automatic test_vote_void_mesi();
+  int w = 6 % WORDS, u = 9 % WORDS;
+  checks++;
+  if (NUM_MESI == 0 || NUM_ACC < 2) begin
+    fail("the owner-ID layout needs a MESI client and two accelerators");
+    return;
+  end
+  for (int k = 0; k < NUM_ACC; k++) u_net.log_en[acc_id(k)] = 1;
+  learn_id_layout(line_at(0, 9 % NUM_SETS, 0), w);
+
+  // eviction, clean and invalidate by address and by set and way, each
+  // without and then with a take of word u first
+  for (int k = 0; k < 10; k++) vote_void_mesi(k % 5, k >= 5, w, u);
+endtask
+
+`SHN_TB_TEST("test_vote_void_mesi", test_vote_void_mesi)
