@@ -473,3 +473,48 @@ endtask
 `SHN_TB_TEST("test_maint_wp_park", test_maint_wp_park)
 `SHN_TB_TEST("test_amo_poison", test_amo_poison)
 `SHN_TB_TEST("test_fwd_notowner_commit", test_fwd_notowner_commit)
+
+// ---------------------------------------------------------------------------
+// test_evict_notowner: eviction RvkO answered NotOwner
+// ---------------------------------------------------------------------------
+// An accelerator drops every word of a line it owns without a writeback, and
+// ReqO+data misses of the other accelerator to word 0 of new lines in the set
+// evict it. The victim's words are given up poisoned, while the miss that
+// sent the RvkO must get its own line clean.
+task automatic test_evict_notowner();
+  int a = acc_id(0), b = acc_id(1);
+  int set = 29 % NUM_SETS;
+  bit [45:0] la = line_at(0, set, 0);
+  logic [31:0] info;
+  longint t0;
+  if (lacks_acc(2)) return;
+  u_net.log_en[a] = 1;
+  u_net.log_en[b] = 1;
+  wr(b, la, all_words());
+  wait_idle();
+  ownd(a, la, all_words());
+  fence(a);
+  wait_idle();
+  proto_arm(0);
+  for (int k = 0; k < WORDS; k++) own_dropped[wkey(la, k)] = 1;
+
+  evict_line(b, la, set, 1, 1);
+  wait_idle();
+  checks++;
+  if (own_dropped.exists(wkey(la, 0))) fail("the dropped words were never revoked");
+  own_dropped.delete();
+  expect_owner("eviction answered NotOwner", la, all_words(), -1);
+  apb_rd(sreg(0, SREG_PROTO_INFO), info);
+  checks++;
+  if (!info[31] || int'(info[4:0]) != a)
+    fail($sformatf("PROTO_INFO %08h, client %0d expected", info, a));
+
+  // the victim comes back poisoned from memory
+  t0 = longint'(shn_tb_pkg::cycle);
+  rd(b, la, all_words());
+  wait_idle();
+  for (int g = 0; g < WORDS / 2; g++)
+    expect_got_poison("victim answered NotOwner, read back", b, DAT_RSPV, t0, g, 1);
+endtask
+
+`SHN_TB_TEST("test_evict_notowner", test_evict_notowner)
