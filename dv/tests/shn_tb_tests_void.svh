@@ -289,6 +289,7 @@ task automatic vote_void_maint(string what, int action, int scope, bit [45:0] la
          ));
 endtask
 
+`ifndef SHN_TB_NO_MESI
 // ---------------------------------------------------------------------------
 // Void vote in the line of a line-granular (MESI) owner
 // ---------------------------------------------------------------------------
@@ -403,6 +404,7 @@ task automatic vote_void_mesi(int kind, bit take, int w, int u);
   wait_idle();
   reset_client(m);
 endtask
+`endif
 
 task automatic test_vote_void_evict_maint();
   int w = 6 % WORDS, u = 9 % WORDS;
@@ -460,6 +462,7 @@ endtask
 
 `SHN_TB_TEST("test_vote_void_evict_maint", test_vote_void_evict_maint)
 
+`ifndef SHN_TB_NO_MESI
 // ---------------------------------------------------------------------------
 // test_vote_void_mesi: a void vote in a MESI owner's line
 // ---------------------------------------------------------------------------
@@ -479,3 +482,4 @@ task automatic test_vote_void_mesi();
 endtask
 
 `SHN_TB_TEST("test_vote_void_mesi", test_vote_void_mesi)
+`endif

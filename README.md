@@ -236,10 +236,6 @@ found by a probe, with its reason.
   measured on its own. A line operation parked on the write-pending table
   wakes on the release of any entry, so it can replay more than once under
   heavy write traffic.
-- test_fwd_notowner_commit fails on main and acc. Its reference model
-  expects a word given up by NotOwner to come back in RspO+data with the
-  value it had before, while section 8.4 of the specification gives it as
-  zeros under poison. The model, not the design, is to be changed.
 - The message model cannot reach the hold-lookup rule, because every request
   passes T3 in the step that sends it, so only the pipeline model checks it.
   Removing the whole-line rule entirely still passes both models, because the
@@ -258,12 +254,28 @@ found by a probe, with its reason.
 - Owned words whose owner-ID vote names no client are made in tests by
   inverting bits of four of a word's five ID copies through the RAM backdoor,
   because the array never stores such an ID otherwise. The reference model
-  follows them through requests, evictions and maintenance operations, but
-  not among the unnamed words of a line-granular (MESI) owner. On builds with
-  two accelerators the tests' accelerator index wraps, so a test that needs
-  three distinct accelerators (for example test_r7_owner_id_double_error) is
-  not run on clients6. test_maint_walk_random reaches only five maintenance
-  commands under traffic on clients6.
+  follows them through requests, evictions and maintenance operations, also
+  in a line that a MESI client owns whole. There the RvkO for the client's
+  other words names part of the line, so shn_mesi_tu answers it NotOwner
+  without a snoop (section 2.2 of the specification). Every word of the line
+  is then lost, and the L1 keeps a copy of the line that the home no longer
+  records, which only mtu_proto_err and PROTO_INFO report.
+- test_evict_notowner fails on main, acc and clients6, and
+  test_vote_void_mesi on main and clients6, for one design fault. When the
+  RvkO of an eviction is answered NotOwner, the RspO+data of the miss that
+  evicted the line carries poison in the granule of its own named word
+  (word 0 of a line read from memory, never written). Section 6.3 of the
+  specification keeps victim data out of the tracker's line buffer, and
+  section 8.4 lets a given-up word carry nothing of another line.
+- Tests that need more distinct accelerators than the build has fail with a
+  message that names the shortfall, unless a GPU client can take a reading
+  role or a MESI client can send a ReqS. test_r7_owner_id_double_error and
+  test_race_reqs_two_owners run on clients6 this way.
+  test_wb_dirty_only_written, test_race_evict_reqo,
+  test_ecc_victim_double_error and test_tu_mesi_orders need three
+  accelerators and are not run on clients6. The accelerator index still
+  wraps, so a test that checks no count can still run with a repeated
+  client.
 - The accelerator L1 model does not keep rule 14 of section 7 of the
   specification: it drops poison marks it receives and never sets poison in a
   payload, or in a FwdData unless a test asks it to. The reference model still
