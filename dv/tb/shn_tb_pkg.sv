@@ -466,6 +466,7 @@ package shn_tb_pkg;
     longint    t_acc;
     longint    t_commit;
     int        older;
+    bit        met_evict;
   } req_t;
 
   req_t reqs[int];
@@ -498,6 +499,7 @@ package shn_tb_pkg;
     bit [15:0] pois;
     longint    t;
     bit        mnt;
+    bit        evict;
   } fout_t;
   fout_t fout[32][$];
 
@@ -600,6 +602,15 @@ package shn_tb_pkg;
   longint unsigned n_rvk = 0;
   longint unsigned n_inv = 0;
   longint unsigned n_evict_fwd = 0;
+  longint unsigned n_evict_owned = 0;
+  longint unsigned n_evict_shared = 0;
+  longint unsigned n_evict_met_o = 0;
+  longint unsigned n_evict_met_v = 0;
+  longint unsigned n_evict_met = 0;
+
+  // last eviction counted per tracker, so that the RvkO or Inv fan-out of
+  // one victim counts once
+  string evict_last[int];
   longint unsigned n_local = 0;
   longint unsigned amo_n = 0;
   longint unsigned amo_first = 0;
@@ -952,6 +963,7 @@ package shn_tb_pkg;
       r.exp_err     = ingress_err(f, slice);
       r.is_err      = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
+      r.met_evict   = 0;
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
@@ -978,6 +990,38 @@ package shn_tb_pkg;
       if (maint[reqs[rk].slice].active) older += 2;
       reqs[rk].t_acc = longint'(cycle);
       reqs[rk].older = older;
+      if (evict_open(reqs[rk].laddr)) evict_meet(rk);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Evictions of owned and shared lines
+    // -------------------------------------------------------------------------
+    // An eviction is open on a line while one of its RvkO or Inv is
+    // unanswered. Every request accepted on the line meanwhile, or in flight
+    // when it starts, meets it.
+    static function automatic bit evict_open(bit [45:0] la);
+      for (int c = 0; c < int'(cfg_clients); c++)
+      foreach (fout[c][i]) if (fout[c][i].evict && fout[c][i].laddr == la) return 1;
+      return 0;
+    endfunction
+
+    static function automatic void evict_meet(int rk);
+      if (reqs[rk].met_evict || reqs[rk].exp_err != ERR_NONE) return;
+      reqs[rk].met_evict = 1;
+      n_evict_met++;
+      if (reqs[rk].op == REQ_O || reqs[rk].op == REQ_ODATA) n_evict_met_o++;
+      if (reqs[rk].op == REQ_V) n_evict_met_v++;
+    endfunction
+
+    static function automatic void evict_count(int slice, int trk, bit [2:0] op, bit [45:0] la,
+                                               bit [45:0] miss_la, longint miss_t);
+      int    tk = tkey(slice, trk);
+      string key = $sformatf("%0d %0h %0h %0d", op, la, miss_la, miss_t);
+      if (evict_last.exists(tk) && evict_last[tk] == key) return;
+      evict_last[tk] = key;
+      if (op == FWD_RVKO) n_evict_owned++;
+      else n_evict_shared++;
+      foreach (reqs[rk]) if (reqs[rk].laddr == la && reqs[rk].t_acc >= 0) evict_meet(rk);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1496,6 +1540,7 @@ package shn_tb_pkg;
       o.seen = 0;
       o.pois = 0;
       o.mnt = 0;
+      o.evict = 0;
       o.t = longint'(cycle);
 
       // no forward or RvkO may name a word whose vote gives no client
@@ -1558,7 +1603,12 @@ package shn_tb_pkg;
             end
           end
         end
-        if (matched == 2) n_evict_fwd++;
+        if (matched == 2) begin
+          bit miss_open = trk_req.exists(tk) && reqs.exists(trk_req[tk]);
+          n_evict_fwd++;
+          o.evict = 1;
+          evict_count(slice, trk, op, la, miss_la, miss_open ? reqs[trk_req[tk]].t_acc : -1);
+        end
       end
 
       if (!matched && maint_fwd_ok(slice, op, dst, la, mask)) begin
@@ -2204,6 +2254,7 @@ package shn_tb_pkg;
 
     static function automatic void reset_model();
       reqs.delete();
+      evict_last.delete();
       trk_req.delete();
       pull_req.delete();
       fexp.delete();

@@ -593,9 +593,14 @@ function automatic void random_cmd(int c, bit allow_s);
 endfunction
 
 task automatic run_random(int ops, int lines, int sets);
+  make_pool(lines, sets);
+  drive_random(ops);
+endtask
+
+// ops random commands per client on the present pool
+task automatic drive_random(int ops);
   int left [NC];
   bit more;
-  make_pool(lines, sets);
   for (int c = 0; c < NC; c++) left[c] = ops;
   do begin
     @(negedge clk);
@@ -1870,6 +1875,7 @@ bit test_done = 0;
 `include "shn_tb_tests_meet.svh"
 `include "shn_tb_tests_void.svh"
 `include "shn_tb_tests_poison.svh"
+`include "shn_tb_tests_evict.svh"
 
 `undef SHN_TB_TEST
 
