@@ -997,8 +997,8 @@ package shn_tb_pkg;
     // Evictions of owned and shared lines
     // -------------------------------------------------------------------------
     // An eviction is open on a line while one of its RvkO or Inv is
-    // unanswered. Every request accepted on the line meanwhile, or in flight
-    // when it starts, meets it.
+    // unanswered. Every request accepted on the line meanwhile, or accepted
+    // and not yet reported when it starts, meets it.
     static function automatic bit evict_open(bit [45:0] la);
       for (int c = 0; c < int'(cfg_clients); c++)
       foreach (fout[c][i]) if (fout[c][i].evict && fout[c][i].laddr == la) return 1;
@@ -1021,7 +1021,8 @@ package shn_tb_pkg;
       evict_last[tk] = key;
       if (op == FWD_RVKO) n_evict_owned++;
       else n_evict_shared++;
-      foreach (reqs[rk]) if (reqs[rk].laddr == la && reqs[rk].t_acc >= 0) evict_meet(rk);
+      foreach (reqs[rk])
+      if (reqs[rk].laddr == la && reqs[rk].t_acc >= 0 && !reqs[rk].committed) evict_meet(rk);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1594,8 +1595,21 @@ package shn_tb_pkg;
         if (miss_la != la && set_of(miss_la) == set_of(la)) begin
           if (op == FWD_RVKO) begin
             bit ok = 1;
-            for (int w = 0; w < int'(cfg_words); w++) if (mask[w] && own_get(la, w) != dst) ok = 0;
+            bit [31:0] owned = 0;
+            for (int w = 0; w < int'(cfg_words); w++) begin
+              if (mask[w] && own_get(la, w) != dst) ok = 0;
+              if (own_get(la, w) == dst && !own_vote_void.exists(wkey(la, w))) owned[w] = 1'b1;
+            end
             if (ok) matched = 2;
+            if (ok && mask != owned)
+              fail($sformatf(
+                   "slice %0d eviction RvkO to client %0d line %0h names words %0h, the client owns %0h",
+                   slice,
+                   dst,
+                   la,
+                   mask,
+                   owned
+                   ));
           end else if (op == FWD_INV) begin
             if (shr_get(la) [dst]) begin
               matched = 2;
