@@ -133,14 +133,14 @@ Other results:
 |---|---|---|
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 156 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty, on the list before the six test_random_evict lines were added; those six were run alone, and all but the known failure on main pass | `make test COVER=1` |
+| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 156 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty, on the list before the seven test_random_evict lines were added; those seven were run alone, and all but the known failure on main pass | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,082 of 3,098 (99.5%), branches 1,014 of 1,022 (99.2%), cover points 62 of 62, over 156 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 32 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, a gate-level run and test builds | 75 minutes (4,522 s) in one run, every step passing, on the RTL of this revision (the commits after it change documents and one testbench build dependency) | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on the RTL of this revision before its last change, which zeroes victim words whose owner-ID vote names no client and stores the lost-word poison of a partly named ReqO granule (neither occurs in these tests); no run evicted a line with owned words or sharers | loop below |
-| Seed sweep of test_random_evict, seeds 1 to 20 on main, acc and big, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and random initial flops seeded by the test seed | main: 13 of 20 pass and 7 stop on the issue wait assertion alone (known issues); acc and big: 20 of 20 pass. Per run, main evicts 45 to 93 lines with owned words and 214 to 255 with sharers, acc 62 to 97 with owned words, and big 206 to 247 and 134 to 180. Requests meeting an eviction number 59 to 106 per run on main, 25 to 54 on acc and 242 to 305 on big, of which ReqO 404, 144 and 1,289 and ReqV 551, 278 and 1,855 over the 20 runs. A run takes about 4 CPU-seconds on main and acc and 17 on big | second loop below |
+| Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | main: 13 of 20 pass and 7 stop on the issue wait assertion alone (known issues); acc, big and clients6: 20 of 20 pass each. Per run, main evicts 45 to 93 lines with owned words and 214 to 255 with sharers, acc 62 to 97 with owned words, big 206 to 247 and 134 to 180, and clients6 32 to 61 and 107 to 159. Requests meeting an eviction number 59 to 106 per run on main, 25 to 54 on acc, 242 to 305 on big and 27 to 54 on clients6, of which ReqO 404, 144, 1,289 and 180 and ReqV 551, 278, 1,855 and 234 over the 20 runs. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
@@ -162,8 +162,8 @@ for b in main acc big; do for t in test_random test_maint_walk_random; do for s 
 The sweep of test_random_evict runs as below.
 
 ```
-for b in main acc big; do for s in $(seq 1 20); do echo $b $s; done; done | xargs -P 2 -L 1 sh -c \
-  'x=; [ $0 = big ] && x=+ops=80; cd build/dv/$0 && ./Vshn_tb_top +test=test_random_evict +seed=$1 +shn_ram_random \
+for b in main acc big clients6; do for s in $(seq 1 20); do echo $b $s; done; done | xargs -P 2 -L 1 sh -c \
+  'x=; [ $0 = big ] && x=+ops=80; [ $0 = clients6 ] && x=+ops=300; cd build/dv/$0 && ./Vshn_tb_top +test=test_random_evict +seed=$1 +shn_ram_random \
     +verilator+rand+reset+2 +verilator+seed+$1 +net_stall=30 +net_crd_stall=30 +axi_ready=50 +axi_interleave=1 $x |
     grep -m1 -E "^TEST|Assertion"'
 ```
