@@ -163,9 +163,9 @@ The sweep of test_random_evict runs as below.
 
 ```
 for b in main acc big clients6; do for s in $(seq 1 20); do echo $b $s; done; done | xargs -P 2 -L 1 sh -c \
-  'x=; [ $0 = big ] && x=+ops=80; [ $0 = clients6 ] && x=+ops=300; cd build/dv/$0 && ./Vshn_tb_top +test=test_random_evict +seed=$1 +shn_ram_random \
-    +verilator+rand+reset+2 +verilator+seed+$1 +net_stall=30 +net_crd_stall=30 +axi_ready=50 +axi_interleave=1 $x |
-    grep -m1 -E "^TEST|Assertion"'
+  'x=; [ $0 = big ] && x=+ops=80; [ $0 = clients6 ] && x=+ops=300;
+  cd build/dv/$0 && ./Vshn_tb_top +test=test_random_evict +seed=$1 +shn_ram_random +verilator+rand+reset+2 \
+    +verilator+seed+$1 +net_stall=30 +net_crd_stall=30 +axi_ready=50 +axi_interleave=1 $x | grep -m1 -E "^TEST|Assertion"'
 ```
 
 ## Known issues
