@@ -31,6 +31,8 @@ class acc_model;
     wb_gone.delete();
     pend_own.delete();
     s_val.delete();
+    pois_mark.delete();
+    mark_be.delete();
     for (int t = 0; t < 256; t++) out[t].valid = 0;
     n_out = 0;
     busy[CLIENT] = 0;
@@ -62,6 +64,12 @@ class acc_model;
   int        pend_own[longint];
   bit [31:0] s_val[longint]    [32];
 
+  // Granules received poisoned, keyed by their first word, with the bytes
+  // written locally since. A mark lives as long as the model holds a word of
+  // the granule, owned or in a writeback copy.
+  bit        pois_mark[longint];
+  bit [ 7:0] mark_be[longint];
+
   typedef struct {
     bit        valid;
     bit [2:0]  op;
@@ -75,6 +83,7 @@ class acc_model;
     bit        raw;
     bit [31:0] rx_val[32];
     bit [31:0] rx_mask;
+    bit [15:0] rx_pois;
   } out_t;
   out_t out[256];
   int n_out = 0;
@@ -94,6 +103,47 @@ class acc_model;
 
   function automatic longint k(bit [45:0] la, int w);
     return wkey(la, w);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Poison marks
+  // ---------------------------------------------------------------------------
+  function automatic bit marked(bit [45:0] la, int w);
+    return pois_mark.exists(k(la, w & ~1));
+  endfunction
+
+  function automatic void mark_set(bit [45:0] la, int w);
+    pois_mark[k(la, w & ~1)] = 1;
+    mark_be[k(la, w & ~1)]   = 8'h00;
+  endfunction
+
+  // poison bits of the granules that carry a word of m
+  function automatic bit [15:0] marks_of(bit [45:0] la, bit [31:0] m);
+    bit [15:0] g = 0;
+    for (int w = 0; w < WORDS; w++) if (m[w] && marked(la, w)) g[w/2] = 1'b1;
+    return g;
+  endfunction
+
+  // A local write of every byte of the granule clears its mark.
+  function automatic void mark_write(bit [45:0] la, int w, bit [3:0] be);
+    longint key = k(la, w & ~1);
+    if (!pois_mark.exists(key)) return;
+    mark_be[key][4*(w%2)+:4] |= be;
+    if (mark_be[key] == 8'hFF) begin
+      pois_mark.delete(key);
+      mark_be.delete(key);
+    end
+  endfunction
+
+  // marks of granules the model no longer holds a word of are dropped
+  function automatic void mark_tidy(bit [45:0] la);
+    for (int w = 0; w < WORDS; w += 2) begin
+      if (!pois_mark.exists(k(la, w))) continue;
+      if (own_val.exists(k(la, w)) || own_val.exists(k(la, w + 1))) continue;
+      if (wb_val.exists(k(la, w)) || wb_val.exists(k(la, w + 1))) continue;
+      pois_mark.delete(k(la, w));
+      mark_be.delete(k(la, w));
+    end
   endfunction
 
 
@@ -155,8 +205,11 @@ class acc_model;
     int        trk = int'(f[FWD_TRK_LSB+:6]);
     bit [31:0] have = 0;
     bit [31:0] sent;
-    bit [15:0] marks = 0;
+    bit [15:0] marks;
     bit        wrong = 0;
+    bit        as_inv = 0;
+    bit        as_data = 0;
+    bit        data_out;
     bit [31:0] val                               [32];
     bit [ 3:0] be                                [32];
     bit        keeps;
@@ -181,7 +234,16 @@ class acc_model;
     end
     if (have == 0) begin
       rsp_q.push_back(make_rsp(RSP_NOTOWNER, CLIENT, slice, 0, trk, m, 0));
+      mark_tidy(la);
       return;
+    end
+
+    // answers of the wrong kind a test asks for
+    for (int w = 0; w < WORDS; w++) begin
+      if (have[w] && fwd_short.exists(k(la, w))) begin
+        if (fwd_short[k(la, w)] == 5) as_inv = 1;
+        if (fwd_short[k(la, w)] == 4 && op == FWD_REQO) as_data = 1;
+      end
     end
 
     // armed words are left out of a FwdData, as long as one word is still sent
@@ -191,18 +253,25 @@ class acc_model;
       if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 1) sent[w] = 0;
       if (sent == 0) sent = have;
 
-      // a word armed with 3 turns the answer into FwdAck, which carries no word
+      // a word armed with 3 turns the answer into FwdAck, and one armed with
+      // 5 into InvAck, neither of which carries a word
       for (int w = 0; w < WORDS; w++)
       if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] == 3) wrong = 1;
-      if (wrong) sent = 0;
+      if (wrong || as_inv) sent = 0;
       for (int w = 0; w < WORDS; w++) if (have[w] && !sent[w]) fwd_short[k(la, w)] = 2;
+    end else begin
+      for (int w = 0; w < WORDS; w++)
+      if (have[w] && fwd_short.exists(k(la, w)) && fwd_short[k(la, w)] inside {4, 5})
+        fwd_short.delete(k(la, w));
+    end
 
-      // granules a test has the owner hold poisoned
-      for (int w = 0; w < WORDS; w++) begin
-        if (sent[w] && fwd_mark.exists(k(la, w))) begin
-          marks[w/2] = 1'b1;
-          fwd_mark.delete(k(la, w));
-        end
+    // poison marks go with every word sent, and a test can add its own
+    data_out = !as_inv && !wrong && (op != FWD_REQO || as_data);
+    marks = marks_of(la, sent);
+    for (int w = 0; w < WORDS; w++) begin
+      if (data_out && sent[w] && fwd_mark.exists(k(la, w))) begin
+        marks[w/2] = 1'b1;
+        fwd_mark.delete(k(la, w));
       end
     end
     keeps = (op == FWD_REQS) && rng.chance(keep_s_pct) && (sent == m);
@@ -212,12 +281,14 @@ class acc_model;
       for (int w = 0; w < WORDS; w++) if (have[w] && wb_txn.exists(k(la, w))) wb_gone[k(la, w)] = 1;
       bel_clr_own(CLIENT, la, have);
     end
-    if (op == FWD_REQO || wrong) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
+    if (as_inv) rsp_q.push_back(make_rsp(RSP_INVACK, CLIENT, slice, 0, trk, 0, 0));
+    else if (!data_out) rsp_q.push_back(make_rsp(RSP_FWDACK, CLIENT, slice, 0, trk, m, 0));
     else send_dat(DAT_FWDDATA, slice, 0, trk, sent, val, be, keeps, marks);
     if (keeps) begin
       for (int w = 0; w < WORDS; w++) s_val[longint'(la)][w] = val[w];
       bel_set_s(CLIENT, la);
     end
+    mark_tidy(la);
   endfunction
 
   function automatic void drop_s(bit [45:0] la);
@@ -236,8 +307,19 @@ class acc_model;
     int          trk = int'(f[FWD_TRK_LSB+:6]);
     fwd_t        h;
     if (op == FWD_INV) begin
+      if (inv_data.exists(longint'(la))) begin
+        bit [31:0] val[32];
+        bit [ 3:0] be [32];
+        for (int w = 0; w < 32; w++) begin
+          val[w] = s_val.exists(longint'(la)) ? s_val[longint'(la)][w] : 32'd0;
+          be[w]  = 4'hF;
+        end
+        inv_data.delete(longint'(la));
+        send_dat(DAT_FWDDATA, slice, 0, trk, f[FWD_WMASK_LSB+:32], val, be, 0, 16'd0);
+      end else begin
+        rsp_q.push_back(make_rsp(RSP_INVACK, CLIENT, slice, 0, trk, 0, 0));
+      end
       drop_s(la);
-      rsp_q.push_back(make_rsp(RSP_INVACK, CLIENT, slice, 0, trk, 0, 0));
       return;
     end
     h.f = f;
@@ -307,7 +389,8 @@ class acc_model;
             if (out[txn].wmask[w] && wb_val.exists(k(la, w))) val[w] = wb_val[k(la, w)];
           end
         end
-        send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0, 16'd0);
+        send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0,
+                 marks_of(la, out[txn].wmask));
         return;
       end
       RSP_RSPO: begin
@@ -318,6 +401,7 @@ class acc_model;
             if (out[txn].wmask[w]) begin
               own_val[k(la, w)] = out[txn].data[w];
               owner_write(CLIENT, la, w, out[txn].data[w]);
+              mark_write(la, w, 4'hF);
             end
           end
         end
@@ -330,6 +414,7 @@ class acc_model;
             wb_gone.delete(k(la, w));
           end
         end
+        mark_tidy(la);
       end
       RSP_ERR: begin
         clear_pend(txn);
@@ -347,6 +432,7 @@ class acc_model;
             end
           end
           if (kept != 0) bel_set_own(CLIENT, la, kept);
+          mark_tidy(la);
         end
       end
       default: ;
@@ -371,6 +457,7 @@ class acc_model;
         out[txn].rx_mask[chunk*8+i] = 1'b1;
       end
     end
+    out[txn].rx_pois[chunk*4+:4] |= f[DAT_POISON_LSB+:4];
     if (!f[DAT_LAST_LSB]) return;
     if (out[txn].raw) begin
       finish(txn);
@@ -378,7 +465,7 @@ class acc_model;
     end
     case (op)
       DAT_RSPS: begin
-        if (!out[txn].noinstall && out[txn].rx_mask == line_mask() && f[DAT_POISON_LSB +: 4] == 0) begin
+        if (!out[txn].noinstall && out[txn].rx_mask == line_mask() && out[txn].rx_pois == 0) begin
           for (int w = 0; w < WORDS; w++) begin
             s_val[longint'(la)][w] = out[txn].rx_val[w];
             local_read(CLIENT, la, w, out[txn].rx_val[w], "installed S");
@@ -393,6 +480,7 @@ class acc_model;
           if (out[txn].wmask[w]) begin
             own_val[k(la, w)] = out[txn].rx_val[w];
             local_read(CLIENT, la, w, out[txn].rx_val[w], "installed O");
+            if (out[txn].rx_pois[w/2]) mark_set(la, w);
           end
         end
       end
@@ -431,6 +519,7 @@ class acc_model;
     out[t].noinstall = 0;
     out[t].raw = 0;
     out[t].rx_mask = 0;
+    out[t].rx_pois = 0;
     for (int w = 0; w < 32; w++) begin
       out[t].data[w] = c.data[w];
       out[t].be[w]   = c.be[w];
@@ -484,6 +573,7 @@ class acc_model;
           if (owned[w]) begin
             own_val[k(la, w)] = be_merge(own_val[k(la, w)], c.data[w], c.be[w]);
             owner_write(CLIENT, la, w, own_val[k(la, w)]);
+            mark_write(la, w, c.be[w]);
           end
         end
         return 1;
@@ -526,6 +616,7 @@ class acc_model;
             if (owned[w]) begin
               own_val[k(la, w)] = be_merge(own_val[k(la, w)], c.data[w], c.be[w]);
               owner_write(CLIENT, la, w, own_val[k(la, w)]);
+              mark_write(la, w, c.be[w]);
             end
           end
         end

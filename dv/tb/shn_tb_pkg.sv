@@ -512,8 +512,13 @@ package shn_tb_pkg;
   // Owned words that their owner leaves out of its next FwdData, keyed by line
   // and word. A test arms a word with 1, and the owner sets 2 once it sent the
   // short answer. The home counts such an answer as complete and poisons the
-  // word's granule wherever the word's data goes.
+  // word's granule wherever the word's data goes. A word armed with 3 or 5
+  // turns the answer into FwdAck or InvAck, which carry no word. One armed
+  // with 4 turns the FwdAck to a forwarded ReqO into FwdData.
   int fwd_short[longint];
+
+  // Lines whose sharer answers its next Inv with FwdData instead of InvAck
+  bit inv_data[longint];
 
   // Owned words whose granule their owner marks poisoned in its next FwdData
   // that carries them, as an owner that received the granule poisoned must
@@ -1681,6 +1686,13 @@ package shn_tb_pkg;
       end
     endfunction
 
+    static function automatic void inv_counted(fout_t o);
+      if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].inv_wait > 0) begin
+        reqs[o.rk].inv_wait--;
+        try_perform(o.rk);
+      end
+    endfunction
+
     static function automatic void obs_cli_rsp(int client, int slice, flit_t f);
       bit    [3:0] op = f[RSP_OP_LSB+:4];
       int          trk = int'(f[RSP_TRK_LSB+:6]);
@@ -1688,6 +1700,7 @@ package shn_tb_pkg;
       fout_t       o;
       checks++;
       i = find_fout(client, slice, trk, op == RSP_INVACK);
+      if (i < 0 && op == RSP_INVACK) i = find_fout(client, slice, trk, 0);
       if (i < 0) begin
         fail($sformatf(
              "client %0d answer op%0d to slice %0d tracker %0d without a forward",
@@ -1705,9 +1718,20 @@ package shn_tb_pkg;
         RSP_INVACK: begin
           if (f[RSP_WMASK_LSB+:32] != 32'd0)
             fail($sformatf("client %0d sent InvAck with a non-zero wmask", client));
-          if (o.rk >= 0 && reqs.exists(o.rk) && reqs[o.rk].inv_wait > 0) begin
-            reqs[o.rk].inv_wait--;
-            try_perform(o.rk);
+          if (o.op == FWD_INV) begin
+            inv_counted(o);
+          end else begin
+            // counted as the answer of the forward, with none of its data
+            note($sformatf(
+                 "answer c%0d -> s%0d trk%0d InvAck for op%0d L%0h", client, slice, trk, o.op, o.laddr
+                 ));
+            if (o.op == FWD_REQO) begin
+              for (int w = 0; w < int'(cfg_words); w++)
+              if (o.mask[w]) answer_word(client, o, w, 0, 0, 0, 0);
+            end else begin
+              ack_for_data(client, o);
+            end
+            if (o.rk >= 0) try_perform(o.rk);
           end
         end
         RSP_FWDACK: begin
@@ -1769,8 +1793,9 @@ package shn_tb_pkg;
       if (o.op != FWD_REQV) lost_zero(o.laddr, w, stored);
     endfunction
 
-    // FwdAck to a forward that wants data is an answer of the wrong kind. It
-    // counts, and it stands for every named word with none of their data.
+    // FwdAck or InvAck to a forward that wants data is an answer of the wrong
+    // kind. It counts, and it stands for every named word with none of their
+    // data.
     static function automatic void ack_for_data(int client, fout_t o);
       bit armed = 1;
       bit any = 0;
@@ -1781,9 +1806,10 @@ package shn_tb_pkg;
         if (o.mask[w] && own_get(o.laddr, w) == client && !left) armed = 0;
       end
       if (!armed || !any)
-        fail($sformatf("client %0d answered forward op%0d with FwdAck", client, o.op));
+        fail($sformatf("client %0d answered forward op%0d without data", client, o.op));
       note($sformatf(
-           "answer c%0d -> s%0d trk%0d FwdAck for data L%0h", client, o.slice, o.trk, o.laddr));
+           "answer c%0d -> s%0d trk%0d no data for op%0d L%0h", client, o.slice, o.trk, o.op, o.laddr
+           ));
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (o.mask[w]) begin
           fwd_short.delete(wkey(o.laddr, w));
@@ -1810,6 +1836,7 @@ package shn_tb_pkg;
         return;
       end
       i = find_fout(client, slice, trk, 0);
+      if (i < 0) i = find_fout(client, slice, trk, 1);
       if (i < 0) begin
         fail(
             $sformatf(
@@ -1817,8 +1844,22 @@ package shn_tb_pkg;
             ));
         return;
       end
-      if (fout[client][i].op == FWD_REQO)
-        fail($sformatf("client %0d answered a forwarded ReqO with data", client));
+
+      // FwdData to an Inv counts as its InvAck, and its data is not used
+      if (fout[client][i].op == FWD_INV) begin
+        for (int k = 0; k < 8; k++)
+        if (wval[k] && !fout[client][i].mask[chunk*8+k])
+          fail($sformatf("client %0d forward data carries unnamed word %0d", client, chunk * 8 + k));
+        if (f[DAT_LAST_LSB]) begin
+          fout_t o = fout[client][i];
+          note($sformatf("answer c%0d -> s%0d trk%0d FwdData for Inv L%0h", client, slice, trk,
+                         o.laddr));
+          fout[client].delete(i);
+          inv_counted(o);
+        end
+        return;
+      end
+
       for (int k = 0; k < 8; k++) begin
         int w = chunk * 8 + k;
         if (wval[k]) begin
@@ -1838,6 +1879,11 @@ package shn_tb_pkg;
         // named words without data count as not owned, unless the test had
         // the owner leave them out
         for (int w = 0; w < int'(cfg_words); w++) begin
+          // a forwarded ReqO needs no data, so its FwdData loses no word
+          if (o.mask[w] && !o.seen[w] && o.op == FWD_REQO) begin
+            answer_word(client, o, w, 0, 0, 0, 0);
+            continue;
+          end
           if (o.mask[w] && !o.seen[w]) begin
             longint key = wkey(o.laddr, w);
             bit short_word = fwd_short.exists(key) && fwd_short[key] == 2;
