@@ -1870,6 +1870,7 @@ bit test_done = 0;
 `include "shn_tb_tests_meet.svh"
 `include "shn_tb_tests_void.svh"
 `include "shn_tb_tests_poison.svh"
+`include "shn_tb_tests_marks.svh"
 
 `undef SHN_TB_TEST
 
