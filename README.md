@@ -264,11 +264,21 @@ found by a probe, with its reason.
   three distinct accelerators (for example test_r7_owner_id_double_error) is
   not run on clients6. test_maint_walk_random reaches only five maintenance
   commands under traffic on clients6.
-- The accelerator L1 model does not keep rule 14 of section 7 of the
-  specification: it drops poison marks it receives and never sets poison in a
-  payload, or in a FwdData unless a test asks it to. The reference model still
-  rejects a FwdData that answers a forwarded ReqO, and an InvAck or FwdData
-  that crosses an Inv, which section 8.3 counts as answers.
+- The accelerator L1 model keeps rule 14 of section 7 of the specification
+  for the granules that a RspO+data returns poisoned. Data that a RspV or
+  RspWT+data returns poisoned is used once and leaves no mark, and a mark is
+  dropped with the last word of its granule that the model holds. The random tests inject
+  no error, so the marks are reached by directed tests only
+  (test_acc_poison_marks, test_fwd_poison_whole_write). The answers of the
+  other kind that section 8.3 counts are made only on a test's request
+  (test_fwd_answer_kinds, and test_inv_answer_data on builds with the sharer
+  directory).
+- test_inv_answer_data fails on main. An accelerator sharer answers the Inv
+  of a ReqWT with FwdData, which section 8.3 of the specification counts as
+  the InvAck. The slice sends RspWT, but its checker a_ack_first reports that
+  the tracker completed with the Inv unanswered, and a_job_idle reports a
+  second Inv job when the tracker next sends an Inv, so the sharer directory
+  keeps the first Inv open. The design, not the model, is to be changed.
 - test_r11_dirty_victim_bandwidth on big (8 trackers) reaches 6.05 bytes per
   cycle with +axi_ready=50 or +axi_w_toggle=1, below the 8.0 floor the test
   sets for it, with the same figure under both, so the 8 trackers and not the
