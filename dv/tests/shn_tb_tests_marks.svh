@@ -47,12 +47,14 @@ endfunction
 // ---------------------------------------------------------------------------
 // An accelerator takes words with ReqO+data from an owner that marks their
 // granules poisoned. It must keep the marks and set them in every FwdData
-// and Payload that carries a word of a marked granule, until it has written
-// the granule in every byte. The model follows the marks into the array.
+// and Payload that carries a word of a marked granule, its writeback copy
+// included, until it has written the granule in every byte. The model
+// follows the marks into the array.
 task automatic test_acc_poison_marks();
   int a = acc_id(0), b = acc_id(1);
   bit [45:0] lf = line_at(0, 8, 0);
   bit [45:0] lw = line_at(0, 9, 0);
+  bit [45:0] lc = line_at(0, 7, 0);
   cmd_t c;
   longint t0;
 
@@ -145,6 +147,28 @@ task automatic test_acc_poison_marks();
   wb(b, lw, wbit(12));
   wait_idle();
   expect_sent_poison("writeback of word 12", b, DAT_PAYLOAD, t0, 6, 1);
+
+  // A ReqWB of a marked granule is held in the network while a ReqO+data
+  // of its words is forwarded, so b answers from its writeback copy.
+  own_written(a, lc, wbit(2) | wbit(3));
+  mark_arm(lc, wbit(2) | wbit(3));
+  ownd(b, lc, wbit(2) | wbit(3));
+  fence(b);
+  wait_idle();
+  mark_used("ReqO+data of granule 1", lc, wbit(2) | wbit(3));
+  u_net.hold_s[0][1] = 1;
+  wb(b, lc, wbit(2) | wbit(3));
+  wait_net_wb(0);
+  t0 = longint'(shn_tb_pkg::cycle);
+  ownd(a, lc, wbit(2) | wbit(3));
+  wait_owner(lc, 2, a);
+  cycles(20);
+  expect_sent_poison("FwdData from the writeback copy", b, DAT_FWDDATA, t0, 1, 1);
+  u_net.hold_s[0][1] = 0;
+  wait_idle();
+  expect_got_poison("ReqO+data answered from the writeback copy", a, DAT_RSPODATA, t0, 1, 1);
+  expect_sent_poison("payload of the crossed ReqWB", b, DAT_PAYLOAD, t0, 1, 1);
+  owners_expect("after the crossed ReqWB", lc, wbit(2) | wbit(3), a);
 
   proto_expect_none("after the marked granules");
 endtask
