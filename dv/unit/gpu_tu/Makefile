@@ -34,6 +34,11 @@ VFLAGS := --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -W
 COVERAGE  ?=
 ifneq ($(COVERAGE),)
 VFLAGS    += --coverage-line --coverage-user
+else
+# Every output file is compiled on its own, so a mutant copy takes the files
+# its fault leaves unchanged from the compiler cache. Verilator would join
+# them into one file per build job.
+VFLAGS    += --output-groups 0
 endif
 
 .PHONY: run clean
