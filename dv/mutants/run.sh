@@ -78,19 +78,27 @@ if [ -f "$here/waivers.tsv" ]; then
   done < "$here/waivers.tsv"
 fi
 
-: > "$out/rows"
+# The first row of every unit goes ahead of the others, so that the later
+# copies of a unit find its unchanged files in the compiler cache.
+declare -A queued
+: > "$out/rows.first"
+: > "$out/rows.rest"
 while IFS=$'\t' read -r id unit file line op kind test old new; do
   case "$id" in \#*|"") continue ;; esac
   if [ "$pick" != "  " ] && [[ "$pick" != *" $id "* ]]; then
     continue
   fi
   if [ "${in_ci[$unit]:-no}" = yes ]; then
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$test" "$old" "$new" >> "$out/rows"
+    queue=rest
+    [ -z "${queued[$unit]:-}" ] && queue=first
+    queued[$unit]=1
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$test" "$old" "$new" >> "$out/rows.$queue"
   else
     echo "mutant $id ($unit): not run, the unit is not in CI yet (see units.tsv)"
   fi
 done < "$here/table.tsv"
 
+cat "$out/rows.first" "$out/rows.rest" > "$out/rows"
 xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ < "$out/rows" > "$out/results"
 
 failed=0
