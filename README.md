@@ -109,8 +109,8 @@ wrote, so no simulation is compiled or run twice. Other targets:
 | `make pnr` | OpenROAD flow on the units of one slice at 64 KiB, four of them at reduced sizes and the data unit as its bank and merge sub-units (syn/README.rst section 2.1; outside CI) |
 | `make -C syn gls` | reset check and a three-client exchange on the synthesized netlist of a reduced top level, in Icarus (outside CI) |
 
-CI runs `.ci/run`, which installs the packages it needs and calls lint, elab,
-`make test COVER=1`, coverage, formal and mutants.
+CI runs `.ci/run`, which installs the packages it needs, runs lint, elab and
+formal beside `make test COVER=1`, and then runs coverage and mutants.
 
 ## Measured results
 
@@ -167,15 +167,24 @@ found by a probe, with its reason.
   slice unit (below).
 - `.ci/run` limited to two cores misses the aim of 30 minutes. It took
   75 minutes on a machine whose other six cores ran two layouts, a gate-level
-  run and test builds (the runs before measured 70, 68, 71 and 74). This
-  revision added the clients6 build (about 5 CPU-minutes) and 16 list lines.
-  Instrumented test builds are most of it, the 16-slice build alone about
-  18 CPU-minutes, and the 44 planted faults take about 25 minutes on two
-  cores.
-- The 16-slice build still compiles the slice code once per slice. A Verilator
-  hierarchical block for shn_llc_slice saved nothing, because the commit
-  monitor, RAM doors and cover points bound into the slice call the testbench
-  package, and the block would hold its own copy of that package.
+  run and test builds (the runs before measured 70, 68, 71 and 74). That
+  revision added the clients6 build (about 5 CPU-minutes) and 16 list lines,
+  and the 44 planted faults took about 25 minutes of the run. Lint, elab and
+  formal have since moved beside the tests, and the mutant copies of a unit
+  now share their compiled files, but the whole run has not been timed
+  again. Instrumented test builds are most of it. The 16-slice build alone
+  took 793 s and 1,020 CPU-seconds on two cores, 201 s of it in Verilator
+  before the C++ compile.
+- The 16-slice build still compiles the slice code once per slice, because
+  Verilator emits the scheduled logic of every slice instance as functions of
+  its own (187 MB of C++ for the slice class in the instrumented build). A
+  Verilator hierarchical block for shn_llc_slice saved nothing, because the
+  commit monitor, RAM doors and cover points bound into the slice call the
+  testbench package, and the block would hold its own copy of that package.
+  Compiling its 387 files one at a time, rather than in the two groups that
+  Verilator forms for two build jobs, was slower, because every file loads a
+  194 MB precompiled header (233 files in 11 minutes against 573 s for the
+  whole grouped compile).
 - `make pnr` does not yet pass for every slice unit. The slice clock skew
   budget was raised from 50 ps to 100 ps before the present round of runs,
   because the units that hold RAM macros spread their own sinks by 57 to
