@@ -172,9 +172,12 @@ found by a probe, with its reason.
   and the 44 planted faults took about 25 minutes of the run. Lint, elab and
   formal have since moved beside the tests, and the mutant copies of a unit
   now share their compiled files, but the whole run has not been timed
-  again. Instrumented test builds are most of it. The 16-slice build alone
-  took 793 s and 1,020 CPU-seconds on two cores, 201 s of it in Verilator
-  before the C++ compile.
+  again. On two cores, rows 2, 6, 7 and 9 of the planted faults took 265 s
+  and 456 CPU-seconds before the sharing and 176 s and 288 CPU-seconds
+  after it, with the same verdicts (`make mutants MUTANT_IDS="2 6 7 9"
+  MUTANT_JOBS=2` from an empty compiler cache). Instrumented test builds are
+  most of the run. The 16-slice build alone took 793 s and 1,020 CPU-seconds
+  on two cores, 201 s of it in Verilator before the C++ compile.
 - The 16-slice build still compiles the slice code once per slice, because
   Verilator emits the scheduled logic of every slice instance as functions of
   its own (187 MB of C++ for the slice class in the instrumented build). A
