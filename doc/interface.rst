@@ -2217,7 +2217,9 @@ handled as listed below. The flit is always consumed and its credit returned.
        unowned (or owned by the requester of a ReqO or ReqO+data) and their
        data is poisoned. The request completes, with poison in any data it
        returns. Logged in PROTO_INFO (client and tracker, lost writeback
-       clear) if that is empty, and sets IRQ_PROTO_ERR.
+       clear) if that is empty, and sets IRQ_PROTO_ERR. A NotOwner to the
+       RvkO of an eviction poisons those words of the victim in the victim
+       buffer and on the memory write (WUSER), and not the line of the miss.
    * - RSP or DAT whose trk names a tracker that waits for no answer or
        payload
      - Dropped, logged as above

@@ -262,7 +262,10 @@ module shn_llc_trk_word #(
       for (i = 0; i < NT; i = i + 1) begin
 
         // answers
-        if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0]) && (an_rsp_op == RSP_NOTOWNER)) begin
+        // A NotOwner to a victim RvkO is poisoned in the victim buffer only.
+        // Recording it here would poison the same words of the miss line.
+        if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0]) && (an_rsp_op == RSP_NOTOWNER) &&
+            !vact_all[i]) begin
           notown_q[i] <= notown_q[i] | an_rsp_wmask;
         end
         if (an_rsp_valid && (an_rsp_trk == i[TRK_W-1:0])) begin

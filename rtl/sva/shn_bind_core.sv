@@ -19,6 +19,8 @@ bind shn_llc_slice shn_llc_core_chk #(
     .hvic_q       (u_trk.u_ent.hvic_q),
     .vladdr_q     (u_trk.u_ent.vladdr_q),
     .cnt_q        (u_trk.u_ent.cnt_q),
+    .vact_q       (u_trk.u_ent.vact_q),
+    .notown_q     (u_trk.u_word.notown_q),
     .w_fill_q     (u_trk.u_ent.w_fill_q),
     .alloc_gen    (u_trk.alloc_gen),
     .alloc_wb     (u_trk.alloc_wb),

@@ -22,6 +22,8 @@ module shn_llc_core_chk #(
     input logic hvic_q[NUM_TRACKERS],
     input logic [PADDR_WIDTH-((LINE_BYTES == 128) ? 7 : 6)-1:0] vladdr_q[NUM_TRACKERS],
     input logic [6:0] cnt_q[NUM_TRACKERS],
+    input logic vact_q[NUM_TRACKERS],
+    input logic [LINE_BYTES/4-1:0] notown_q[NUM_TRACKERS],
     input logic w_fill_q[NUM_TRACKERS],
     input logic alloc_gen,
     input logic alloc_wb,
@@ -249,6 +251,10 @@ NUM_SETS
       a_beat_wanted :
       assert property ((bt_valid && (bt_trk == e)) |-> w_fill_q[e])
       else $error("fill beat for tracker %0d without a fill", e);
+
+      a_vic_notown_apart :
+      assert property (vact_q[e] |-> (notown_q[e] == '0))
+      else $error("victim NotOwner recorded against the own line of tracker %0d", e);
 
       a_resp_phase :
       assert property (
