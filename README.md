@@ -260,13 +260,6 @@ found by a probe, with its reason.
   without a snoop (section 2.2 of the specification). Every word of the line
   is then lost, and the L1 keeps a copy of the line that the home no longer
   records, which only mtu_proto_err and PROTO_INFO report.
-- test_evict_notowner fails on main, acc and clients6, and
-  test_vote_void_mesi on main and clients6, for one design fault. When the
-  RvkO of an eviction is answered NotOwner, the RspO+data of the miss that
-  evicted the line carries poison in the granule of its own named word
-  (word 0 of a line read from memory, never written). Section 6.3 of the
-  specification keeps victim data out of the tracker's line buffer, and
-  section 8.4 lets a given-up word carry nothing of another line.
 - Tests that need more distinct accelerators than the build has fail with a
   message that names the shortfall, unless a GPU client can take a reading
   role or a MESI client can send a ReqS. test_r7_owner_id_double_error and
