@@ -221,6 +221,7 @@ module shn_tb_axi_mem #(
         if (cfg_verbose) $display("[%0d] axi%0d AR id %0d addr %0h", cycle, SLICE, arid, araddr);
         rd_bursts++;
         axi_rd_count[line] = axi_rd_count.exists(line) ? axi_rd_count[line] + 1 : 1;
+        victim_fill(SLICE, 46'(line));
         rd_out++;
         if (rd_out > rd_out_max) rd_out_max = rd_out;
       end

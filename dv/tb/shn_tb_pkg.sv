@@ -611,6 +611,24 @@ package shn_tb_pkg;
   // last eviction counted per tracker, so that the RvkO or Inv fan-out of
   // one victim counts once
   string evict_last[int];
+
+  // Victim order. Every line that a commit may have installed stays in its
+  // slice set until its eviction is seen. A clean line dropped without a
+  // message stays too, so the count is an upper bound on the valid ways.
+  typedef struct {
+    bit [45:0] laddr;
+    int        valid_ways;
+    int        busy_ways;
+    bit        blind;
+  } victim_snap_t;
+  victim_snap_t victim_snap[int];
+  bit victim_lines[longint][longint];
+  bit [1:0] victim_known[longint];
+  longint unsigned n_victim_check = 0;
+  longint unsigned n_victim_owned = 0;
+  longint unsigned n_victim_clean = 0;
+  longint unsigned n_victim_free = 0;
+  longint unsigned n_victim_open = 0;
   longint unsigned n_local = 0;
   longint unsigned amo_n = 0;
   longint unsigned amo_first = 0;
@@ -1021,8 +1039,102 @@ package shn_tb_pkg;
       evict_last[tk] = key;
       if (op == FWD_RVKO) n_evict_owned++;
       else n_evict_shared++;
+      victim_check(slice, trk, op, la, miss_la);
       foreach (reqs[rk])
       if (reqs[rk].laddr == la && reqs[rk].t_acc >= 0 && !reqs[rk].committed) evict_meet(rk);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Victim order
+    // -------------------------------------------------------------------------
+    static function automatic longint victim_set(int slice, bit [45:0] la);
+      return tpar_key(slice, set_of(la));
+    endfunction
+
+    static function automatic bit victim_owned(bit [45:0] la);
+      for (int w = 0; w < int'(cfg_words); w++) if (own_get(la, w) >= 0) return 1;
+      return 0;
+    endfunction
+
+    // Taken at every commit, because any commit can be the miss pass that
+    // chose a victim. Busy ways are counted from every line of the set with
+    // owned words or a request in flight, and from the last line of every
+    // tracker, which can still hold a ReqV miss after its response.
+    static function automatic void victim_note(int slice, int tk, bit [2:0] op, bit [45:0] la);
+      longint       key = victim_set(slice, la);
+      bit           held [longint];
+      victim_snap_t snap;
+      snap.laddr = la;
+      snap.valid_ways = 0;
+      snap.blind = maint[slice].active || tpar_set.num() != 0 || fill_err_line.num() != 0;
+
+      if (victim_lines.exists(key))
+        foreach (victim_lines[key][line]) begin
+          if (line == longint'(la)) continue;
+          snap.valid_ways++;
+          if (victim_owned(46'(line))) held[line] = 1;
+        end
+      foreach (reqs[j])
+      if (reqs[j].slice == slice && reqs[j].laddr != la && victim_set(slice, reqs[j].laddr) == key)
+        held[longint'(reqs[j].laddr)] = 1;
+      foreach (trk_gone[t])
+      if (t / 64 == slice && trk_gone[t] != la && victim_set(slice, trk_gone[t]) == key)
+        held[longint'(trk_gone[t])] = 1;
+      snap.busy_ways = held.num();
+      victim_snap[tk] = snap;
+
+      if (op == REQ_WB) return;
+      victim_known.delete(longint'(la));
+      if (!snap.blind && snap.valid_ways < int'(cfg_ways)) victim_known[longint'(la)] = 2'b11;
+      else if (!snap.blind && snap.busy_ways < int'(cfg_ways)) victim_known[longint'(la)] = 2'b01;
+      victim_lines[key][longint'(la)] = 1;
+    endfunction
+
+    // A fill read follows the miss pass, so it counts the misses for which
+    // the last commit on the line knew a free way or an unheld way without
+    // owned words.
+    static function automatic void victim_fill(int slice, bit [45:0] la);
+      if (!victim_known.exists(longint'(la))) return;
+      if (victim_known[longint'(la)][1]) n_victim_free++;
+      else n_victim_open++;
+      victim_known.delete(longint'(la));
+    endfunction
+
+    // A valid victim is wrong while fewer lines than ways may sit in the set,
+    // and a victim with owned words is wrong while fewer ways than that are
+    // held or owned. Nothing is checked where a maintenance operation, a tag
+    // parity drop or a fill error can have changed the set unseen.
+    static function automatic void victim_check(int slice, int trk, bit [2:0] op, bit [45:0] la,
+                                                bit [45:0] miss_la);
+      int tk = tkey(slice, trk);
+      victim_snap_t snap;
+      if (victim_lines.exists(victim_set(slice, la)))
+        victim_lines[victim_set(slice, la)].delete(longint'(la));
+      if (!victim_snap.exists(tk) || victim_snap[tk].laddr != miss_la) return;
+      snap = victim_snap[tk];
+      if (snap.blind || maint[slice].active) return;
+
+      n_victim_check++;
+      if (op == FWD_RVKO) n_victim_owned++;
+      else n_victim_clean++;
+      if (snap.valid_ways < int'(cfg_ways))
+        fail($sformatf(
+             "slice %0d miss of line %0h evicted line %0h of set %0d, a way was free (%0d lines at most)",
+             slice,
+             miss_la,
+             la,
+             set_of(la),
+             snap.valid_ways
+             ));
+      else if (op == FWD_RVKO && snap.busy_ways < int'(cfg_ways))
+        fail($sformatf(
+             "slice %0d miss of line %0h evicted line %0h of set %0d with owned words, %0d ways at most held or owned",
+             slice,
+             miss_la,
+             la,
+             set_of(la),
+             snap.busy_ways
+             ));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1083,6 +1195,7 @@ package shn_tb_pkg;
       trk_req[tk]        = rk;
       fexp[rk]           = {};
       if (trk_gone.exists(tk)) trk_gone.delete(tk);
+      victim_note(slice, tk, op, la);
 
       // owners of the named words
       for (int w = 0; w < int'(cfg_words); w++) begin
@@ -2285,6 +2398,9 @@ package shn_tb_pkg;
     static function automatic void reset_model();
       reqs.delete();
       evict_last.delete();
+      victim_snap.delete();
+      victim_lines.delete();
+      victim_known.delete();
       trk_req.delete();
       pull_req.delete();
       fexp.delete();
@@ -2403,6 +2519,10 @@ package shn_tb_pkg;
 
   function automatic void obs_fwd(int slice, flit_t f);
     ref_model::obs_fwd(slice, f);
+  endfunction
+
+  function automatic void victim_fill(int slice, bit [45:0] la);
+    ref_model::victim_fill(slice, la);
   endfunction
 
   function automatic int find_fout(int client, int slice, int trk, bit inv);

@@ -22,6 +22,7 @@ task automatic test_random_evict();
   int sets = 2;
   int extra = NUM_WAYS / 2 > 3 ? NUM_WAYS / 2 : 3;
   longint unsigned owned0, shared0, met0, met_o0, met_v0;
+  longint unsigned check0, free0, open0, clean0, victim_owned0;
   longint unsigned owned, shared;
   void'($value$plusargs("ops=%d", ops));
   void'($value$plusargs("evict_sets=%d", sets));
@@ -33,6 +34,11 @@ task automatic test_random_evict();
   met0    = n_evict_met;
   met_o0  = n_evict_met_o;
   met_v0  = n_evict_met_v;
+  check0  = n_victim_check;
+  free0   = n_victim_free;
+  open0   = n_victim_open;
+  clean0  = n_victim_clean;
+  victim_owned0 = n_victim_owned;
   make_crowded_pool(sets, extra);
   drive_random(ops);
 
@@ -41,12 +47,19 @@ task automatic test_random_evict();
   owned = n_evict_owned - owned0;
   shared = n_evict_shared - shared0;
   figure = $sformatf(
-      "evictions: %0d with owned words, %0d with sharers, met by %0d requests (%0d ReqO, %0d ReqV)",
+      {"evictions: %0d with owned words, %0d with sharers, met by %0d requests (%0d ReqO, %0d ReqV); ",
+       "victim order checked on %0d (%0d without owned words, %0d with), ",
+       "known at %0d misses with a free way and %0d with an unheld way without owned words"},
       owned,
       shared,
       n_evict_met - met0,
       n_evict_met_o - met_o0,
-      n_evict_met_v - met_v0
+      n_evict_met_v - met_v0,
+      n_victim_check - check0,
+      n_victim_clean - clean0,
+      n_victim_owned - victim_owned0,
+      n_victim_free - free0,
+      n_victim_open - open0
   );
   checks++;
   if (owned == 0) fail("no line with owned words was evicted");
