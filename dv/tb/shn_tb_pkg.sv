@@ -1061,9 +1061,9 @@ package shn_tb_pkg;
     // owned words or a request in flight, and from the last line of every
     // tracker, which can still hold a ReqV miss after its response.
     static function automatic void victim_note(int slice, int tk, bit [2:0] op, bit [45:0] la);
-      longint       key = victim_set(slice, la);
-      bit           held [longint];
+      longint key = victim_set(slice, la);
       victim_snap_t snap;
+      bit held[longint];
       snap.laddr = la;
       snap.valid_ways = 0;
       snap.blind = maint[slice].active || tpar_set.num() != 0 || fill_err_line.num() != 0;
@@ -1080,7 +1080,7 @@ package shn_tb_pkg;
       foreach (trk_gone[t])
       if (t / 64 == slice && trk_gone[t] != la && victim_set(slice, trk_gone[t]) == key)
         held[longint'(trk_gone[t])] = 1;
-      snap.busy_ways = held.num();
+      snap.busy_ways  = held.num();
       victim_snap[tk] = snap;
 
       if (op == REQ_WB) return;
@@ -1107,6 +1107,7 @@ package shn_tb_pkg;
     static function automatic void victim_check(int slice, int trk, bit [2:0] op, bit [45:0] la,
                                                 bit [45:0] miss_la);
       int tk = tkey(slice, trk);
+      int set = set_of(la);
       victim_snap_t snap;
       if (victim_lines.exists(victim_set(slice, la)))
         victim_lines[victim_set(slice, la)].delete(longint'(la));
@@ -1123,7 +1124,7 @@ package shn_tb_pkg;
              slice,
              miss_la,
              la,
-             set_of(la),
+             set,
              snap.valid_ways
              ));
       else if (op == FWD_RVKO && snap.busy_ways < int'(cfg_ways))
@@ -1132,7 +1133,7 @@ package shn_tb_pkg;
              slice,
              miss_la,
              la,
-             set_of(la),
+             set,
              snap.busy_ways
              ));
     endfunction

@@ -24,6 +24,7 @@ task automatic test_random_evict();
   longint unsigned owned0, shared0, met0, met_o0, met_v0;
   longint unsigned check0, free0, open0, clean0, victim_owned0;
   longint unsigned owned, shared;
+  string victim;
   void'($value$plusargs("ops=%d", ops));
   void'($value$plusargs("evict_sets=%d", sets));
   void'($value$plusargs("evict_extra=%d", extra));
@@ -46,20 +47,28 @@ task automatic test_random_evict();
   // those evict lines too.
   owned = n_evict_owned - owned0;
   shared = n_evict_shared - shared0;
+  victim = $sformatf(
+      "victim order checked on %0d (%0d without owned words, %0d with)",
+      n_victim_check - check0,
+      n_victim_clean - clean0,
+      n_victim_owned - victim_owned0
+  );
+  victim = {
+    victim,
+    $sformatf(
+        ", known at %0d misses with a free way and %0d with an unheld way without owned words",
+        n_victim_free - free0,
+        n_victim_open - open0
+    )
+  };
   figure = $sformatf(
-      {"evictions: %0d with owned words, %0d with sharers, met by %0d requests (%0d ReqO, %0d ReqV); ",
-       "victim order checked on %0d (%0d without owned words, %0d with), ",
-       "known at %0d misses with a free way and %0d with an unheld way without owned words"},
+      "evictions: %0d with owned words, %0d with sharers, met by %0d requests (%0d ReqO, %0d ReqV); %s",
       owned,
       shared,
       n_evict_met - met0,
       n_evict_met_o - met_o0,
       n_evict_met_v - met_v0,
-      n_victim_check - check0,
-      n_victim_clean - clean0,
-      n_victim_owned - victim_owned0,
-      n_victim_free - free0,
-      n_victim_open - open0
+      victim
   );
   checks++;
   if (owned == 0) fail("no line with owned words was evicted");
