@@ -613,8 +613,8 @@ package shn_tb_pkg;
   string evict_last[int];
 
   // Victim order. Every line that a commit may have installed stays in its
-  // slice set until its eviction is seen. A clean line dropped without a
-  // message stays too, so the count is an upper bound on the valid ways.
+  // slice set until its eviction is seen. A V victim sends no RvkO or Inv
+  // and stays too, so the count is an upper bound on the valid ways.
   typedef struct {
     bit [45:0] laddr;
     int        valid_ways;
