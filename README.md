@@ -141,7 +141,7 @@ Other results:
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on the RTL of this revision before its last change, which zeroes victim words whose owner-ID vote names no client and stores the lost-word poison of a partly named ReqO granule (neither occurs in these tests); no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | main: 13 of 20 pass and 7 stop on the issue wait assertion alone (known issues); acc, big and clients6: 20 of 20 pass each. Per run, main evicts 45 to 93 lines with owned words and 214 to 255 with sharers, acc 62 to 97 with owned words, big 206 to 247 and 134 to 180, and clients6 32 to 61 and 107 to 159. Requests meeting an eviction number 59 to 106 per run on main, 25 to 54 on acc, 242 to 305 on big and 27 to 54 on clients6, of which ReqO 404, 144, 1,289 and 180 and ReqV 551, 278, 1,855 and 234 over the 20 runs. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
-| Victim order check of the reference model in the test_random_evict sweep above (the 7 main seeds that stop on the issue wait rerun with `+verilator+error+limit+100000`) | no victim against the order on any of the 80 runs. Evictions checked per run: main 287 to 320, acc 62 to 97, big 354 to 400, clients6 156 to 193, of which with owned words 1,382, 1,633, 4,432 and 911 over the 20 runs. Misses for which the model knew a free way: 1,280, 160, 480 and 960. Misses for which it knew an unheld way without owned words: 0 to 66 per run on main, 0 to 2 on acc, 12 to 33 on big and 125 to 192 on clients6. The check adds no list line | second loop below |
+| Victim order check of the reference model in the test_random_evict sweep above (the 7 main seeds that stop on the issue wait rerun with `+verilator+error+limit+100000`) | no victim against the order on any of the 80 runs. Evictions checked per run: main 287 to 320, acc 62 to 97, big 354 to 400, clients6 156 to 193, of which with owned words 1,382, 1,633, 4,432 and 911 over the 20 runs. Misses for which the model knew a free way: 1,280, 160, 480 and 960. Misses for which it knew an unheld way without owned words: 0 to 66 per run on main, 0 to 2 on acc, 12 to 33 on big and 125 to 192 on clients6. The check adds no list line. On big it took test_random_evict seeds 1 to 4 from 62 to 71 CPU-seconds in all, and three big list lines of test_random and test_maint_walk_random from 66 to 68 | second loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
