@@ -2233,6 +2233,8 @@ handled as listed below. The flit is always consumed and its credit returned.
        granule or by the eviction that writes the line back. After a
        forwarded ReqV the owner keeps the word, so only the response is
        poisoned. A lost word reads as zeros under the poison (section 8.4).
+       A FwdData that answers an Inv is its InvAck, and its data, poison and
+       keep_shared are ignored.
 
 An owned word whose owner ID votes for no client is handled as answered with
 NotOwner, although no client is asked (section 8.4).

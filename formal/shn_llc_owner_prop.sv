@@ -128,9 +128,11 @@ module shn_llc_owner_prop #(
   wire                  np_dati_pop;
   wire                  an_rsp_valid;
   wire [     TRK_W-1:0] an_rsp_trk;
+  wire [           3:0] an_rsp_op;
   wire                  an_dat_valid;
   wire [     TRK_W-1:0] an_dat_trk;
   wire                  lb_nw_valid;
+  wire                  pz_valid;
   wire [        NT-1:0] tk_ans_ok_all;
   wire [     TRK_W-1:0] oe_head_trk;
   wire [     TRK_W-1:0] oe_ri_trk;
@@ -205,7 +207,7 @@ module shn_llc_owner_prop #(
       .np_dati_pop       (np_dati_pop),
       .an_rsp_valid      (an_rsp_valid),
       .an_rsp_trk        (an_rsp_trk),
-      .an_rsp_op         (),
+      .an_rsp_op         (an_rsp_op),
       .an_rsp_wmask      (),
       .an_dat_valid      (an_dat_valid),
       .an_dat_trk        (an_dat_trk),
@@ -215,7 +217,7 @@ module shn_llc_owner_prop #(
       .pl_chunk          (),
       .pl_be             (),
       .pl_last           (),
-      .pz_valid          (),
+      .pz_valid          (pz_valid),
       .pz_trk            (),
       .pz_gran           (),
       .ax_valid          (),
@@ -584,6 +586,14 @@ module shn_llc_owner_prop #(
       ((!(np_rspi_pop && ri_answer) || an_rsp_valid) &&
        (!(np_dati_pop && di_fwddata) || (u_dut.di_ok && (!di_last || an_dat_valid)))));
 
+  // An answer to a tracker with no forward out is its InvAck. The data of a
+  // FwdData that answers an Inv goes to neither buffer and marks no poison.
+  a_inv_answer :
+  assert property (@(posedge clk) !rst_n || !CHECK[2] ||
+      ((!an_rsp_valid || void_go || tk_fmode_all[ri_trk] || an_rsp_op == RSP_INVACK) &&
+       (!np_dati_valid || !di_fwddata || tk_fmode_all[di_trk] ||
+        (!lb_nw_valid && !pz_valid && !u_dut.vbw_dat))));
+
   // reachability
   c_two_steps :
   cover property (@(posedge clk) rst_n && CHECK[4] && oe_done_valid && fwd_job && steps_q == 1);
@@ -593,6 +603,9 @@ module shn_llc_owner_prop #(
 
   c_void_step :
   cover property (@(posedge clk) rst_n && CHECK[4] && oe_done_valid && void_go && steps_q == 1);
+
+  c_inv_data :
+  cover property (@(posedge clk) rst_n && CHECK[4] && an_dat_valid && !tk_fmode_all[an_dat_trk]);
 
   c_inv_between :
   cover property (@(posedge clk) rst_n && CHECK[4] && fwd_out && fwd_inv && steps_q == 1);

@@ -50,6 +50,9 @@ module shn_llc_shr_prop #(
     an_rsp_trk,
     an_rsp_op,
     an_rsp_client,
+    an_dat_valid,
+    an_dat_trk,
+    an_dat_client,
     bt_valid,
     bt_trk,
     bt_last,
@@ -107,6 +110,9 @@ module shn_llc_shr_prop #(
   input wire [TRK_W-1:0] an_rsp_trk;
   input wire [3:0] an_rsp_op;
   input wire [CLIENT_W-1:0] an_rsp_client;
+  input wire an_dat_valid;
+  input wire [TRK_W-1:0] an_dat_trk;
+  input wire [CLIENT_W-1:0] an_dat_client;
   input wire bt_valid;
   input wire [TRK_W-1:0] bt_trk;
   input wire bt_last;
@@ -255,8 +261,8 @@ module shn_llc_shr_prop #(
       .an_rsp_valid    (an_rsp_valid),
       .an_rsp_trk      (an_rsp_trk),
       .an_rsp_op       (an_rsp_op),
-      .an_dat_valid    (1'b0),
-      .an_dat_trk      ({TRK_W{1'b0}}),
+      .an_dat_valid    (an_dat_valid),
+      .an_dat_trk      (an_dat_trk),
       .pl_valid        (1'b0),
       .pl_trk          ({TRK_W{1'b0}}),
       .pl_last         (1'b0),
@@ -315,7 +321,7 @@ module shn_llc_shr_prop #(
   // fill beat meets the entry in the state that asks for it (slice
   // checker). The owner engine passes an answer only to an entry whose count
   // is not zero (owner proof). Forwards are left out here, so no pass waits
-  // for the owner engine and no FwdData arrives.
+  // for the owner engine, and a FwdData that arrives answers an Inv.
 
   integer i;
   reg [TS_W-1:0] state;
@@ -326,6 +332,7 @@ module shn_llc_shr_prop #(
     if (tp_up_valid) assume (st_all[tp_up_trk*TS_W+:TS_W] == TS_PIPE);
     if (sd_job_valid) assume (sd_room);
     if (an_rsp_valid) assume (ans_ok_all[an_rsp_trk]);
+    if (an_dat_valid) assume (ans_ok_all[an_dat_trk]);
     if (dp_res_valid && dp_res_kind == DK_RESP) begin
       assume (st_all[dp_res_trk*TS_W+:TS_W] == TS_DPRSP);
     end
@@ -349,7 +356,8 @@ module shn_llc_shr_prop #(
   // ---------------------------------------------------------------------------
   // due_q holds the clients of the tracker's Inv job not yet sent, and
   // out_q the clients sent an Inv that has no ack yet. A client acks an
-  // outstanding Inv once (an_rsp_client names it).
+  // outstanding Inv once, with an InvAck (an_rsp_client names it) or with
+  // the last flit of a FwdData (an_dat_client).
 
   reg  [NUM_CLIENTS-1:0] due_q;
   reg  [NUM_CLIENTS-1:0] out_q;
@@ -360,7 +368,9 @@ module shn_llc_shr_prop #(
   wire [NUM_CLIENTS-1:0] inv_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << inv_dst;
   wire [NUM_CLIENTS-1:0] ack_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << an_rsp_client;
   wire                   inv_here = inv_out && inv_trk == symbolic;
+  wire [NUM_CLIENTS-1:0] dat_bit = {{(NUM_CLIENTS - 1) {1'b0}}, 1'b1} << an_dat_client;
   wire                   ack_here = an_rsp_valid && an_rsp_trk == symbolic;
+  wire                   dat_here = an_dat_valid && an_dat_trk == symbolic;
   wire                   job_here = sd_job_valid && tp_up_trk == symbolic;
   wire [NUM_CLIENTS-1:0] due_next = due_q & ~(inv_here ? inv_bit : {NUM_CLIENTS{1'b0}});
 
@@ -371,7 +381,8 @@ module shn_llc_shr_prop #(
     end else begin
       due_q <= due_next | (job_here ? sd_job_vec : {NUM_CLIENTS{1'b0}});
       out_q <= (out_q | (inv_here ? inv_bit : {NUM_CLIENTS{1'b0}})) &
-               ~(ack_here ? ack_bit : {NUM_CLIENTS{1'b0}});
+               ~(ack_here ? ack_bit : {NUM_CLIENTS{1'b0}}) &
+               ~(dat_here ? dat_bit : {NUM_CLIENTS{1'b0}});
     end
   end
 
@@ -384,6 +395,8 @@ module shn_llc_shr_prop #(
   always @(*) begin
     if (started_q) assume (symbolic == symbolic_q);
     if (ack_here) assume (out_q[an_rsp_client]);
+    if (dat_here) assume (out_q[an_dat_client]);
+    if (ack_here && dat_here) assume (an_rsp_client != an_dat_client);
   end
 
   reg [CNT_W-1:0] out_count;
@@ -461,12 +474,15 @@ module shn_llc_shr_prop #(
 
   // reachability
   reg acked_q;
+  reg dat_acked_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acked_q <= 1'b0;
-    end else if (ack_here) begin
-      acked_q <= 1'b1;
+      acked_q     <= 1'b0;
+      dat_acked_q <= 1'b0;
+    end else begin
+      if (ack_here) acked_q <= 1'b1;
+      if (dat_here) dat_acked_q <= 1'b1;
     end
   end
 
@@ -475,6 +491,10 @@ module shn_llc_shr_prop #(
 
   c_ack_exit :
   cover property (@(posedge clk) rst_n && COVER && acked_q && u_ent.main_done[symbolic] &&
+      sym_state == TS_WAIT);
+
+  c_data_exit :
+  cover property (@(posedge clk) rst_n && COVER && dat_acked_q && u_ent.main_done[symbolic] &&
       sym_state == TS_WAIT);
 
   c_victim_exit :

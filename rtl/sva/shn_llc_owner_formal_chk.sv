@@ -35,7 +35,15 @@ module shn_llc_owner_formal_chk #(
     input wire                      oe_left_valid,
     input wire [         WORDS-1:0] oe_left_words,
     input wire                      lb_nw_valid,
-    input wire                      lb_nw_gnt
+    input wire                      lb_nw_gnt,
+    input wire                      an_rsp_valid,
+    input wire [               3:0] an_rsp_op,
+    input wire                      ri_fmode,
+    input wire                      np_dati_valid,
+    input wire                      di_fwddata,
+    input wire                      di_fmode,
+    input wire                      pz_valid,
+    input wire                      vbw_dat
 );
 
   `include "shn_msg.vh"
@@ -168,6 +176,12 @@ module shn_llc_owner_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lb_nw_gnt |-> lb_nw_valid)
   else $error("line buffer granted a write that was not requested");
 
+  a_inv_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!an_rsp_valid || void_go || ri_fmode || an_rsp_op == RSP_INVACK) &&
+      (!np_dati_valid || !di_fwddata || di_fmode || (!lb_nw_valid && !pz_valid && !vbw_dat)))
+  else $error("owner engine: answer to an Inv not taken as its InvAck");
+
   a_inv_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sd_fwd_valid && !sd_fwd_ready |=> sd_fwd_valid && $stable(
@@ -210,5 +224,13 @@ bind shn_llc_owner shn_llc_owner_formal_chk #(
     .oe_left_valid(oe_left_valid),
     .oe_left_words(oe_left_words),
     .lb_nw_valid  (lb_nw_valid),
-    .lb_nw_gnt    (lb_nw_gnt)
+    .lb_nw_gnt    (lb_nw_gnt),
+    .an_rsp_valid (an_rsp_valid),
+    .an_rsp_op    (an_rsp_op),
+    .ri_fmode     (ri_fmode),
+    .np_dati_valid(np_dati_valid),
+    .di_fwddata   (di_fwddata),
+    .di_fmode     (tk_di_fmode),
+    .pz_valid     (pz_valid),
+    .vbw_dat      (vbw_dat)
 );

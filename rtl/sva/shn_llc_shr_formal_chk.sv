@@ -30,6 +30,9 @@ module shn_llc_shr_formal_chk #(
     input wire                       an_rsp_valid,
     input wire  [         TRK_W-1:0] an_rsp_trk,
     input wire  [      CLIENT_W-1:0] an_rsp_client,
+    input wire                       an_dat_valid,
+    input wire  [         TRK_W-1:0] an_dat_trk,
+    input wire  [      CLIENT_W-1:0] an_dat_client,
     input wire  [  NUM_TRACKERS-1:0] fmode,
     input wire  [NUM_TRACKERS*4-1:0] st_all,
     input wire  [  NUM_TRACKERS-1:0] done_vec,
@@ -71,7 +74,8 @@ module shn_llc_shr_formal_chk #(
   // ---------------------------------------------------------------------------
   // due holds the clients of a tracker's Inv job not yet sent, and out the
   // clients sent an Inv that has no ack yet. An answer to a tracker that
-  // waits for no forward is its InvAck.
+  // waits for no forward is its InvAck, whether it is an RSP or the last
+  // flit of a FwdData.
 
   logic [NUM_CLIENTS-1:0] due_q[NT];
   logic [NUM_CLIENTS-1:0] out_q[NT];
@@ -79,11 +83,13 @@ module shn_llc_shr_formal_chk #(
   logic [CLIENT_W-1:0] inv_dst;
   logic [TRK_W-1:0] inv_trk;
   logic ack;
+  logic ack_dat;
 
   assign inv_out = sd_fwd_valid && sd_fwd_ready;
   assign inv_dst = sd_fwd_flit[FWD_DST_LSB+:CLIENT_W];
   assign inv_trk = sd_fwd_flit[FWD_TRK_LSB+:TRK_W];
   assign ack     = an_rsp_valid && !fmode[an_rsp_trk];
+  assign ack_dat = an_dat_valid && !fmode[an_dat_trk];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,6 +104,9 @@ module shn_llc_shr_formal_chk #(
       end
       if (ack) begin
         out_q[an_rsp_trk][an_rsp_client] <= 1'b0;
+      end
+      if (ack_dat) begin
+        out_q[an_dat_trk][an_dat_client] <= 1'b0;
       end
       if (sd_job_valid) begin
         due_q[sd_job_trk] <= sd_job_vec;
@@ -145,6 +154,12 @@ module shn_llc_shr_formal_chk #(
   a_ack_once :
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> out_q[an_rsp_trk][an_rsp_client])
   else $error("InvAck from client %0d for tracker %0d without its Inv", an_rsp_client, an_rsp_trk);
+
+  a_ack_dat_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_dat |-> out_q[an_dat_trk][an_dat_client] &&
+                  !(ack && an_rsp_trk == an_dat_trk && an_rsp_client == an_dat_client))
+  else $error("FwdData from client %0d for tracker %0d without its Inv", an_dat_client, an_dat_trk);
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -271,6 +286,9 @@ bind shn_llc_slice shn_llc_shr_formal_chk #(
     .an_rsp_valid  (an_rsp_valid),
     .an_rsp_trk    (an_rsp_trk),
     .an_rsp_client (u_owner.ri_client),
+    .an_dat_valid  (an_dat_valid),
+    .an_dat_trk    (an_dat_trk),
+    .an_dat_client (u_owner.di_client),
     .fmode         (u_trk.fmode_all),
     .st_all        (u_trk.u_ent.st_all),
     .done_vec      (u_trk.u_ent.main_done | u_trk.u_ent.vic_done),

@@ -295,12 +295,6 @@ found by a probe, with its reason.
   other kind that section 8.3 counts are made only on a test's request
   (test_fwd_answer_kinds, and test_inv_answer_data on builds with the sharer
   directory).
-- test_inv_answer_data fails on main. An accelerator sharer answers the Inv
-  of a ReqWT with FwdData, which section 8.3 of the specification counts as
-  the InvAck. The slice sends RspWT, but its checker a_ack_first reports that
-  the tracker completed with the Inv unanswered, and a_job_idle reports a
-  second Inv job when the tracker next sends an Inv, so the sharer directory
-  keeps the first Inv open. The design, not the model, is to be changed.
 - test_r11_dirty_victim_bandwidth on big (8 trackers) reaches 6.05 bytes per
   cycle with +axi_ready=50 or +axi_w_toggle=1, below the 8.0 floor the test
   sets for it, with the same figure under both, so the 8 trackers and not the
