@@ -62,7 +62,7 @@ class acc_model;
   int        wb_txn[longint];
   bit        wb_gone[longint];
   int        pend_own[longint];
-  bit [31:0] s_val[longint]    [32];
+  bit [31:0] s_val[longint]     [32];
 
   // Granules received poisoned, keyed by their first word, with the bytes
   // written locally since. A mark lives as long as the model holds a word of
@@ -113,8 +113,8 @@ class acc_model;
   endfunction
 
   function automatic void mark_set(bit [45:0] la, int w);
-    pois_mark[k(la, w & ~1)] = 1;
-    mark_be[k(la, w & ~1)]   = 8'h00;
+    pois_mark[k(la, w&~1)] = 1;
+    mark_be[k(la, w&~1)]   = 8'h00;
   endfunction
 
   // poison bits of the granules that carry a word of m
@@ -389,8 +389,8 @@ class acc_model;
             if (out[txn].wmask[w] && wb_val.exists(k(la, w))) val[w] = wb_val[k(la, w)];
           end
         end
-        send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0,
-                 marks_of(la, out[txn].wmask));
+        send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0, marks_of(
+                 la, out[txn].wmask));
         return;
       end
       RSP_RSPO: begin

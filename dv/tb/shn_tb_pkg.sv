@@ -1793,7 +1793,12 @@ package shn_tb_pkg;
           end else begin
             // counted as the answer of the forward, with none of its data
             note($sformatf(
-                 "answer c%0d -> s%0d trk%0d InvAck for op%0d L%0h", client, slice, trk, o.op, o.laddr
+                 "answer c%0d -> s%0d trk%0d InvAck for op%0d L%0h",
+                 client,
+                 slice,
+                 trk,
+                 o.op,
+                 o.laddr
                  ));
             if (o.op == FWD_REQO) begin
               for (int w = 0; w < int'(cfg_words); w++)
@@ -1887,9 +1892,10 @@ package shn_tb_pkg;
       end
       if (!armed || !any)
         fail($sformatf("client %0d answered forward op%0d without data", client, o.op));
-      note($sformatf(
-           "answer c%0d -> s%0d trk%0d no data for op%0d L%0h", client, o.slice, o.trk, o.op, o.laddr
-           ));
+      note(
+          $sformatf(
+          "answer c%0d -> s%0d trk%0d no data for op%0d L%0h", client, o.slice, o.trk, o.op, o.laddr
+          ));
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (o.mask[w]) begin
           fwd_short.delete(wkey(o.laddr, w));
@@ -1929,11 +1935,12 @@ package shn_tb_pkg;
       if (fout[client][i].op == FWD_INV) begin
         for (int k = 0; k < 8; k++)
         if (wval[k] && !fout[client][i].mask[chunk*8+k])
-          fail($sformatf("client %0d forward data carries unnamed word %0d", client, chunk * 8 + k));
+          fail($sformatf("client %0d forward data carries unnamed word %0d", client, chunk * 8 + k
+               ));
         if (f[DAT_LAST_LSB]) begin
           fout_t o = fout[client][i];
-          note($sformatf("answer c%0d -> s%0d trk%0d FwdData for Inv L%0h", client, slice, trk,
-                         o.laddr));
+          note($sformatf(
+               "answer c%0d -> s%0d trk%0d FwdData for Inv L%0h", client, slice, trk, o.laddr));
           fout[client].delete(i);
           inv_counted(o);
         end

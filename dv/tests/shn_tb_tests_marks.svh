@@ -318,7 +318,8 @@ task automatic test_inv_answer_data();
   wr(b, ls, wbit(2));
   expect_msgs("Inv answered with InvAck", 1, 0, 1);
   checks++;
-  if (shr_get(ls) != 0) fail($sformatf("sharers %08h after the InvAck, none expected", shr_get(ls)));
+  if (shr_get(ls) != 0)
+    fail($sformatf("sharers %08h after the InvAck, none expected", shr_get(ls)));
 
   proto_expect_none("after the Inv answers");
 endtask
