@@ -106,7 +106,7 @@ tag pipeline holds no state of its own. Each connects the others.
      - Sleepers and woken waiters for owner-engine, Inv fan-out and victim
        buffer room
    * - shn_llc_trk_iss
-     - Issue candidates (S2, S3), the issue pick and the issue field mux
+     - Issue candidates (S2, S2a, S3), the issue pick and the issue field mux
    * - shn_llc_trk_age
      - Age matrix, oldest candidate per class
    * - shn_llc_trk_hold
@@ -255,8 +255,8 @@ a replay of a request. A commit pass writes the final line state of a request
 that waited for answers or owner IDs. An install pass writes a filled line into
 the tag and data arrays and completes the request that missed. Issue priority
 (S2) is install and commit passes first, then replays, then new requests, then
-maintenance, with age order inside each class. Only request passes are
-reported on the commit report.
+maintenance, with age order inside each class, over the trackers not held
+back by rule S2a. Only request passes are reported on the commit report.
 
 4.2 Stalls and bypasses
 -----------------------
@@ -277,6 +277,12 @@ are per line. These are the only stalls and bypasses of the slice.
      - Issue priority is install and commit passes, then replays, then new
        requests, then maintenance, oldest first inside each. A maintenance
        pass that has waited MAINT_STARVE cycles goes ahead of all of them.
+   * - S2a
+     - A tracker that issued while another non-maintenance tracker was
+       ready to issue does not issue again until that tracker has issued or
+       is no longer ready. A forced maintenance pass is exempt. The ready
+       tracker whose wait began first is never held, so issue never stalls
+       on this rule.
    * - S3
      - Issue never sends a pass to a set in the cycle after a pass to the
        same set. A younger pass therefore reads the RAMs no earlier than the

@@ -1957,8 +1957,12 @@ presented. The constants and latencies of the bound are listed below.
      - Memory write time, AW handshake to the B response
      - testbench
 
-A pass that is ready to issue loses at most two cycles to each pass that
-issues ahead of it (a higher issue class, or older in its own class) and to
+A tracker that issues while another tracker is ready to issue a pass other
+than a maintenance pass does not issue again until that pass has issued or is no longer ready, unless it
+issues a forced maintenance pass. One wait therefore holds at most one pass
+of every other tracker. A pass that is ready to issue loses at most two
+cycles to each pass that issues ahead of it (a higher issue class, older in
+its own class, or any pass while it is itself held back by this rule) and to
 each forced maintenance cycle, and at most one further cycle to the set
 spacing of a pass issued just before it became ready. Forced cycles are at
 least MAINT_STARVE + 1 cycles apart (section 10.5.4), so a wait holds at most

@@ -9,7 +9,7 @@ module shn_llc_trk_iss_prop #(
     parameter NUM_CLIENTS  = 2,
     parameter NUM_TRACKERS = 8,
     parameter PADDR_WIDTH  = 12,
-    parameter CHECK        = 6'b111111
+    parameter CHECK        = 7'b1111111
 ) (
     clk,
     rst_n,
@@ -194,7 +194,8 @@ module shn_llc_trk_iss_prop #(
   // ---------------------------------------------------------------------------
   // One entry, picked by mark, is followed while it heads its class: it is a
   // candidate, no older entry is a candidate of its class and no entry is a
-  // candidate of a higher class. Maintenance entries are left out.
+  // candidate of a higher class. Maintenance entries are left out, and so
+  // are entries held for having issued within the wait of another.
 
   reg     [TRK_W-1:0] pick_q;
   reg                 picked_q;
@@ -216,11 +217,14 @@ module shn_llc_trk_iss_prop #(
     end
   end
 
-  wire pick_pass = is_pass[pick_q] && ((is_pass & older) == {NT{1'b0}});
-  wire pick_replay = is_replay[pick_q] && (is_pass == {NT{1'b0}}) &&
-                     ((is_replay & older) == {NT{1'b0}});
-  wire pick_new = is_new[pick_q] && (is_pass == {NT{1'b0}}) && (is_replay == {NT{1'b0}}) &&
-                  ((is_new & older) == {NT{1'b0}});
+  wire [NT-1:0] free_pass = is_pass & ~u_dut.held;
+  wire [NT-1:0] free_replay = is_replay & ~u_dut.held;
+  wire [NT-1:0] free_new = is_new & ~u_dut.held;
+  wire pick_pass = free_pass[pick_q] && ((free_pass & older) == {NT{1'b0}});
+  wire pick_replay = free_replay[pick_q] && (free_pass == {NT{1'b0}}) &&
+                     ((free_replay & older) == {NT{1'b0}});
+  wire pick_new = free_new[pick_q] && (free_pass == {NT{1'b0}}) && (free_replay == {NT{1'b0}}) &&
+                  ((free_new & older) == {NT{1'b0}});
   wire heads = picked_q && (pick_pass || pick_replay || pick_new);
   wire spaced = u_dut.set_ok[pick_q];
 
@@ -271,16 +275,17 @@ module shn_llc_trk_iss_prop #(
   // ---------------------------------------------------------------------------
   // The symbolic entry is followed for as long as it stays a candidate of
   // its class, heading it or not. Each pass that issues ahead of it (a
-  // higher class, or older in its class) and each forced maintenance cycle
-  // earns it two enabled cycles of wait, and its first cycle is free, so
-  // the credit below never goes negative. Credit above 2 is never needed,
-  // because spacing never blocks it twice in a row.
+  // higher class, or older in its class, or any pass while it is held) and
+  // each forced maintenance cycle earns it two enabled cycles of wait, and
+  // its first cycle is free, so the credit below never goes negative. Credit
+  // above 2 is never needed, because spacing never blocks it twice in a row.
 
   wire waiting = picked_q && valid_q[pick_q] && (is_pass[pick_q] || is_replay[pick_q] || is_new[pick_q]);
   wire forced_cyc = enable && u_dut.mnt_force;
-  wire [NT-1:0] ahead = is_pass[pick_q] ? (is_pass & older) :
-                        is_replay[pick_q] ? (is_pass | (is_replay & older)) :
-                        (is_pass | is_replay | (is_new & older));
+  wire [NT-1:0] ahead = u_dut.held[pick_q] ? {NT{1'b1}} :
+                        is_pass[pick_q] ? (free_pass & older) :
+                        is_replay[pick_q] ? (free_pass | (free_replay & older)) :
+                        (free_pass | free_replay | (free_new & older));
   wire ahead_iss = !forced_cyc && ((iss_sel & ahead) != {NT{1'b0}});
 
   reg waiting_q;
@@ -299,6 +304,26 @@ module shn_llc_trk_iss_prop #(
       end else if (waiting) begin
         credit_q <= (credit_in >= 3'd2) ? 2'd2 : credit_in[1:0];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Passes within one wait
+  // ---------------------------------------------------------------------------
+  // The trackers issued while the symbolic entry is ready and not issued.
+  // None of them issues again in that wait, but for a forced maintenance
+  // pass.
+
+  wire ready = picked_q && u_dut.waiter[pick_q];
+  reg [NT-1:0] went_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      went_q <= {NT{1'b0}};
+    end else if (ready && !iss_sel[pick_q]) begin
+      went_q <= went_q | iss_sel;
+    end else begin
+      went_q <= {NT{1'b0}};
     end
   end
 
@@ -345,5 +370,9 @@ module shn_llc_trk_iss_prop #(
 
   a_force_gap :
   assert property (@(posedge clk) !rst_n || !CHECK[5] || !u_dut.mnt_force || gap_q == GAP_FULL);
+
+  a_once :
+  assert property (@(posedge clk) !rst_n || !CHECK[6] || !ready || u_dut.mnt_force ||
+      (iss_sel & went_q) == {NT{1'b0}});
 
 endmodule

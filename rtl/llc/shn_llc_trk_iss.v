@@ -159,6 +159,9 @@ module shn_llc_trk_iss #(
   // cycle.
 
   reg [NT-1:0] set_ok;
+  reg [NT-1:0] ready_pass;
+  reg [NT-1:0] ready_replay;
+  reg [NT-1:0] ready_new;
   reg [NT-1:0] cand_pass_all;
   reg [NT-1:0] cand_replay_all;
   reg [NT-1:0] cand_new_all;
@@ -174,26 +177,74 @@ module shn_llc_trk_iss #(
       cand_st = st_all[c*TS_W+:TS_W];
       cand_op = op_all[c*3+:3];
       set_ok[c] = !tp_t1_valid || (laddr_all[c*LADDR_W+:SET_W] != tp_t1_set);
-      cand_pass_all[c] = ((cand_st == TS_COMMIT) || inst_now[c]) && set_ok[c];
-      cand_replay_all[c] = (cand_st == TS_PARK) && replay_ok[c] && set_ok[c] &&
-                           (rs_dat_room || !needs_dat(cand_op));
-      cand_new_all[c] = (cand_st == TS_NEW) && order_ok[c] && set_ok[c] &&
+      ready_pass[c] = (cand_st == TS_COMMIT) || inst_now[c];
+      ready_replay[c] = (cand_st == TS_PARK) && replay_ok[c] &&
           (rs_dat_room || !needs_dat(cand_op));
+      ready_new[c] = (cand_st == TS_NEW) && order_ok[c] && (rs_dat_room || !needs_dat(cand_op));
+      cand_pass_all[c] = ready_pass[c] && set_ok[c];
+      cand_replay_all[c] = ready_replay[c] && set_ok[c];
+      cand_new_all[c] = ready_new[c] && set_ok[c];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // One pass per wait
+  // ---------------------------------------------------------------------------
+  // Row w of went_q names the trackers that issued while tracker w was ready
+  // and not issued. Those trackers are held back until w issues or stops
+  // being ready, so no wait sees two passes of one tracker. The tracker whose
+  // wait began first is never held, so the pick never stalls on this.
+
+  wire [NT-1:0] waiter = valid_vec & ~mnt_vec & (ready_pass | ready_replay | ready_new);
+  reg [NT*NT-1:0] went_q;
+  reg [NT*NT-1:0] went_col;
+  integer w;
+  integer m;
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      went_q <= {(NT * NT) {1'b0}};
+    end else begin
+      for (w = 0; w < NT; w = w + 1) begin
+        if (waiter[w] && !iss_sel[w]) begin
+          went_q[w*NT+:NT] <= went_q[w*NT+:NT] | iss_sel;
+        end else begin
+          went_q[w*NT+:NT] <= {NT{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    for (m = 0; m < NT; m = m + 1) begin
+      for (n = 0; n < NT; n = n + 1) begin
+        went_col[n*NT+m] = went_q[m*NT+n] && waiter[m];
+      end
+    end
+  end
+
+  wire [NT-1:0] held;
+  genvar held_gen;
+  generate
+    for (held_gen = 0; held_gen < NT; held_gen = held_gen + 1) begin : g_held
+      assign held[held_gen] = |went_col[held_gen*NT+:NT];
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Maintenance priority
   // ---------------------------------------------------------------------------
   // Maintenance passes go only when no other pass can, except that after
-  // MAINT_STARVE cycles of waiting one goes ahead of every other class.
+  // MAINT_STARVE cycles of waiting one goes ahead of every other class,
+  // held or not.
 
   wire [NT-1:0] cand_any = cand_pass_all | cand_replay_all | cand_new_all;
   wire mnt_wait = ((cand_any & mnt_vec) != {NT{1'b0}});
-  wire other_wait = ((cand_any & ~mnt_vec) != {NT{1'b0}});
+  wire other_wait = ((cand_any & ~mnt_vec & ~held) != {NT{1'b0}});
   reg [MAINT_STARVE_W-1:0] starve_q;
   wire mnt_force = (starve_q == MAINT_STARVE[MAINT_STARVE_W-1:0]);
-  wire [NT-1:0] cand_mask = mnt_force ? mnt_vec : (other_wait ? ~mnt_vec : {NT{1'b1}});
+  wire [NT-1:0] cand_mask = mnt_force ? mnt_vec : (other_wait ? ~mnt_vec & ~held : ~held);
 
   always @(*) begin
     cand_pass   = cand_pass_all & cand_mask;

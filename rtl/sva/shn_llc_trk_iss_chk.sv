@@ -23,6 +23,7 @@ module shn_llc_trk_iss_chk #(
     input wire [        NUM_TRACKERS-1:0] inst_now,
     input wire [        NUM_TRACKERS-1:0] replay_ok,
     input wire [        NUM_TRACKERS-1:0] order_ok,
+    input wire [      NUM_TRACKERS*3-1:0] op_all,
     input wire [        NUM_TRACKERS-1:0] mnt_vec,
     input wire [   NUM_TRACKERS*TS_W-1:0] st_all,
     input wire [        NUM_TRACKERS-1:0] older       [NUM_TRACKERS],
@@ -33,6 +34,8 @@ module shn_llc_trk_iss_chk #(
     input wire [$clog2(NUM_TRACKERS)-1:0] alloc_idx,
     input wire                            mnt_force
 );
+
+  `include "shn_msg.vh"
 
   localparam NT = NUM_TRACKERS;
   localparam F_MNT = (2 * NT + STARVE) / (STARVE - 1);
@@ -59,6 +62,42 @@ module shn_llc_trk_iss_chk #(
   end
 
   // ---------------------------------------------------------------------------
+  // Passes within one wait
+  // ---------------------------------------------------------------------------
+  // An entry is ready while the issue logic could pick it but for set
+  // spacing. A request that needs no DAT queue entry stays ready without
+  // one. Row e of went names the trackers issued since entry e became
+  // ready, and a tracker named in the row of a ready entry is held. The
+  // classes used for issue order are those of the trackers not held.
+
+  logic [NT-1:0] ready;
+  logic [NT-1:0] went        [NT];
+  logic [NT-1:0] held;
+  logic [NT-1:0] free_pass;
+  logic [NT-1:0] free_replay;
+  logic [NT-1:0] free_new;
+
+  function automatic logic needs_dat(input logic [2:0] op);
+    return (op == REQ_V) || (op == REQ_S) || (op == REQ_ODATA) || (op == REQ_WTDATA);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      automatic logic [TS_W-1:0] st = st_all[i*TS_W+:TS_W];
+      automatic logic room = rs_dat_room || !needs_dat(op_all[i*3+:3]);
+      ready[i] = valid_vec[i] && !mnt_vec[i] && ((st == TS_COMMIT) || inst_now[i] ||
+                 ((st == TS_PARK) && replay_ok[i] && room) || ((st == TS_NEW) && order_ok[i] && room));
+    end
+    held = '0;
+    for (int i = 0; i < NT; i++) begin
+      if (ready[i]) held |= went[i];
+    end
+    free_pass   = is_pass & ~held;
+    free_replay = is_replay & ~held;
+    free_new    = is_new & ~held;
+  end
+
+  // ---------------------------------------------------------------------------
   // Progress
   // ---------------------------------------------------------------------------
   // An entry that heads its class, with no candidate of a higher class,
@@ -69,10 +108,25 @@ module shn_llc_trk_iss_chk #(
     for (e = 0; e < NT; e++) begin : g_entry
       int wait_pass;
       int wait_req;
-      wire head_pass = is_pass[e] && ((is_pass & older[e]) == '0);
-      wire head_req = (is_replay[e] && (is_pass == '0) && ((is_replay & older[e]) == '0)) ||
-                      (is_new[e] && (is_pass == '0) && (is_replay == '0) &&
-                       ((is_new & older[e]) == '0));
+      wire head_pass = free_pass[e] && ((free_pass & older[e]) == '0);
+      wire head_req = (free_replay[e] && (free_pass == '0) && ((free_replay & older[e]) == '0)) ||
+                      (free_new[e] && (free_pass == '0) && (free_replay == '0) &&
+                       ((free_new & older[e]) == '0));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          went[e] <= '0;
+        end else if (ready[e] && !iss_sel[e]) begin
+          went[e] <= went[e] | iss_sel;
+        end else begin
+          went[e] <= '0;
+        end
+      end
+
+      a_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          iss_sel[e] && !(enable && mnt_force) |-> !held[e])
+      else $error("issue: tracker %0d issued twice within the wait of another", e);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -99,10 +153,12 @@ module shn_llc_trk_iss_chk #(
       // Each pass issued ahead of the entry and each forced maintenance
       // cycle allows it two enabled cycles of wait, and its first cycle is
       // free (the pass to its set in the cycle before it became a candidate).
+      // Every pass is ahead of a held entry.
       wire waiting = is_pass[e] || is_replay[e] || is_new[e];
-      wire [NT-1:0] ahead = is_pass[e] ? (is_pass & older[e]) :
-                            is_replay[e] ? (is_pass | (is_replay & older[e])) :
-                            (is_pass | is_replay | (is_new & older[e]));
+      wire [NT-1:0] ahead = held[e] ? '1 :
+                            is_pass[e] ? (free_pass & older[e]) :
+                            is_replay[e] ? (free_pass | (free_replay & older[e])) :
+                            (free_pass | free_replay | (free_new & older[e]));
       wire forced = enable && mnt_force;
       wire earned = forced || ((iss_sel & ahead) != '0);
       logic waiting_q;
@@ -220,6 +276,7 @@ bind shn_llc_trk_iss shn_llc_trk_iss_chk #(
     .inst_now    (inst_now),
     .replay_ok   (replay_ok),
     .order_ok    (order_ok),
+    .op_all      (op_all),
     .mnt_vec     (mnt_vec),
     .st_all      (st_all),
     .older       (u_age.older_q),
