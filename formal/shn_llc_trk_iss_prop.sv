@@ -328,6 +328,35 @@ module shn_llc_trk_iss_prop #(
   end
 
   // ---------------------------------------------------------------------------
+  // Order of the wait rows
+  // ---------------------------------------------------------------------------
+  // A tracker named in a row issued after that row's wait began and began
+  // its own wait later still, so the rows form a strict order: none names
+  // its own tracker, no two name each other and a row names every tracker
+  // named by a tracker it names. The wait bound needs this to see that the
+  // first waiter is never held.
+
+  reg rows_ordered;
+  integer ra;
+  integer rb;
+  integer rc;
+
+  always @(*) begin
+    rows_ordered = 1'b1;
+    for (ra = 0; ra < NT; ra = ra + 1) begin
+      if (u_dut.went_q[ra*NT+ra]) rows_ordered = 1'b0;
+      for (rb = 0; rb < NT; rb = rb + 1) begin
+        if (u_dut.went_q[ra*NT+rb] && u_dut.went_q[rb*NT+ra]) rows_ordered = 1'b0;
+        for (rc = 0; rc < NT; rc = rc + 1) begin
+          if (u_dut.went_q[ra*NT+rb] && u_dut.went_q[rb*NT+rc] && !u_dut.went_q[ra*NT+rc]) begin
+            rows_ordered = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Forced pass gap
   // ---------------------------------------------------------------------------
 
@@ -370,6 +399,9 @@ module shn_llc_trk_iss_prop #(
 
   a_force_gap :
   assert property (@(posedge clk) !rst_n || !CHECK[5] || !u_dut.mnt_force || gap_q == GAP_FULL);
+
+  a_rows_ordered :
+  assert property (@(posedge clk) !rst_n || !CHECK[4] || rows_ordered);
 
   a_once :
   assert property (@(posedge clk) !rst_n || !CHECK[6] || !ready || u_dut.mnt_force ||
