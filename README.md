@@ -135,12 +135,12 @@ Other results:
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 156 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty, on the list before the seven test_random_evict lines were added; those seven were run alone, and all but the known failure on main pass | `make test COVER=1` |
 | Coverage over the unit runs and every test list line | lines 3,082 of 3,098 (99.5%), branches 1,014 of 1,022 (99.2%), cover points 62 of 62, over 156 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
-| Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 32 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
+| Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must), the four issue tasks on this revision; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, a gate-level run and test builds | 75 minutes (4,522 s) in one run, every step passing, on the RTL of this revision (the commits after it change documents and one testbench build dependency) | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on the RTL of this revision before its last change, which zeroes victim words whose owner-ID vote names no client and stores the lost-word poison of a partly named ReqO granule (neither occurs in these tests); no run evicted a line with owned words or sharers | loop below |
-| Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | main: 13 of 20 pass and 7 stop on the issue wait assertion alone (known issues); acc, big and clients6: 20 of 20 pass each. Per run, main evicts 45 to 93 lines with owned words and 214 to 255 with sharers, acc 62 to 97 with owned words, big 206 to 247 and 134 to 180, and clients6 32 to 61 and 107 to 159. Requests meeting an eviction number 59 to 106 per run on main, 25 to 54 on acc, 242 to 305 on big and 27 to 54 on clients6, of which ReqO 404, 144, 1,289 and 180 and ReqV 551, 278, 1,855 and 234 over the 20 runs. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
+| Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
 | Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
@@ -209,17 +209,20 @@ found by a probe, with its reason.
   simulation assertions only, and the sharer directory proof has no
   forwards. The issue part of the completion bound of section 6.6 of the
   specification, 2 x (NUM_TRACKERS + F_MNT) cycles, rests on at most one pass
-  of every other tracker ahead of a waiting pass. Requests parked for a victim
-  buffer, owner-engine room or Inv room wake one per freed slot, oldest first,
-  with the freed slot kept for the woken one, and the lost cycles of every
-  wait are checked against the bound by an assertion (a_wait_total) in every
-  test, but no proof shows it. Nothing in the issue logic stops one tracker
-  from issuing a replay and then its commit or install pass within one wait of
-  a waiting new request, and misses parked for an unheld victim way still all
-  replay at any hold release. The longest wait seen in
-  test_tu_fwd_inv_fairness is 17 cycles against 96, and in acc
-  test_r11_dirty_victim_bandwidth with +axi_w_toggle=1 it is 51 cycles against
-  128 (129 when every victim buffer waiter replayed at each freed buffer).
+  of every other tracker ahead of a waiting pass. Rule S2a of the issue logic
+  holds back a tracker that issued within the wait of a ready pass until that
+  pass issues. The issue proof shows at 8 trackers that no tracker issues
+  twice within one wait of the followed entry, that the wait rows form a
+  strict order (so the tracker whose wait began first is never held) and
+  that the followed entry loses no more cycles than the passes ahead of it
+  allow. The total of lost cycles in one wait is checked against the bound
+  by an assertion (a_wait_total) in every test. Misses parked for an unheld
+  victim way still all replay at any hold release, and each such replay now
+  costs a waiting pass one pass of its tracker at most. The longest wait seen in the test_random_evict sweep is
+  62 cycles against 96 on main, 33 against 128 on acc, 13 against 16 on big
+  and 17 against 24 on clients6. It is 16 cycles against 96 in
+  test_tu_fwd_inv_fairness and 9 against 128 in acc
+  test_r11_dirty_victim_bandwidth with +axi_w_toggle=1.
 - Two flop stores pass 4,096 bits at the largest corner of the parameter
   range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
   enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
@@ -295,14 +298,6 @@ found by a probe, with its reason.
   cycle with +axi_ready=50 or +axi_w_toggle=1, below the 8.0 floor the test
   sets for it, with the same figure under both, so the 8 trackers and not the
   W path limit it. The run is not in the test list.
-- test_random_evict fails on main in 7 of the 20 seeds of its sweep, and in
-  its list line with seed 1, on the issue wait assertion a_wait_total. On
-  its crowded sets a ready pass loses up to 131 cycles in one wait, where
-  T_PASS_L in section 6.6 of the specification allows 2 x (NUM_TRACKERS +
-  F_MNT), which is 96 at 48 trackers with no maintenance command. With the
-  assertion allowed to continue (+verilator+error+limit), every check of
-  the testbench passed in those runs, the watchdog's completion bound
-  included.
 - test_random and test_maint_walk_random still evict no line with owned
   words or sharers. test_random_evict does, on every run of its sweeps, but
   the reference model does not predict the victim way. It accepts an
