@@ -97,6 +97,12 @@ module shn_llc_trk_iss_chk #(
     free_new    = is_new & ~held;
   end
 
+  // The tracker whose wait began first is never held, so a ready tracker
+  // that is not held always exists.
+  a_first_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (ready != '0) |-> ((ready & ~held) != '0))
+  else $error("issue: every ready tracker is held");
+
   // ---------------------------------------------------------------------------
   // Progress
   // ---------------------------------------------------------------------------
