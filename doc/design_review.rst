@@ -317,7 +317,10 @@ way.
 The findings below came from code review, seed sweeps, model runs and
 synthesis and layout runs after the RTL was written, and each changed the
 RTL. They are listed in the order
-in which they were fixed.
+in which they were fixed. C35 and C36 came from a review of issue rule S2a
+and of the NotOwner and Inv answer rules of section 8.3 of the interface
+specification, against that specification and the architecture only, and
+are not yet fixed.
 
 .. list-table::
    :header-rows: 1
@@ -677,3 +680,54 @@ in which they were fixed.
        waiters do.
      - acc test_r11_dirty_victim_bandwidth +axi_w_toggle=1 (longest wait 51
        cycles), a_wait_total in every test, pass
+   * - C35
+     - Rule S2a does not say whether a pass that S1, S3 or DAT queue room
+       blocks is ready. If it is not, a waiting pass stops being ready in the
+       cycle after each pass to its set. A new ReqV X to set s waits while two
+       misses of set s sleep on an unheld victim way, which any hold release in
+       the slice wakes. Each replay of a miss leaves X blocked by S3 in the
+       next cycle, so the S2a hold on that miss ends, and both misses pass X
+       again at the next release in another set. The count of one pass of every
+       other tracker fails, and the wait of X is bounded by the releases
+       elsewhere, not by T_PASS_L. If a blocked pass stays ready, the tracker
+       whose wait began first can be the blocked one. When a commit pass to its
+       set has just issued and every other ready tracker is held, no pass
+       issues in that cycle, against the claim that issue never stalls on this
+       rule. While it waits for DAT queue room in a DAT credit stall, a ReqO
+       that issued its request pass during that wait cannot issue its commit
+       pass, which needs no DAT entry, and no term of T_PASS_L covers the
+       delay.
+     - major
+     - Section 6.6 should define a tracker as ready from the cycle its pass
+       meets S2, whatever S1, S3, DAT queue room and S2a allow, until that pass
+       issues. It should state that issue can idle in a cycle in which every
+       unheld ready tracker is blocked by S1, S3 or DAT queue room, and
+       T_PASS_L should gain the DAT queue wait of the tracker whose wait began
+       first, because every tracker it holds waits with it. With that reading
+       the count of one pass of every other tracker holds, and a pass ends
+       within 12 + 2 x (NUM_TRACKERS - 1 + F_MNT) + 1 cycles, 121 at 48
+       trackers against a T_PASS_L of 122.
+     - No test yet. It needs misses of one set asleep on an unheld way, a new
+       request to that set and hold releases in other sets, under a_wait_total,
+       and a DAT credit stall with a ReqV and a ReqO waiting.
+   * - C36
+     - A ReqO+data miss to word 0 of line L evicts line V, whose word 0 is
+       owned by accelerator A, and A answers the RvkO with NotOwner. The
+       NotOwner rule of section 8.3 still gives the words of the answer's wmask
+       to the requester of a ReqO+data and completes the request with poison in
+       any data it returns. Its added sentence then keeps the poison out of the
+       line of the miss, so a model written from the section can poison the
+       RspO+data of L or leave it clean. Section 8.4 applies the same outcome
+       to an eviction that meets an owner-ID vote naming no client, and was not
+       changed, so there the response of the miss is poisoned.
+     - minor
+     - Sections 8.3 and 8.4 should give the eviction its own outcome. The
+       victim's words become unowned and are poisoned in the victim buffer and
+       on WUSER, and the ownership, line state and response of the miss are
+       those of an eviction whose answers all carried data. No client that
+       keeps section 7 answers NotOwner, and no data is lost, so this is a
+       wording fault only.
+     - test_evict_notowner (main, acc and clients6) for NotOwner.
+       test_vote_void_evict_maint (main and clients6) covers the victim of a
+       void vote, and its description names no check of the response of the
+       miss.
