@@ -280,9 +280,12 @@ are per line. These are the only stalls and bypasses of the slice.
    * - S2a
      - A tracker that issued while another non-maintenance tracker was
        ready to issue does not issue again until that tracker has issued or
-       is no longer ready. A forced maintenance pass is exempt. The ready
-       tracker whose wait began first is never held, so issue never stalls
-       on this rule.
+       is no longer ready. A forced maintenance pass is exempt. Ready means
+       a candidate under S2 whatever S1 and S3 allow, and a pass that needs
+       a DAT queue entry is ready only while one is free (interface
+       specification, section 6.6). The ready tracker whose wait began
+       first is never held, so issue idles only when every unheld ready
+       tracker is blocked by S3, or while S1 stops issue.
    * - S3
      - Issue never sends a pass to a set in the cycle after a pass to the
        same set. A younger pass therefore reads the RAMs no earlier than the

@@ -1957,18 +1957,60 @@ presented. The constants and latencies of the bound are listed below.
      - Memory write time, AW handshake to the B response
      - testbench
 
-A tracker that issues while another tracker is ready to issue a pass other
-than a maintenance pass does not issue again until that pass has issued or is no longer ready, unless it
-issues a forced maintenance pass. One wait therefore holds at most one pass
-of every other tracker. A pass that is ready to issue loses at most two
-cycles to each pass that issues ahead of it (a higher issue class, older in
-its own class, or any pass while it is itself held back by this rule) and to
-each forced maintenance cycle, and at most one further cycle to the set
-spacing of a pass issued just before it became ready. Forced cycles are at
-least MAINT_STARVE + 1 cycles apart (section 10.5.4), so a wait holds at most
-one of them in every MAINT_STARVE + 1 cycles, the last part counted whole.
-F_MNT is the largest count that fits into a wait of 2 x (NUM_TRACKERS +
-F_MNT) cycles. With 48 trackers F_MNT is 7 and T_PASS_L is 122 cycles.
+The issue part of T_PASS_L rests on the readiness of a pass, which is
+defined below. A maintenance pass is never counted as ready here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pass
+     - Ready while
+   * - Install or commit pass
+     - Its tracker has reached the pass
+   * - Replay
+     - The hold, write-pending entry, victim way or room that it parked on
+       has been given, and a DAT queue entry is free if the request is ReqV,
+       ReqS, ReqO+data or ReqWT+data
+   * - First request pass
+     - Every older request of the same client on an overlapping word has
+       issued, and a DAT queue entry is free as for a replay
+
+Set spacing (rule S3 of the architecture) and a full data-unit queue
+(dp_room low) do not change readiness. A wait begins in the cycle in which a
+tracker becomes ready and ends when its pass issues or it stops being ready.
+
+A tracker that issues while another tracker is ready and does not issue is
+held from the next cycle until that tracker issues or stops being ready. A
+held tracker does not issue, unless it issues a forced maintenance pass. One
+wait therefore holds at most one pass of every other tracker. The ready
+tracker whose wait began first is never held, so issue does not idle because
+of this rule alone. It can idle in a cycle in which every ready tracker that
+is not held has a pass to a set that was issued to in the cycle before, and
+in every cycle in which dp_room is low. A maintenance pass that is not held
+may issue in such a cycle.
+
+Cycles with dp_room low are not counted in the wait. They last only while the
+data unit drains commands it already holds, which it does without
+backpressure. In every other cycle a ready pass loses at most two cycles to
+each pass that issues ahead of it (a higher issue class, older in its own
+class, or any pass while it is itself held) and to each forced maintenance
+cycle, and at most one further cycle to the set spacing of a pass issued just
+before its wait began. A wait therefore loses at most
+2 x (NUM_TRACKERS - 1 + F_MNT) + 1 cycles, within the
+2 x (NUM_TRACKERS + F_MNT) that T_PASS_L allows. Forced cycles are at least
+MAINT_STARVE + 1 cycles apart (section 10.5.4), so a wait holds at most one
+of them in every MAINT_STARVE + 1 cycles, the last part counted whole. F_MNT
+is the largest count that fits into a wait of 2 x (NUM_TRACKERS + F_MNT)
+cycles. With 48 trackers F_MNT is 7 and T_PASS_L is 122 cycles.
+
+A pass that needs a DAT queue entry is not ready while none is free, and
+every such span ends its wait. Entries are freed as DAT flits leave, which is
+part of the network time N. A replay of ReqV, ReqS, ReqO+data or ReqWT+data
+takes an entry as it issues and returns it at T3 if it parks again. Such a
+replay can take the last entry ahead of the pass in each of its waits, as
+often as it is woken. The delay is then bounded by the wait of that replay
+for its hold, victim way or victim buffer, and not by T_PASS_L.
 
 A request that meets no older request completes within
 
@@ -2217,13 +2259,16 @@ handled as listed below. The flit is always consumed and its credit returned.
    * - Answer
      - Handling
    * - NotOwner to a forward or RvkO
-     - The words of its wmask are taken as given up with no data. They become
-       unowned (or owned by the requester of a ReqO or ReqO+data) and their
-       data is poisoned. The request completes, with poison in any data it
-       returns. Logged in PROTO_INFO (client and tracker, lost writeback
-       clear) if that is empty, and sets IRQ_PROTO_ERR. A NotOwner to the
-       RvkO of an eviction poisons those words of the victim in the victim
-       buffer and on the memory write (WUSER), and not the line of the miss.
+     - The words of its wmask are taken as given up with no data, and their
+       granules are poisoned. Logged in PROTO_INFO (client and tracker, lost
+       writeback clear) if that is empty, and sets IRQ_PROTO_ERR. For a
+       request on its own line the words become unowned (or owned by the
+       requester of a ReqO or ReqO+data), and the request completes with
+       poison in any data it returns. For the RvkO of an eviction the
+       victim's words become unowned and are poisoned only in the victim
+       buffer and on the memory write (WUSER). The miss that evicts gets the
+       ownership, line state and response that it would get if every answer
+       of the eviction had carried data, with no poison from the victim.
    * - RSP or DAT whose trk names a tracker that waits for no answer or
        payload
      - Dropped, logged as above
@@ -2285,9 +2330,15 @@ More upsets than that can make the vote give an ID of NUM_CLIENTS or more,
 which names no client. The home sends no forward or RvkO for such a word,
 and a request, eviction or maintenance operation that would send one handles
 the word as if NotOwner had been answered for it (section 8.3). The word is
-given up with no data, becomes unowned (or owned by the requester of a ReqO
-or ReqO+data), its granule is poisoned and the request completes with poison
-in any data it returns. PROTO_INFO captures the voted ID in client and the
+given up with no data and its granule is poisoned. For a request on the
+word's line it becomes unowned (or owned by the requester of a ReqO or
+ReqO+data), and the request completes with poison in any data it returns.
+For an eviction it becomes unowned and is poisoned only in the victim buffer
+and on WUSER, and the miss that evicts completes as if the word had been
+answered with data, so its line and response carry no poison from the
+victim. A maintenance operation leaves the granule poisoned in the array if
+the line stays, and on WUSER if it writes the line to memory. PROTO_INFO
+captures the voted ID in client and the
 tracker of the request in tracker, with lost writeback clear, if it is empty,
 and IRQ_PROTO_ERR is set. Such words are logged once for each request and
 line, and when their log and an unexpected answer reach an empty PROTO_INFO
