@@ -1395,10 +1395,16 @@ task automatic dirty_line(int c, bit [45:0] la, int w);
   wait_idle();
 endtask
 
+// line and start time of the last miss sent by evict_line
+bit [45:0] evict_miss_la;
+longint evict_miss_t;
+
 // read new lines of the set until the victim write of la reaches memory
 task automatic evict_line(int c, bit [45:0] la, int set, int first, bit owned);
   longint beat0 = longint'(la) << beat_shift();
   for (int i = 0; i < 4 * NUM_WAYS && !axi_mem.exists(beat0); i++) begin
+    evict_miss_la = line_at(0, set, first + i);
+    evict_miss_t  = longint'(shn_tb_pkg::cycle);
     if (owned) ownd(c, line_at(0, set, first + i), wbit(0));
     else rd(c, line_at(0, set, first + i), wbit(0));
     wait_idle();

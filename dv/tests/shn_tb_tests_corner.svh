@@ -29,6 +29,15 @@ task automatic expect_got_poison(string what, int c, int op, longint t0, int g, 
     fail($sformatf("%s: granule %0d received with poison %0d, expected %0d", what, g, p, want));
 endtask
 
+// The ReqO+data miss that evicted a line owns its word 0 and gets it back
+// with the poison the reference model holds for its own line, whatever the
+// victim's answers were.
+task automatic expect_miss_clean(string what, int c);
+  bit want = gran_lost(evict_miss_la, 0);
+  expect_owner({what, ", line of the miss"}, evict_miss_la, wbit(0), c);
+  expect_got_poison({what, ", response of the miss"}, c, DAT_RSPODATA, evict_miss_t, 0, want);
+endtask
+
 // tracker of the last forward of kind op sent to client c since t0, or -1
 function automatic int fwd_trk(int c, int op, longint t0);
   int trk = -1;
@@ -500,6 +509,7 @@ task automatic test_evict_notowner();
 
   evict_line(b, la, set, 1, 1);
   wait_idle();
+  expect_miss_clean("eviction answered NotOwner", b);
   checks++;
   if (own_dropped.exists(wkey(la, 0))) fail("the dropped words were never revoked");
   own_dropped.delete();

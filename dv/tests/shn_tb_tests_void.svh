@@ -354,7 +354,11 @@ task automatic vote_void_mesi(int kind, bit take, int w, int u);
   // eviction or command
   t0 = longint'(shn_tb_pkg::cycle);
   case (kind)
-    0: evict_line(other, la, set, 40, 1);
+    0: begin
+      evict_line(other, la, set, 40, 1);
+      wait_idle();
+      expect_miss_clean(what, other);
+    end
     1: vote_void_maint(what, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0);
     2: vote_void_maint(what, MAINT_INV, SCOPE_ADDR, la, 0, 0);
     3: begin
@@ -436,6 +440,7 @@ task automatic test_vote_void_evict_maint();
     t0 = longint'(shn_tb_pkg::cycle);
     evict_line(other, la, set, 1, 1);
     wait_idle();
+    expect_miss_clean("eviction", other);
     vote_void_check("eviction", other, la, w, u, void_id, t0);
   end
 
