@@ -232,7 +232,8 @@ endfunction
 // evicted, or cleaned or invalidated by address or set and way. Only u may
 // be revoked. Word w must leave the home unowned with its granule poisoned
 // in memory and in the array, and PROTO_INFO must name the voted ID and the
-// tracker that revoked u.
+// tracker that revoked u. The miss of an eviction must get its own line
+// without the victim's poison.
 task automatic vote_void_check(string what, int other, bit [45:0] la, int w, int u, int void_id,
                                longint t0);
   int trk = rvk_trk(other, la, t0);
