@@ -1985,10 +1985,9 @@ held from the next cycle until that tracker issues or stops being ready. A
 held tracker does not issue, unless it issues a forced maintenance pass. One
 wait therefore holds at most one pass of every other tracker. The ready
 tracker whose wait began first is never held, so issue does not idle because
-of this rule alone. It can idle in a cycle in which every ready tracker that
-is not held has a pass to a set that was issued to in the cycle before, and
-in every cycle in which dp_room is low. A maintenance pass that is not held
-may issue in such a cycle.
+of this rule alone. It can idle in a cycle in which set spacing blocks every
+ready tracker that is not held, and in every cycle in which dp_room is low. A
+maintenance pass that is not held may issue in the first of these cycles.
 
 Cycles with dp_room low are not counted in the wait. They last only while the
 data unit drains commands it already holds, which it does without
