@@ -319,8 +319,8 @@ synthesis and layout runs after the RTL was written, and each changed the
 RTL. They are listed in the order
 in which they were fixed. C35 and C36 came from a review of issue rule S2a
 and of the NotOwner and Inv answer rules of section 8.3 of the interface
-specification, against that specification and the architecture only, and
-are not yet fixed.
+specification, against that specification and the architecture only. Both
+were settled in the specification, and the RTL was not changed.
 
 .. list-table::
    :header-rows: 1
@@ -698,18 +698,28 @@ are not yet fixed.
        pass, which needs no DAT entry, and no term of T_PASS_L covers the
        delay.
      - major
-     - Section 6.6 should define a tracker as ready from the cycle its pass
-       meets S2, whatever S1, S3, DAT queue room and S2a allow, until that pass
-       issues. It should state that issue can idle in a cycle in which every
-       unheld ready tracker is blocked by S1, S3 or DAT queue room, and
-       T_PASS_L should gain the DAT queue wait of the tracker whose wait began
-       first, because every tracker it holds waits with it. With that reading
-       the count of one pass of every other tracker holds, and a pass ends
-       within 12 + 2 x (NUM_TRACKERS - 1 + F_MNT) + 1 cycles, 121 at 48
-       trackers against a T_PASS_L of 122.
-     - No test yet. It needs misses of one set asleep on an unheld way, a new
-       request to that set and hold releases in other sets, under a_wait_total,
-       and a DAT credit stall with a ReqV and a ReqO waiting.
+     - Section 6.6 of the interface specification now defines readiness as
+       the RTL has it. S1 and S3 do not end readiness, so a request that S3
+       blocks after each replay keeps its hold on the misses that passed it,
+       and they cannot pass it again until it issues. Issue can idle when
+       every unheld ready tracker is blocked by S3, and that cycle falls
+       within the two counted for the pass ahead. A pass that needs a DAT
+       entry is not ready while none is free, so a ReqO commit pass is not
+       held behind a ReqV in a DAT credit stall, and the wait of the ReqV
+       starts again when an entry frees. A replay that takes the last DAT
+       entry and parks returns it at T3, so the ReqV can lose the entry to
+       the same replay in each of its waits. The specification bounds that
+       delay by the replay's own wait, not by T_PASS_L. A wait loses at most
+       2 x (NUM_TRACKERS - 1 + F_MNT) + 1 cycles, so T_PASS_L (122 at 48
+       trackers) and a_wait_total are unchanged. Keeping the S2a row of a
+       waiter across spans without a DAT entry, and holding trackers only
+       for waiters that have one, would end the repeated loss. It changes
+       the issue checker and its proof and was not made.
+     - a_first_free, a_once and a_wait_total, which every test runs, cover
+       the S3 case and held in the seven runs listed for C36. No test holds
+       the DAT queue one entry short of full while misses of a set with
+       every way held are woken by releases in other sets, so the repeated
+       loss has no test and is listed in the README known issues.
    * - C36
      - A ReqO+data miss to word 0 of line L evicts line V, whose word 0 is
        owned by accelerator A, and A answers the RvkO with NotOwner. The
@@ -721,13 +731,15 @@ are not yet fixed.
        to an eviction that meets an owner-ID vote naming no client, and was not
        changed, so there the response of the miss is poisoned.
      - minor
-     - Sections 8.3 and 8.4 should give the eviction its own outcome. The
-       victim's words become unowned and are poisoned in the victim buffer and
-       on WUSER, and the ownership, line state and response of the miss are
-       those of an eviction whose answers all carried data. No client that
-       keeps section 7 answers NotOwner, and no data is lost, so this is a
-       wording fault only.
-     - test_evict_notowner (main, acc and clients6) for NotOwner.
-       test_vote_void_evict_maint (main and clients6) covers the victim of a
-       void vote, and its description names no check of the response of the
-       miss.
+     - Sections 8.3 and 8.4 give the eviction its own outcome. The victim's
+       words become unowned and are poisoned only in the victim buffer and
+       on WUSER, and the miss gets the ownership, line state and response
+       of an eviction whose answers all carried data. The RTL already did
+       this for NotOwner and for void votes. The reference model checks the
+       poison of every response, and the eviction cases of the three tests
+       now also check that the ReqO+data miss that evicted the line owns its
+       word and gets it with the poison that the model holds for its own
+       line.
+     - test_evict_notowner (main, acc and clients6),
+       test_vote_void_evict_maint and test_vote_void_mesi (main and
+       clients6), pass

@@ -2009,7 +2009,7 @@ part of the network time N. A replay of ReqV, ReqS, ReqO+data or ReqWT+data
 takes an entry as it issues and returns it at T3 if it parks again. Such a
 replay can take the last entry ahead of the pass in each of its waits, as
 often as it is woken. The delay is then bounded by the wait of that replay
-for its hold, victim way or victim buffer, and not by T_PASS_L.
+for what it parked on, and not by T_PASS_L.
 
 A request that meets no older request completes within
 
@@ -2326,23 +2326,22 @@ so a double error in its granule never loses the owner. The error is still
 counted and captured.
 
 More upsets than that can make the vote give an ID of NUM_CLIENTS or more,
-which names no client. The home sends no forward or RvkO for such a word,
-and a request, eviction or maintenance operation that would send one handles
-the word as if NotOwner had been answered for it (section 8.3). The word is
-given up with no data and its granule is poisoned. For a request on the
-word's line it becomes unowned (or owned by the requester of a ReqO or
-ReqO+data), and the request completes with poison in any data it returns.
-For an eviction it becomes unowned and is poisoned only in the victim buffer
-and on WUSER, and the miss that evicts completes as if the word had been
-answered with data, so its line and response carry no poison from the
-victim. A maintenance operation leaves the granule poisoned in the array if
-the line stays, and on WUSER if it writes the line to memory. PROTO_INFO
-captures the voted ID in client and the
+which names no client. The home sends no forward or RvkO for such a word, and a
+request, eviction or maintenance operation that would send one handles the word
+as if NotOwner had been answered for it (section 8.3). The word is given up
+with no data and its granule is poisoned. For a request on the word's line it
+becomes unowned (or owned by the requester of a ReqO or ReqO+data), and the
+request completes with poison in any data it returns. For an eviction it
+becomes unowned and is poisoned only in the victim buffer and on WUSER, and the
+miss that evicts completes as if the word had been answered with data, so its
+line and response carry no poison from the victim. A maintenance operation
+leaves the granule poisoned in the array if the line stays, and on WUSER if it
+writes the line to memory. PROTO_INFO captures the voted ID in client and the
 tracker of the request in tracker, with lost writeback clear, if it is empty,
-and IRQ_PROTO_ERR is set. Such words are logged once for each request and
-line, and when their log and an unexpected answer reach an empty PROTO_INFO
-in the same cycle, their log is captured. Owned words with such an ID that a
-ReqO or write does not name keep it, as the words of any owner that is not
+and IRQ_PROTO_ERR is set. Such words are logged once for each request and line,
+and when their log and an unexpected answer reach an empty PROTO_INFO in the
+same cycle, their log is captured. Owned words with such an ID that a ReqO or
+write does not name keep it, as the words of any owner that is not
 line-granular do.
 
 A dirty or revoked victim with an uncorrectable granule is written to memory

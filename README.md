@@ -231,7 +231,12 @@ found by a probe, with its reason.
   allow. The total of lost cycles in one wait is checked against the bound
   by an assertion (a_wait_total) in every test. Misses parked for an unheld
   victim way still all replay at any hold release, and each such replay now
-  costs a waiting pass one pass of its tracker at most. The longest wait seen in the test_random_evict sweep is
+  costs a waiting pass one pass of its tracker at most. A pass that needs a
+  DAT queue entry starts a new wait whenever none is free, and a replay that
+  takes the last entry and parks again can pass it once in each such wait.
+  That pass is then bounded by the wait of the replay, not by T_PASS_L, and
+  no test yet holds the DAT queue one entry short of full to show it. The
+  longest wait seen in the test_random_evict sweep is
   62 cycles against 96 on main, 33 against 128 on acc, 13 against 16 on big
   and 17 against 24 on clients6. It is 16 cycles against 96 in
   test_tu_fwd_inv_fairness and 9 against 128 in acc
