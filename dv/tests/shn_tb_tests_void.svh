@@ -232,7 +232,8 @@ endfunction
 // evicted, or cleaned or invalidated by address or set and way. Only u may
 // be revoked. Word w must leave the home unowned with its granule poisoned
 // in memory and in the array, and PROTO_INFO must name the voted ID and the
-// tracker that revoked u.
+// tracker that revoked u. The miss of an eviction must get its own line
+// without the victim's poison.
 task automatic vote_void_check(string what, int other, bit [45:0] la, int w, int u, int void_id,
                                longint t0);
   int trk = rvk_trk(other, la, t0);
@@ -354,7 +355,11 @@ task automatic vote_void_mesi(int kind, bit take, int w, int u);
   // eviction or command
   t0 = longint'(shn_tb_pkg::cycle);
   case (kind)
-    0: evict_line(other, la, set, 40, 1);
+    0: begin
+      evict_line(other, la, set, 40, 1);
+      wait_idle();
+      expect_miss_clean(what, other);
+    end
     1: vote_void_maint(what, MAINT_CLEAN, SCOPE_ADDR, la, 0, 0);
     2: vote_void_maint(what, MAINT_INV, SCOPE_ADDR, la, 0, 0);
     3: begin
@@ -436,6 +441,7 @@ task automatic test_vote_void_evict_maint();
     t0 = longint'(shn_tb_pkg::cycle);
     evict_line(other, la, set, 1, 1);
     wait_idle();
+    expect_miss_clean("eviction", other);
     vote_void_check("eviction", other, la, w, u, void_id, t0);
   end
 
