@@ -143,21 +143,29 @@ module shn_llc_tp_stage #(
     t1_trk
   };
 
+  // The set copies of the tag and PLRU RAMs load the same value at issue.
+  // Keeping the head register stops synthesis merging it into one of them,
+  // which would load that copy with every set compare of the tracker.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_head_q <= {HEAD_W{1'b0}};
+    end else if (tk_iss_valid) begin
+      t1_head_q <= {tk_iss_laddr, tk_iss_op, tk_iss_replay, tk_iss_pass, tk_iss_trk};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t1_valid_q <= 1'b0;
       t2_valid_q <= 1'b0;
       t3_valid_q <= 1'b0;
-      t1_head_q  <= {HEAD_W{1'b0}};
       t2_rb_q    <= {RB_W{1'b0}};
       t3_rb_q    <= {RB_W{1'b0}};
     end else begin
       t1_valid_q <= tk_iss_valid;
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
-      if (tk_iss_valid) begin
-        t1_head_q <= {tk_iss_laddr, tk_iss_op, tk_iss_replay, tk_iss_pass, tk_iss_trk};
-      end
       if (t1_valid_q) begin
         t2_rb_q <= t1_bundle;
       end
