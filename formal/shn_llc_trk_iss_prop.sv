@@ -217,9 +217,11 @@ module shn_llc_trk_iss_prop #(
     end
   end
 
-  wire [NT-1:0] free_pass = is_pass & ~u_dut.held;
-  wire [NT-1:0] free_replay = is_replay & ~u_dut.held;
-  wire [NT-1:0] free_new = is_new & ~u_dut.held;
+  // held vector under the DAT room of this cycle
+  wire [NT-1:0] held = rs_dat_room ? u_dut.g_room[1].held_case : u_dut.g_room[0].held_case;
+  wire [NT-1:0] free_pass = is_pass & ~held;
+  wire [NT-1:0] free_replay = is_replay & ~held;
+  wire [NT-1:0] free_new = is_new & ~held;
   wire pick_pass = free_pass[pick_q] && ((free_pass & older) == {NT{1'b0}});
   wire pick_replay = free_replay[pick_q] && (free_pass == {NT{1'b0}}) &&
                      ((free_replay & older) == {NT{1'b0}});
@@ -282,7 +284,7 @@ module shn_llc_trk_iss_prop #(
 
   wire waiting = picked_q && valid_q[pick_q] && (is_pass[pick_q] || is_replay[pick_q] || is_new[pick_q]);
   wire forced_cyc = enable && u_dut.mnt_force;
-  wire [NT-1:0] ahead = u_dut.held[pick_q] ? {NT{1'b1}} :
+  wire [NT-1:0] ahead = held[pick_q] ? {NT{1'b1}} :
                         is_pass[pick_q] ? (free_pass & older) :
                         is_replay[pick_q] ? (free_pass | (free_replay & older)) :
                         (free_pass | free_replay | (free_new & older));

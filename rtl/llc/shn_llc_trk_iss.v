@@ -160,47 +160,93 @@ module shn_llc_trk_iss #(
 
   reg [NT-1:0] set_ok;
   reg [NT-1:0] ready_pass;
-  reg [NT-1:0] ready_replay;
-  reg [NT-1:0] ready_new;
-  reg [NT-1:0] cand_pass_all;
-  reg [NT-1:0] cand_replay_all;
-  reg [NT-1:0] cand_new_all;
-  reg [NT-1:0] cand_pass;
-  reg [NT-1:0] cand_replay;
-  reg [NT-1:0] cand_new;
+  reg [NT-1:0] park_ok;
+  reg [NT-1:0] order_new;
+  reg [NT-1:0] dat_need;
   reg [TS_W-1:0] cand_st;
-  reg [2:0] cand_op;
   integer c;
 
   always @(*) begin
     for (c = 0; c < NT; c = c + 1) begin
       cand_st = st_all[c*TS_W+:TS_W];
-      cand_op = op_all[c*3+:3];
       set_ok[c] = !tp_t1_valid || (laddr_all[c*LADDR_W+:SET_W] != tp_t1_set);
       ready_pass[c] = (cand_st == TS_COMMIT) || inst_now[c];
-      ready_replay[c] = (cand_st == TS_PARK) && replay_ok[c] &&
-          (rs_dat_room || !needs_dat(cand_op));
-      ready_new[c] = (cand_st == TS_NEW) && order_ok[c] && (rs_dat_room || !needs_dat(cand_op));
-      cand_pass_all[c] = ready_pass[c] && set_ok[c];
-      cand_replay_all[c] = ready_replay[c] && set_ok[c];
-      cand_new_all[c] = ready_new[c] && set_ok[c];
+      park_ok[c] = (cand_st == TS_PARK) && replay_ok[c];
+      order_new[c] = (cand_st == TS_NEW) && order_ok[c];
+      dat_need[c] = needs_dat(op_all[c*3+:3]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // One pass per wait
+  // Masked candidates per DAT room value
   // ---------------------------------------------------------------------------
+  // rs_dat_room arrives late from the response unit. Every vector below is
+  // built for both of its values and selected just ahead of the age pick, to
+  // keep the held OR and the class OR out of series behind it.
+  //
   // Row w of went_q names the trackers that issued while tracker w was ready
   // and not issued. Those trackers are held back until w issues or stops
   // being ready, so no wait sees two passes of one tracker. The tracker whose
   // wait began first is never held, so the pick never stalls on this.
+  // Maintenance passes go only when no other pass can, except that after
+  // MAINT_STARVE cycles of waiting one goes ahead of every other class,
+  // held or not.
 
-  wire [NT-1:0] waiter = valid_vec & ~mnt_vec & (ready_pass | ready_replay | ready_new);
   reg [NT*NT-1:0] went_q;
-  reg [NT*NT-1:0] went_col;
+  reg [MAINT_STARVE_W-1:0] starve_q;
+  wire mnt_force = (starve_q == MAINT_STARVE[MAINT_STARVE_W-1:0]);
+
+  wire [2*NT-1:0] waiter_room;
+  wire [2*NT-1:0] any_room;
+  wire [2*NT-1:0] pass_room;
+  wire [2*NT-1:0] replay_room;
+  wire [2*NT-1:0] new_room;
+
+  genvar room_gen;
+  genvar col_gen;
+  genvar row_gen;
+  generate
+    for (room_gen = 0; room_gen < 2; room_gen = room_gen + 1) begin : g_room
+      wire [NT-1:0] room_ok = (room_gen == 1) ? {NT{1'b1}} : ~dat_need;
+      wire [NT-1:0] ready_replay = park_ok & room_ok;
+      wire [NT-1:0] ready_new = order_new & room_ok;
+      wire [NT-1:0] waiter_case = valid_vec & ~mnt_vec & (ready_pass | ready_replay | ready_new);
+      wire [NT*NT-1:0] went_col;
+      wire [NT-1:0] held_case;
+
+      for (col_gen = 0; col_gen < NT; col_gen = col_gen + 1) begin : g_held
+        for (row_gen = 0; row_gen < NT; row_gen = row_gen + 1) begin : g_row
+          assign went_col[col_gen*NT+row_gen] = went_q[row_gen*NT+col_gen] && waiter_case[row_gen];
+        end
+        assign held_case[col_gen] = |went_col[col_gen*NT+:NT];
+      end
+
+      wire [NT-1:0] pass_all = ready_pass & set_ok;
+      wire [NT-1:0] replay_all = ready_replay & set_ok;
+      wire [NT-1:0] new_all = ready_new & set_ok;
+      wire [NT-1:0] any_all = pass_all | replay_all | new_all;
+      wire other_wait = ((any_all & ~mnt_vec & ~held_case) != {NT{1'b0}});
+      wire [NT-1:0] cand_mask = mnt_force ? mnt_vec :
+                                (other_wait ? ~mnt_vec & ~held_case : ~held_case);
+
+      assign waiter_room[room_gen*NT+:NT] = waiter_case;
+      assign any_room[room_gen*NT+:NT]    = any_all;
+      assign pass_room[room_gen*NT+:NT]   = pass_all & cand_mask;
+      assign replay_room[room_gen*NT+:NT] = replay_all & cand_mask;
+      assign new_room[room_gen*NT+:NT]    = new_all & cand_mask;
+    end
+  endgenerate
+
+  // room select
+  wire [NT-1:0] waiter = rs_dat_room ? waiter_room[NT+:NT] : waiter_room[0+:NT];
+  wire [NT-1:0] cand_any = rs_dat_room ? any_room[NT+:NT] : any_room[0+:NT];
+  wire [NT-1:0] cand_pass = rs_dat_room ? pass_room[NT+:NT] : pass_room[0+:NT];
+  wire [NT-1:0] cand_replay = rs_dat_room ? replay_room[NT+:NT] : replay_room[0+:NT];
+  wire [NT-1:0] cand_new = rs_dat_room ? new_room[NT+:NT] : new_room[0+:NT];
+  wire mnt_wait = ((cand_any & mnt_vec) != {NT{1'b0}});
+
+  // wait rows
   integer w;
-  integer m;
-  integer n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,42 +262,7 @@ module shn_llc_trk_iss #(
     end
   end
 
-  always @(*) begin
-    for (m = 0; m < NT; m = m + 1) begin
-      for (n = 0; n < NT; n = n + 1) begin
-        went_col[n*NT+m] = went_q[m*NT+n] && waiter[m];
-      end
-    end
-  end
-
-  wire [NT-1:0] held;
-  genvar held_gen;
-  generate
-    for (held_gen = 0; held_gen < NT; held_gen = held_gen + 1) begin : g_held
-      assign held[held_gen] = |went_col[held_gen*NT+:NT];
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------
-  // Maintenance priority
-  // ---------------------------------------------------------------------------
-  // Maintenance passes go only when no other pass can, except that after
-  // MAINT_STARVE cycles of waiting one goes ahead of every other class,
-  // held or not.
-
-  wire [NT-1:0] cand_any = cand_pass_all | cand_replay_all | cand_new_all;
-  wire mnt_wait = ((cand_any & mnt_vec) != {NT{1'b0}});
-  wire other_wait = ((cand_any & ~mnt_vec & ~held) != {NT{1'b0}});
-  reg [MAINT_STARVE_W-1:0] starve_q;
-  wire mnt_force = (starve_q == MAINT_STARVE[MAINT_STARVE_W-1:0]);
-  wire [NT-1:0] cand_mask = mnt_force ? mnt_vec : (other_wait ? ~mnt_vec & ~held : ~held);
-
-  always @(*) begin
-    cand_pass   = cand_pass_all & cand_mask;
-    cand_replay = cand_replay_all & cand_mask;
-    cand_new    = cand_new_all & cand_mask;
-  end
-
+  // starvation count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       starve_q <= {MAINT_STARVE_W{1'b0}};
