@@ -1209,6 +1209,6 @@ How the design reaches each target is listed below.
      - The hold lookup runs in T2 and S3 removes the bypass into T2. The
        tracker CAM, the T3 decision, SECDED correction with the owner-ID vote
        and the 64-bit atomic ALU each fit one 2.5 ns stage. The DAT queue
-       room comes late from the response unit, so the issue logic builds the
-       S2a held vector and the class masks for both of its values and
-       selects one at the input of the age order.
+       room and the last fill beat come late from the response unit, so the
+       issue logic builds the S2a held vector and the class masks for all
+       four cases of the two and selects one at the input of the age order.

@@ -276,6 +276,8 @@ module shn_llc_shr_prop #(
       .hold_vec        (),
       .notiss_vec      (),
       .inst_now        (inst_now),
+      .inst_base       (),
+      .inst_fill       (),
       .opv_vec         (),
       .replay_ok       (),
       .order_ok        (),

@@ -18,7 +18,9 @@ module shn_llc_trk_iss_prop #(
     alloc,
     alloc_idx,
     release_vec,
-    inst_now,
+    inst_base,
+    inst_fill,
+    fill_last,
     replay_ok,
     order_ok,
     mnt_vec,
@@ -46,7 +48,9 @@ module shn_llc_trk_iss_prop #(
   input wire alloc;
   input wire [TRK_W-1:0] alloc_idx;
   input wire [NT-1:0] release_vec;
-  input wire [NT-1:0] inst_now;
+  input wire [NT-1:0] inst_base;
+  input wire [NT-1:0] inst_fill;
+  input wire fill_last;
   input wire [NT-1:0] replay_ok;
   input wire [NT-1:0] order_ok;
   input wire [NT-1:0] mnt_vec;
@@ -79,6 +83,7 @@ module shn_llc_trk_iss_prop #(
 
   reg  [        NT-1:0] valid_q;
   reg  [NT*LADDR_W-1:0] laddr_q;
+  wire [        NT-1:0] inst_now = inst_base | (inst_fill & {NT{fill_last}});
   reg                   t1_valid_q;
   reg  [     SET_W-1:0] t1_set_q;
   wire [        NT-1:0] iss_sel;
@@ -136,7 +141,9 @@ module shn_llc_trk_iss_prop #(
       .alloc           (alloc),
       .alloc_idx       (alloc_idx),
       .valid_vec       (valid_q),
-      .inst_now        (inst_now),
+      .inst_base       (inst_base),
+      .inst_fill       (inst_fill),
+      .fill_last       (fill_last),
       .replay_ok       (replay_ok),
       .order_ok        (order_ok),
       .mnt_vec         (mnt_vec),
@@ -217,8 +224,10 @@ module shn_llc_trk_iss_prop #(
     end
   end
 
-  // held vector under the DAT room of this cycle
-  wire [NT-1:0] held = rs_dat_room ? u_dut.g_room[1].held_case : u_dut.g_room[0].held_case;
+  // held vector of the late input case of this cycle
+  wire [NT-1:0] held = fill_last ?
+      (rs_dat_room ? u_dut.g_case[3].held_case : u_dut.g_case[2].held_case) :
+      (rs_dat_room ? u_dut.g_case[1].held_case : u_dut.g_case[0].held_case);
   wire [NT-1:0] free_pass = is_pass & ~held;
   wire [NT-1:0] free_replay = is_replay & ~held;
   wire [NT-1:0] free_new = is_new & ~held;

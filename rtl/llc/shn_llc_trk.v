@@ -480,6 +480,8 @@ module shn_llc_trk #(
   wire [NT-1:0] valid_vec;
   wire [NT-1:0] notiss_vec;
   wire [NT-1:0] inst_now;
+  wire [NT-1:0] inst_base;
+  wire [NT-1:0] inst_fill;
   wire [NT-1:0] opv_vec;
   wire [NT-1:0] replay_ok;
   wire [NT-1:0] order_ok;
@@ -711,6 +713,8 @@ module shn_llc_trk #(
       .hold_vec        (tk_hold_vec),
       .notiss_vec      (notiss_vec),
       .inst_now        (inst_now),
+      .inst_base       (inst_base),
+      .inst_fill       (inst_fill),
       .opv_vec         (opv_vec),
       .replay_ok       (replay_ok),
       .order_ok        (order_ok),
@@ -876,7 +880,9 @@ module shn_llc_trk #(
       .alloc           (alloc),
       .alloc_idx       (alloc_idx),
       .valid_vec       (valid_vec),
-      .inst_now        (inst_now),
+      .inst_base       (inst_base),
+      .inst_fill       (inst_fill),
+      .fill_last       (bt_last_sure),
       .replay_ok       (replay_ok),
       .order_ok        (order_ok),
       .mnt_vec         (mnt_vec),

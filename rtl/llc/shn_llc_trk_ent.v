@@ -92,6 +92,8 @@ module shn_llc_trk_ent #(
     hold_vec,
     notiss_vec,
     inst_now,
+    inst_base,
+    inst_fill,
     opv_vec,
     replay_ok,
     order_ok,
@@ -226,6 +228,8 @@ module shn_llc_trk_ent #(
   output reg [NT-1:0] hold_vec;
   output reg [NT-1:0] notiss_vec;
   output reg [NT-1:0] inst_now;
+  output reg [NT-1:0] inst_base;
+  output reg [NT-1:0] inst_fill;
   output reg [NT-1:0] opv_vec;
   output reg [NT-1:0] replay_ok;
   output reg [NT-1:0] order_ok;
@@ -312,6 +316,7 @@ module shn_llc_trk_ent #(
   // ---------------------------------------------------------------------------
   reg [NT-1:0] vic_done;
   reg [NT-1:0] vmiss_any;
+  reg [NT-1:0] done_base;
   integer s;
 
   always @(*) begin
@@ -327,12 +332,15 @@ module shn_llc_trk_ent #(
       vmiss_any[s] = (vmiss_all[s*WORDS+:WORDS] != {WORDS{1'b0}});
       vpz_req[s] = vic_done[s] && vb_valid_q[s] && vmiss_any[s];
       vdone_req[s] = vic_done[s] && vb_valid_q[s] && !vmiss_any[s];
-      main_done[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
-                     !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}}) &&
-                     (!w_fill_q[s] || (bt_last_sure && (bt_trk == s[TRK_W-1:0])));
+      done_base[s] = (st_q[s] == TS_WAIT) && !vact_q[s] && !w_dp_q[s] && !w_own_q[s] &&
+                     !w_inv_q[s] && !w_b_vec[s] && (cnt_q[s] == {CNT_W{1'b0}});
+      main_done[s] = done_base[s] && (!w_fill_q[s] || (bt_last_sure && (bt_trk == s[TRK_W-1:0])));
       opv_vec[s] = (op_q[s] == REQ_V);
-      inst_now[s] = (st_q[s] == TS_INSTALL) ||
-                    (main_done[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
+      inst_base[s] = (st_q[s] == TS_INSTALL) ||
+                     (done_base[s] && !w_fill_q[s] && (after_q[s] == AF_INSTALL) && !err_owned_q[s]);
+      inst_fill[s] = done_base[s] && w_fill_q[s] && (bt_trk == s[TRK_W-1:0]) &&
+                     (after_q[s] == AF_INSTALL) && !err_owned_q[s];
+      inst_now[s] = inst_base[s] || (inst_fill[s] && bt_last_sure);
       order_ok[s] = (cwait_q[s] == {NT{1'b0}});
       look_waits[s] = dep_q[s][look_idx];
     end

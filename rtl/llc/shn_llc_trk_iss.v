@@ -19,7 +19,9 @@ module shn_llc_trk_iss #(
     alloc,
     alloc_idx,
     valid_vec,
-    inst_now,
+    inst_base,
+    inst_fill,
+    fill_last,
     replay_ok,
     order_ok,
     mnt_vec,
@@ -91,7 +93,9 @@ module shn_llc_trk_iss #(
   input wire alloc;
   input wire [TRK_W-1:0] alloc_idx;
   input wire [NT-1:0] valid_vec;
-  input wire [NT-1:0] inst_now;
+  input wire [NT-1:0] inst_base;
+  input wire [NT-1:0] inst_fill;
+  input wire fill_last;
   input wire [NT-1:0] replay_ok;
   input wire [NT-1:0] order_ok;
   input wire [NT-1:0] mnt_vec;
@@ -158,8 +162,9 @@ module shn_llc_trk_iss #(
   // A request never follows one of its own set that issued in the previous
   // cycle.
 
+  wire [NT-1:0] inst_now = inst_base | (inst_fill & {NT{fill_last}});
   reg [NT-1:0] set_ok;
-  reg [NT-1:0] ready_pass;
+  reg [NT-1:0] commit_ok;
   reg [NT-1:0] park_ok;
   reg [NT-1:0] order_new;
   reg [NT-1:0] dat_need;
@@ -170,7 +175,7 @@ module shn_llc_trk_iss #(
     for (c = 0; c < NT; c = c + 1) begin
       cand_st = st_all[c*TS_W+:TS_W];
       set_ok[c] = !tp_t1_valid || (laddr_all[c*LADDR_W+:SET_W] != tp_t1_set);
-      ready_pass[c] = (cand_st == TS_COMMIT) || inst_now[c];
+      commit_ok[c] = (cand_st == TS_COMMIT) || inst_base[c];
       park_ok[c] = (cand_st == TS_PARK) && replay_ok[c];
       order_new[c] = (cand_st == TS_NEW) && order_ok[c];
       dat_need[c] = needs_dat(op_all[c*3+:3]);
@@ -178,11 +183,13 @@ module shn_llc_trk_iss #(
   end
 
   // ---------------------------------------------------------------------------
-  // Masked candidates per DAT room value
+  // Masked candidates per late input case
   // ---------------------------------------------------------------------------
-  // rs_dat_room arrives late from the response unit. Every vector below is
-  // built for both of its values and selected just ahead of the age pick, to
-  // keep the held OR and the class OR out of series behind it.
+  // The DAT queue room (rs_dat_room) and the last fill beat (fill_last) arrive
+  // late from the response unit. Every vector below is built for the four
+  // cases of the two and selected just ahead of the age pick, to keep the held
+  // OR and the class OR out of series behind them. Case bit 0 is the room and
+  // bit 1 the fill beat.
   //
   // Row w of went_q names the trackers that issued while tracker w was ready
   // and not issued. Those trackers are held back until w issues or stops
@@ -192,31 +199,34 @@ module shn_llc_trk_iss #(
   // MAINT_STARVE cycles of waiting one goes ahead of every other class,
   // held or not.
 
+  localparam CASES = 4;
+
   reg [NT*NT-1:0] went_q;
   reg [MAINT_STARVE_W-1:0] starve_q;
   wire mnt_force = (starve_q == MAINT_STARVE[MAINT_STARVE_W-1:0]);
 
-  wire [2*NT-1:0] waiter_room;
-  wire [2*NT-1:0] any_room;
-  wire [2*NT-1:0] pass_room;
-  wire [2*NT-1:0] replay_room;
-  wire [2*NT-1:0] new_room;
+  wire [CASES*NT-1:0] waiter_case;
+  wire [CASES*NT-1:0] any_case;
+  wire [CASES*NT-1:0] pass_case;
+  wire [CASES*NT-1:0] replay_case;
+  wire [CASES*NT-1:0] new_case;
 
-  genvar room_gen;
+  genvar case_gen;
   genvar col_gen;
   genvar row_gen;
   generate
-    for (room_gen = 0; room_gen < 2; room_gen = room_gen + 1) begin : g_room
-      wire [NT-1:0] room_ok = (room_gen == 1) ? {NT{1'b1}} : ~dat_need;
+    for (case_gen = 0; case_gen < CASES; case_gen = case_gen + 1) begin : g_case
+      wire [NT-1:0] room_ok = (case_gen % 2 == 1) ? {NT{1'b1}} : ~dat_need;
+      wire [NT-1:0] ready_pass = commit_ok | ((case_gen / 2 == 1) ? inst_fill : {NT{1'b0}});
       wire [NT-1:0] ready_replay = park_ok & room_ok;
       wire [NT-1:0] ready_new = order_new & room_ok;
-      wire [NT-1:0] waiter_case = valid_vec & ~mnt_vec & (ready_pass | ready_replay | ready_new);
+      wire [NT-1:0] waiter_one = valid_vec & ~mnt_vec & (ready_pass | ready_replay | ready_new);
       wire [NT*NT-1:0] went_col;
       wire [NT-1:0] held_case;
 
       for (col_gen = 0; col_gen < NT; col_gen = col_gen + 1) begin : g_held
         for (row_gen = 0; row_gen < NT; row_gen = row_gen + 1) begin : g_row
-          assign went_col[col_gen*NT+row_gen] = went_q[row_gen*NT+col_gen] && waiter_case[row_gen];
+          assign went_col[col_gen*NT+row_gen] = went_q[row_gen*NT+col_gen] && waiter_one[row_gen];
         end
         assign held_case[col_gen] = |went_col[col_gen*NT+:NT];
       end
@@ -229,20 +239,21 @@ module shn_llc_trk_iss #(
       wire [NT-1:0] cand_mask = mnt_force ? mnt_vec :
                                 (other_wait ? ~mnt_vec & ~held_case : ~held_case);
 
-      assign waiter_room[room_gen*NT+:NT] = waiter_case;
-      assign any_room[room_gen*NT+:NT]    = any_all;
-      assign pass_room[room_gen*NT+:NT]   = pass_all & cand_mask;
-      assign replay_room[room_gen*NT+:NT] = replay_all & cand_mask;
-      assign new_room[room_gen*NT+:NT]    = new_all & cand_mask;
+      assign waiter_case[case_gen*NT+:NT] = waiter_one;
+      assign any_case[case_gen*NT+:NT]    = any_all;
+      assign pass_case[case_gen*NT+:NT]   = pass_all & cand_mask;
+      assign replay_case[case_gen*NT+:NT] = replay_all & cand_mask;
+      assign new_case[case_gen*NT+:NT]    = new_all & cand_mask;
     end
   endgenerate
 
-  // room select
-  wire [NT-1:0] waiter = rs_dat_room ? waiter_room[NT+:NT] : waiter_room[0+:NT];
-  wire [NT-1:0] cand_any = rs_dat_room ? any_room[NT+:NT] : any_room[0+:NT];
-  wire [NT-1:0] cand_pass = rs_dat_room ? pass_room[NT+:NT] : pass_room[0+:NT];
-  wire [NT-1:0] cand_replay = rs_dat_room ? replay_room[NT+:NT] : replay_room[0+:NT];
-  wire [NT-1:0] cand_new = rs_dat_room ? new_room[NT+:NT] : new_room[0+:NT];
+  // case select
+  wire [1:0] late = {fill_last, rs_dat_room};
+  wire [NT-1:0] waiter = waiter_case[late*NT+:NT];
+  wire [NT-1:0] cand_any = any_case[late*NT+:NT];
+  wire [NT-1:0] cand_pass = pass_case[late*NT+:NT];
+  wire [NT-1:0] cand_replay = replay_case[late*NT+:NT];
+  wire [NT-1:0] cand_new = new_case[late*NT+:NT];
   wire mnt_wait = ((cand_any & mnt_vec) != {NT{1'b0}});
 
   // wait rows
