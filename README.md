@@ -133,11 +133,11 @@ Other results:
 |---|---|---|
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 156 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty, on the list before the seven test_random_evict lines were added; those seven were run alone, and all but the known failure on main pass | `make test COVER=1` |
-| Coverage over the unit runs and every test list line | lines 3,082 of 3,098 (99.5%), branches 1,014 of 1,022 (99.2%), cover points 62 of 62, over 156 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
-| Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must), the four issue tasks on this revision; the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
+| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 176 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty | `make test COVER=1` |
+| Coverage over the unit runs and every test list line | lines 3,170 of 3,186 (99.5%), branches 1,038 of 1,046 (99.2%), cover points 62 of 62, over 176 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
+| Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab, test with coverage, coverage, formal, mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, a gate-level run and test builds | 75 minutes (4,522 s) in one run, every step passing, on the RTL of this revision (the commits after it change documents and one testbench build dependency) | `.ci/run` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, three `make synth` runs, a gate-level run and test builds | 86 minutes (5,135 s) in one run, every step passing, on revision 94e2da7; the commits after it keep the T1 head register apart in synthesis, split the issue held vector by its two late inputs (issue proofs, slice testbench and the listed tests run on it) and add a miss check to three tests | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on the RTL of this revision before its last change, which zeroes victim words whose owner-ID vote names no client and stores the lost-word poison of a partly named ReqO granule (neither occurs in these tests); no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
@@ -174,27 +174,18 @@ for b in main acc big clients6; do for s in $(seq 1 20); do echo $b $s; done; do
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- The slice misses 400 MHz in `make synth` by 182.3 ps (6,853 of 144,987
-  endpoints), since issue rule S2a was added to hold the completion bound.
-  Its held vector is a 48-input OR of combinational ready bits that sits in
-  series ahead of the issue pick, and the worst paths run from the tracker
-  state through the pick to the network port's receive counters. The pick is
-  to be pipelined in the RTL. Before S2a the slice had +69.5 ps.
 - Release 1.0 is not declared, because `make pnr` does not pass for every
   slice unit (below).
 - `.ci/run` limited to two cores misses the aim of 30 minutes. It took
-  75 minutes on a machine whose other six cores ran two layouts, a gate-level
-  run and test builds (the runs before measured 70, 68, 71 and 74). That
-  revision added the clients6 build (about 5 CPU-minutes) and 16 list lines,
-  and the 44 planted faults took about 25 minutes of the run. Lint, elab and
-  formal have since moved beside the tests, and the mutant copies of a unit
-  now share their compiled files, but the whole run has not been timed
-  again. On two cores, rows 2, 6, 7 and 9 of the planted faults took 265 s
-  and 456 CPU-seconds before the sharing and 176 s and 288 CPU-seconds
-  after it, with the same verdicts (`make mutants MUTANT_IDS="2 6 7 9"
-  MUTANT_JOBS=2` from an empty compiler cache). Instrumented test builds are
-  most of the run. The 16-slice build alone took 793 s and 1,020 CPU-seconds
-  on two cores, 201 s of it in Verilator before the C++ compile.
+  86 minutes on a machine whose other six cores ran two layouts, three
+  `make synth` runs, a gate-level run and test builds (the runs before
+  measured 75, 70, 68, 71 and 74 with less beside them). Lint, elab and
+  formal ran beside the tests and ended 14 minutes in, the tests and
+  coverage took 64 minutes and the 44 planted faults 21 minutes, with the
+  mutant copies of a unit sharing their compiled files. This revision added
+  20 list lines. Instrumented test builds are most of the run. The 16-slice
+  build alone took 793 s and 1,020 CPU-seconds on two cores, 201 s of it in
+  Verilator before the C++ compile.
 - The 16-slice build still compiles the slice code once per slice, because
   Verilator emits the scheduled logic of every slice instance as functions of
   its own (187 MB of C++ for the slice class in the instrumented build). A
