@@ -147,7 +147,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner and shn_llc_merge routed with no DRC violation and pass (own sink spreads 20.1 to 49.3 ps, none in the merge unit); shn_llc_lbuf routed with no DRC violation and positive slack but a spread of 147.7 ps; the other units not yet laid out under this budget or unfinished (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eight of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_resp (reduced), each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 82.5 ps (none in the merge unit); the tracker, tag pipeline, miss unit, data bank and register block have not finished a run under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (248,691 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision 06158be (split tracker and tag pipeline, issue rule S2a); every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 22 minutes beside two layouts and a CI run | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -197,20 +197,24 @@ found by a probe, with its reason.
   194 MB precompiled header (233 files in 11 minutes against 573 s for the
   whole grouped compile).
 - `make pnr` does not yet pass for every slice unit. The slice clock skew
-  budget was raised from 50 ps to 100 ps before the present round of runs,
-  because the units that hold RAM macros spread their own sinks by 57 to
-  89 ps once routed, and every unit is now laid out at 30 % utilization and a
-  placement density of 0.50. Under these constraints shn_llc_maint,
-  shn_llc_shr, shn_llc_ingress, shn_llc_owner and shn_llc_merge pass. shn_llc_lbuf routed
-  with no violation and positive slack but its own sinks spread 147.7 ps,
-  between the read clocks of two macro columns of its atomic operand bank,
-  so it fails the budget on its first attempt. The first runs of the
-  data bank and the network port were stopped by the kernel for lack of
-  memory in detailed routing, with two routes and a CI run on the machine.
-  The state of every other unit, including those made under the 50 ps
-  budget, is in syn/README.rst section 4.2. The skew budget itself is a requirement on slice assembly that no slice
-  clock tree has yet been built to check, and output delays are still counted
-  from the ideal clock edge.
+  budget is 100 ps, every unit is laid out at 30 % utilization and a
+  placement density of 0.50, and clock tree synthesis clusters macro clock
+  pins within 20 um and register clock pins within 40 um. shn_llc_maint,
+  shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport,
+  shn_llc_lbuf, shn_llc_merge and shn_llc_resp (at 16 trackers) pass;
+  shn_llc_maint, shn_llc_shr and shn_llc_merge were laid out before the
+  clock tree settings changed and not again. shn_llc_lbuf failed the budget
+  with 147.7 ps on its first attempt and passes at 82.5 ps on its second.
+  The tracker (at 6 trackers) reached detailed routing and was stopped when
+  its issue logic changed. The data bank was stopped twice by the kernel for
+  lack of memory in detailed routing and was started again from its
+  placement at the end of this round. The tag pipeline (at 8 trackers), the
+  miss unit (at 4 trackers) and the register block have not been laid out
+  under this budget. A detailed route of 20,000 to 30,000 cells takes 8 to
+  13 GB and one to two and a half hours beside other work, so only one such
+  route fits beside test builds on this machine. The skew budget itself is a
+  requirement on slice assembly that no slice clock tree has yet been built
+  to check, and output delays are still counted from the ideal clock edge.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
