@@ -215,6 +215,18 @@ found by a probe, with its reason.
   route fits beside test builds on this machine. The skew budget itself is a
   requirement on slice assembly that no slice clock tree has yet been built
   to check, and output delays are still counted from the ideal clock edge.
+- The issue checker and the issue proof count a replay or new request as
+  waiting only while the DAT queue has room, for every operation, where the
+  design needs room only for ReqV, ReqS, ReqO+data and ReqWT+data. While the
+  queue is full, the wait count of another operation restarts and the
+  progress checks skip it.
+- A test run with the error limit raised (+verilator+error+limit) prints
+  PASS even when assertions fired, because assertion failures are not
+  counted as test errors. The list runs stop at the first assertion, and the
+  sweep loops above grep for Assertion.
+- The per-file coverage table in dv/coverage/README.rst and the planted-fault
+  result table in dv/README.rst name the files and lines of earlier runs, not
+  those of the split tracker and tag pipeline.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
