@@ -137,7 +137,7 @@ Other results:
 | Coverage over the unit runs and every test list line | lines 3,170 of 3,186 (99.5%), branches 1,038 of 1,046 (99.2%), cover points 62 of 62, over 176 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, three `make synth` runs, a gate-level run and test builds | 86 minutes (5,135 s) in one run, every step passing, on revision 94e2da7; the commits after it keep the T1 head register apart in synthesis, split the issue held vector by its two late inputs (issue proofs, slice testbench and the listed tests run on it) and add a miss check to three tests | `.ci/run` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, three `make synth` runs, a gate-level run and test builds | 86 minutes (5,135 s) in one run, every step passing, on revision 94e2da7; the commits after it keep the T1 head register apart in synthesis, split the issue held vector by its two late inputs (issue proofs, slice testbench and the listed tests run on it) and add a miss check to three tests; a second run on revision 0e40223 (the split issue held vector included), limited to five cores beside one layout, took 43 minutes (2,573 s) and passed lint, elab, formal, all 176 list lines and 58 unit runs and coverage (lines 3,167 of 3,183, branches 1,040 of 1,048, cover points 62 of 62), and failed the planted-fault step because rows 31, 40 and 42 no longer matched their moved lines in shn_llc_trk_ent.v; the rows now follow their lines | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on an earlier revision, before the tracker and tag pipeline were split and issue rule S2a was added; on this revision seeds 1 to 12 of both tests on main only, 24 of 24 pass; no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
