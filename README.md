@@ -147,7 +147,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eight of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_resp (reduced), each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 82.5 ps (none in the merge unit); the tracker, tag pipeline, miss unit, data bank and register block have not finished a run under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eight of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_resp (reduced), each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 82.5 ps (none in the merge unit); the data bank (reduced) routes clean and fails with a 110.8 ps fast-corner spread and a -25.5 ps reset removal check; the tracker, tag pipeline, miss unit and register block have not finished a run under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (248,691 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision 06158be (split tracker and tag pipeline, issue rule S2a); every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 22 minutes beside two layouts and a CI run | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -206,9 +206,13 @@ found by a probe, with its reason.
   clock tree settings changed and not again. shn_llc_lbuf failed the budget
   with 147.7 ps on its first attempt and passes at 82.5 ps on its second.
   The tracker (at 6 trackers) reached detailed routing and was stopped when
-  its issue logic changed. The data bank was stopped twice by the kernel for
-  lack of memory in detailed routing and was started again from its
-  placement at the end of this round. The tag pipeline (at 8 trackers), the
+  its issue logic changed. The data bank, after two starts of detailed routing
+  stopped by the kernel for lack of memory, finished a run from its global
+  route with no DRC violation and +26.6 ps setup at the slow corner, and
+  fails the budget with its own sinks spread 110.8 ps at the fast corner
+  (a read pipeline register against a wide data RAM macro clock), and a
+  -25.5 ps removal check of the reset input at the write queue, which the
+  flow's hold repair does not treat. The tag pipeline (at 8 trackers), the
   miss unit (at 4 trackers) and the register block have not been laid out
   under this budget. A detailed route of 20,000 to 30,000 cells takes 8 to
   13 GB and one to two and a half hours beside other work, so only one such
