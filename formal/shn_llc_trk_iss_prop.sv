@@ -202,24 +202,30 @@ module shn_llc_trk_iss_prop #(
   // One entry, picked by mark, is followed while it heads its class: it is a
   // candidate, no older entry is a candidate of its class and no entry is a
   // candidate of a higher class. Maintenance entries are left out, and so
-  // are entries held for having issued within the wait of another.
+  // are entries held for having issued within the wait of another. A replay
+  // or new request waits for DAT room only if it is ReqV, ReqS, ReqO+data or
+  // ReqWT+data.
 
   reg     [TRK_W-1:0] pick_q;
   reg                 picked_q;
+  reg     [   NT-1:0] room;
   reg     [   NT-1:0] is_pass;
   reg     [   NT-1:0] is_replay;
   reg     [   NT-1:0] is_new;
   reg     [   NT-1:0] older;
+  reg     [      2:0] op;
   integer             o;
 
   always @(*) begin
     for (o = 0; o < NT; o = o + 1) begin
+      op = op_all[o*3+:3];
+      room[o] = rs_dat_room || !((op == REQ_V) || (op == REQ_S) || (op == REQ_ODATA) || (op == REQ_WTDATA));
       is_pass[o] = valid_q[o] && !mnt_vec[o] &&
                    ((st_all[o*TS_W+:TS_W] == TS_COMMIT) || inst_now[o]);
       is_replay[o] = valid_q[o] && !mnt_vec[o] && !is_pass[o] &&
-                     (st_all[o*TS_W+:TS_W] == TS_PARK) && replay_ok[o] && rs_dat_room;
+                     (st_all[o*TS_W+:TS_W] == TS_PARK) && replay_ok[o] && room[o];
       is_new[o] = valid_q[o] && !mnt_vec[o] && !is_pass[o] &&
-                  (st_all[o*TS_W+:TS_W] == TS_NEW) && order_ok[o] && rs_dat_room;
+                  (st_all[o*TS_W+:TS_W] == TS_NEW) && order_ok[o] && room[o];
       older[o] = u_dut.u_age.older_q[pick_q][o];
     end
   end

@@ -43,20 +43,27 @@ module shn_llc_trk_iss_chk #(
   // ---------------------------------------------------------------------------
   // Candidate classes
   // ---------------------------------------------------------------------------
-  // Maintenance entries are left out. A replay or new request that needs a
-  // DAT queue entry counts only while one is free, as in the issue logic.
+  // Maintenance entries are left out. Only ReqV, ReqS, ReqO+data and
+  // ReqWT+data need a DAT queue entry, and a replay or new request of one of
+  // them counts only while an entry is free, as in the issue logic.
 
+  logic [NT-1:0] room;
   logic [NT-1:0] is_pass;
   logic [NT-1:0] is_replay;
   logic [NT-1:0] is_new;
 
+  function automatic logic needs_dat(input logic [2:0] op);
+    return (op == REQ_V) || (op == REQ_S) || (op == REQ_ODATA) || (op == REQ_WTDATA);
+  endfunction
+
   always_comb begin
     for (int i = 0; i < NT; i++) begin
+      room[i] = rs_dat_room || !needs_dat(op_all[i*3+:3]);
       is_pass[i] = valid_vec[i] && !mnt_vec[i] &&
                    ((st_all[i*TS_W+:TS_W] == TS_COMMIT) || inst_now[i]);
-      is_replay[i] = valid_vec[i] && !mnt_vec[i] && !is_pass[i] && rs_dat_room &&
+      is_replay[i] = valid_vec[i] && !mnt_vec[i] && !is_pass[i] && room[i] &&
                      (st_all[i*TS_W+:TS_W] == TS_PARK) && replay_ok[i];
-      is_new[i] = valid_vec[i] && !mnt_vec[i] && !is_pass[i] && rs_dat_room &&
+      is_new[i] = valid_vec[i] && !mnt_vec[i] && !is_pass[i] && room[i] &&
                   (st_all[i*TS_W+:TS_W] == TS_NEW) && order_ok[i];
     end
   end
@@ -65,8 +72,7 @@ module shn_llc_trk_iss_chk #(
   // Passes within one wait
   // ---------------------------------------------------------------------------
   // An entry is ready while the issue logic could pick it but for set
-  // spacing. A request that needs no DAT queue entry stays ready without
-  // one. Row e of went names the trackers issued since entry e became
+  // spacing. Row e of went names the trackers issued since entry e became
   // ready, and a tracker named in the row of a ready entry is held. The
   // classes used for issue order are those of the trackers not held.
 
@@ -77,18 +83,9 @@ module shn_llc_trk_iss_chk #(
   logic [NT-1:0] free_replay;
   logic [NT-1:0] free_new;
 
-  function automatic logic needs_dat(input logic [2:0] op);
-    return (op == REQ_V) || (op == REQ_S) || (op == REQ_ODATA) || (op == REQ_WTDATA);
-  endfunction
-
   always_comb begin
-    for (int i = 0; i < NT; i++) begin
-      automatic logic [TS_W-1:0] st = st_all[i*TS_W+:TS_W];
-      automatic logic room = rs_dat_room || !needs_dat(op_all[i*3+:3]);
-      ready[i] = valid_vec[i] && !mnt_vec[i] && ((st == TS_COMMIT) || inst_now[i] ||
-                 ((st == TS_PARK) && replay_ok[i] && room) || ((st == TS_NEW) && order_ok[i] && room));
-    end
-    held = '0;
+    ready = is_pass | is_replay | is_new;
+    held  = '0;
     for (int i = 0; i < NT; i++) begin
       if (ready[i]) held |= went[i];
     end
