@@ -215,11 +215,6 @@ found by a probe, with its reason.
   route fits beside test builds on this machine. The skew budget itself is a
   requirement on slice assembly that no slice clock tree has yet been built
   to check, and output delays are still counted from the ideal clock edge.
-- The issue checker and the issue proof count a replay or new request as
-  waiting only while the DAT queue has room, for every operation, where the
-  design needs room only for ReqV, ReqS, ReqO+data and ReqWT+data. While the
-  queue is full, the wait count of another operation restarts and the
-  progress checks skip it.
 - A test run with the error limit raised (+verilator+error+limit) prints
   PASS even when assertions fired, because assertion failures are not
   counted as test errors. The list runs stop at the first assertion, and the
@@ -253,7 +248,13 @@ found by a probe, with its reason.
   62 cycles against 96 on main, 33 against 128 on acc, 13 against 16 on big
   and 17 against 24 on clients6. It is 16 cycles against 96 in
   test_tu_fwd_inv_fairness and 9 against 128 in acc
-  test_r11_dirty_victim_bandwidth with +axi_w_toggle=1.
+  test_r11_dirty_victim_bandwidth with +axi_w_toggle=1. Those figures were
+  taken while the issue checker still ended the wait of every replay or new
+  request whenever the DAT queue was full. The checker and the issue proof
+  now do so only for ReqV, ReqS, ReqO+data and ReqWT+data, as the issue
+  logic does. With that count, seeds 1 to 6 of the test_random_evict sweep
+  on main reach 56 cycles, test_tu_fwd_inv_fairness 16 and the main
+  test_random list line with +seed=2 24, all against 96.
 - Two flop stores pass 4,096 bits at the largest corner of the parameter
   range (`syn/stores.sh`, syn/README.rst section 3.1). The tracker byte
   enables are 8,192 bits at 128-byte lines with 64 trackers. They have three
