@@ -13,7 +13,12 @@ SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.s
              $(ROOT)/rtl/sva/shn_llc_maint_chk.sv $(ROOT)/rtl/sva/shn_bind_maint.sv \
              $(ROOT)/rtl/sva/shn_llc_tp_ram_chk.sv $(ROOT)/rtl/sva/shn_llc_shr_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv $(ROOT)/rtl/sva/shn_fifo_ram_chk.sv \
-             $(ROOT)/rtl/sva/shn_fifo_ram_formal_chk.sv
+             $(ROOT)/rtl/sva/shn_fifo_ram_formal_chk.sv $(ROOT)/rtl/sva/shn_fifo_formal_chk.sv \
+             $(ROOT)/rtl/sva/shn_rr_arb_formal_chk.sv $(ROOT)/rtl/sva/shn_llc_trk_age_formal_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_trk_iss_chk.sv $(ROOT)/rtl/sva/shn_llc_trk_hold_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_tp_formal_chk.sv $(ROOT)/rtl/sva/shn_llc_vbuf_formal_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_owner_formal_chk.sv $(ROOT)/rtl/sva/shn_llc_shr_formal_chk.sv \
+             $(ROOT)/rtl/sva/shn_llc_tp_dec_chk.sv
 TB_FILES  := $(ROOT)/dv/tb/shn_tb_pkg.sv $(ROOT)/dv/tb/shn_tb_axi_mem.sv tb_slice.sv
 
 # the simulations are short, so the C++ is built without optimization
