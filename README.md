@@ -196,6 +196,15 @@ found by a probe, with its reason.
   Verilator forms for two build jobs, was slower, because every file loads a
   194 MB precompiled header (233 files in 11 minutes against 573 s for the
   whole grouped compile).
+  Built alone on two cores with JOBS=2 and no compiler cache, beside two
+  layouts, the instrumented 16-slice build took 691 s and 1,067
+  CPU-seconds. Without coverage instrumentation its C++ is 237 MB in 363
+  files against 264 MB in 420, so building it plain would save about a
+  tenth of its compile. The slice class holds 179 MB of the plain C++, and
+  nearly all of it is copied per slice: 76 MB of active-region logic, 41 MB
+  of combinational and 27 MB of sequential logic, and 32 MB of initial
+  blocks. The plain build was stopped by the kernel for lack of memory in
+  its C++ compile, so its time was not measured.
 - `make pnr` does not yet pass for every slice unit. The slice clock skew
   budget is 100 ps, every unit is laid out at 30 % utilization and a
   placement density of 0.50, and clock tree synthesis clusters macro clock
