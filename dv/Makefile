@@ -76,10 +76,11 @@ VGEN_acc_alt  := --unroll-count 4 -fno-dfg
 OPT      ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 OPT_main ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-TB_SRCS := dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv dv/tb/shn_tb_ram_fill.sv \
-           dv/tb/shn_tb_net.sv dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv dv/tb/shn_tb_acc.sv \
-           dv/tb/shn_tb_mesi.sv dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
-TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh) $(wildcard $(REPO)/rtl/include/*.vh)
+TB_SRCS := dv/tb/shn_tb_verdict_pkg.sv dv/tb/shn_tb_pkg.sv dv/tb/shn_tb_commit_mon.sv dv/tb/shn_tb_ram_door.sv \
+           dv/tb/shn_tb_ram_fill.sv dv/tb/shn_tb_net.sv dv/tb/shn_tb_axi_mem.sv dv/tb/shn_tb_apb.sv \
+           dv/tb/shn_tb_acc.sv dv/tb/shn_tb_mesi.sv dv/tb/shn_tb_gpu.sv dv/tb/shn_tb_top.sv
+TB_CPP  := $(REPO)/dv/tb/shn_tb_verdict.cpp
+TB_DEPS := $(addprefix $(REPO)/,$(TB_SRCS)) $(TB_CPP) $(wildcard $(REPO)/dv/tb/*.svh) $(wildcard $(REPO)/dv/tests/*.svh) $(wildcard $(REPO)/rtl/include/*.vh)
 
 # Loop unrolling and the DFG pass stay at Verilator's defaults, apart from
 # acc_alt, which changes the order in which processes of one time step run.
@@ -126,7 +127,7 @@ $(BUILD)/%/Vshn_tb_top: $(TB_DEPS) $$(call RTL_DEPS,$$(FLIST_$$*),$$(SVA_$$*))
 	@mkdir -p $(BUILD)/$*
 	@echo "build $*"
 	@cd $(REPO) && /usr/bin/time -o $(BUILD)/$*/build.time -f "%e %U %S" \
-	  $(VERILATOR) $(VFLAGS) $(VGEN_$*) -MAKEFLAGS "$(or $(OPT_$*),$(OPT))" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) \
+	  $(VERILATOR) $(VFLAGS) $(VGEN_$*) -MAKEFLAGS "$(or $(OPT_$*),$(OPT))" $(PARAM_$*) -f $(FLIST_$*) $(SVA_$*) $(TB_SRCS) $(TB_CPP) \
 	  -Mdir $(BUILD)/$* -j $(JOBS) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 

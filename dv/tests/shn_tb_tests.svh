@@ -234,8 +234,9 @@ endtask
 
 task automatic finish_test();
   string res;
+  int asserts = shn_tb_verdict_pkg::assert_failures();
   if (checks == 0) fail("no check ran");
-  res = (errors == 0 && !figure_fail) ? "PASS" : "FAIL";
+  res = (errors == 0 && asserts == 0 && !figure_fail) ? "PASS" : "FAIL";
   $display("TEST %s %s %s", test_name, res, figure);
   $display(
       "  %0d checks, %0d errors, %0d commits, %0d requests, %0d forwards (%0d RvkO, %0d Inv, %0d eviction)",

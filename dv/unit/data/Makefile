@@ -32,6 +32,7 @@ RTL       := $(ROOT)/rtl/common/shn_ram_1rw.v \
              $(ROOT)/rtl/llc/shn_llc_data_bank.v \
              $(ROOT)/rtl/llc/shn_llc_data.v \
              $(ROOT)/rtl/sva/shn_llc_data_chk.sv
+VERDICT   := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp
 
 # name : line bytes : clients : seeds
 CONFIGS   := l64:64:32:1,2 \
@@ -44,17 +45,17 @@ run: secded data
 secded: $(BUILD)/secded/Vtb_secded
 	$(BUILD)/secded/Vtb_secded +verilator+rand+reset+2 +verilator+seed+1 $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_secded.dat)
 
-$(BUILD)/secded/Vtb_secded: tb_secded.sv $(RTL)
+$(BUILD)/secded/Vtb_secded: tb_secded.sv $(RTL) $(VERDICT)
 	mkdir -p $(BUILD)/secded
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/secded --top-module tb_secded \
-	  $(ROOT)/rtl/common/shn_secded_enc.v $(ROOT)/rtl/common/shn_secded_dec.v tb_secded.sv
+	  $(ROOT)/rtl/common/shn_secded_enc.v $(ROOT)/rtl/common/shn_secded_dec.v $(VERDICT) tb_secded.sv
 
 data:
 	@set -e; for cfg in $(CONFIGS); do \
 	  IFS=: read -r name line clients seeds <<< "$$cfg"; \
 	  mkdir -p $(BUILD)/$$name; \
 	  $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/$$name --top-module tb_data \
-	    -GLINE_BYTES=$$line -GNUM_CLIENTS=$$clients $(RTL) tb_data.sv >/dev/null; \
+	    -GLINE_BYTES=$$line -GNUM_CLIENTS=$$clients $(RTL) $(VERDICT) tb_data.sv >/dev/null; \
 	  for seed in $${seeds//,/ }; do \
 	    $(BUILD)/$$name/Vtb_data +shn_ram_random +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 	      $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/data_$${name}_$$seed.dat); \

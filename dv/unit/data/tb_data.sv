@@ -1216,6 +1216,7 @@ module tb_data #(
     $display("request mix: %0.3f commands per cycle accepted", mix_rate);
     if (hot_rate > 2.1) fail($sformatf("hot word atomics one per %0.2f cycles", hot_rate));
     if (mix_rate < 0.85) fail($sformatf("request mix %0.3f commands per cycle", mix_rate));
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS tb_data LINE_BYTES=%0d NUM_CLIENTS=%0d seed %0d", LINE_BYTES, NUM_CLIENTS,
                seed);

@@ -189,6 +189,7 @@ module tb_secded;
     void'($urandom(7));
     run_all();
     $display("secded checks %0d", checks);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS tb_secded");
       $finish;

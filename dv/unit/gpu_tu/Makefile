@@ -24,6 +24,7 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
        $(ROOT)/rtl/sva/shn_link_credit_chk.sv \
        $(ROOT)/rtl/sva/shn_bind_link.sv \
        $(ROOT)/rtl/sva/shn_bind_tu.sv
+VERDICT := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp
 
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -49,7 +50,7 @@ run:
 	@set -e; for l in $(LINES); do \
 	  dir=$(BUILD)/l$$l; \
 	  $(VERILATOR) $(VFLAGS) -GLINE_BYTES=$$l --Mdir $$dir \
-	    $(RTL) tb_gpu_tu.sv -o sim >$$dir.build.log 2>&1 \
+	    $(RTL) $(VERDICT) tb_gpu_tu.sv -o sim >$$dir.build.log 2>&1 \
 	    || { echo "FAIL build LINE_BYTES=$$l (see $$dir.build.log)"; exit 1; }; \
 	  for s in $(SEEDS); do \
 	    $$dir/sim +seed=$$s +shn_ram_random +verilator+rand+reset+2 +verilator+seed+$$s $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/gpu_tu_l$${l}_s$${s}.dat) \

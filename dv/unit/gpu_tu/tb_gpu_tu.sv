@@ -1113,6 +1113,7 @@ module tb_gpu_tu #(
       $display("  %-28s %0d", ev_name[e], events[e]);
       if (events[e] == 0) fail($sformatf("case never exercised: %s", ev_name[e]));
     end
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS tb_gpu_tu LINE_BYTES=%0d SEED=%0d", LINE_BYTES, seed);
       $finish;

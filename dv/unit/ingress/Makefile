@@ -23,6 +23,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
              $(ROOT)/rtl/sva/shn_llc_ingress_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
              $(ROOT)/rtl/sva/shn_bind_edge.sv
+VERDICT   := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
@@ -53,7 +54,7 @@ run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_ingress)
 	  $(BUILD)/$$c/Vtb_ingress +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/ingress_$$c.dat); done
 
-$(BUILD)/%/Vtb_ingress: tb_ingress.sv $(EDGE_SRCS)
+$(BUILD)/%/Vtb_ingress: tb_ingress.sv $(EDGE_SRCS) $(VERDICT)
 	mkdir -p $(BUILD)/$*
-	$(VERILATOR) $(VFLAGS) $(CFG_$*) --Mdir $(BUILD)/$* -o Vtb_ingress $(EDGE_SRCS) tb_ingress.sv \
+	$(VERILATOR) $(VFLAGS) $(CFG_$*) --Mdir $(BUILD)/$* -o Vtb_ingress $(EDGE_SRCS) $(VERDICT) tb_ingress.sv \
 	  > $(BUILD)/$*/build.log

@@ -603,6 +603,7 @@ module tb_ingress;
     end
 
     $display("ingress: %0d requests, %0d refused", sent, rejects_seen);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS tb_ingress");
       $finish;

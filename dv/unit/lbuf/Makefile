@@ -11,7 +11,9 @@ SEED      ?= 1
 SRCS      := $(ROOT)/rtl/common/shn_ram_1r1w.v \
              $(ROOT)/rtl/common/shn_ram_1r1w_lw.v \
              $(ROOT)/rtl/llc/shn_llc_lbuf.v \
-             $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv
+             $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv \
+             $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv \
+             $(ROOT)/dv/tb/shn_tb_verdict.cpp
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \

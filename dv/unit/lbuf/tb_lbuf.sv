@@ -251,6 +251,7 @@ module tb_lbuf #(
     $display(
         "%0d reads, %0d port B grants, %0d reads in the cycle a write of their tracker landed (%0d with an operand)",
         reads, rb_grants, late_reads, late_amo_reads);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0 && late_reads > 0 && late_amo_reads > 0 && rb_grants > 0)
       $display("PASS: tb_lbuf");
     else $display("FAIL: tb_lbuf, %0d errors", errors);

@@ -16,7 +16,9 @@ RTL := $(ROOT)/rtl/common/shn_fifo.v \
        $(ROOT)/rtl/llc/shn_llc_miss.v \
        $(ROOT)/rtl/sva/shn_llc_miss_chk.sv
 
-TB  := $(ROOT)/dv/tb/shn_tb_pkg.sv \
+TB  := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv \
+       $(ROOT)/dv/tb/shn_tb_verdict.cpp \
+       $(ROOT)/dv/tb/shn_tb_pkg.sv \
        $(ROOT)/dv/tb/shn_tb_axi_mem.sv \
        shn_tb_miss_pkg.sv \
        shn_tb_miss.sv

@@ -1241,6 +1241,7 @@ module shn_tb_miss #(
     if (test_name == "wpt_full" && n_wpt_full == 0) fail("write-pending table never filled");
     $display("cycles with the write-pending table full %0d", n_wpt_full);
 
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;

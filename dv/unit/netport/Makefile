@@ -23,6 +23,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
              $(ROOT)/rtl/sva/shn_llc_ingress_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
              $(ROOT)/rtl/sva/shn_bind_edge.sv
+VERDICT   := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
@@ -47,12 +48,12 @@ run: $(BUILD)/default/Vtb_netport $(BUILD)/small/Vtb_netport
 	$(BUILD)/default/Vtb_netport +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_default.dat)
 	$(BUILD)/small/Vtb_netport +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/netport_small.dat)
 
-$(BUILD)/default/Vtb_netport: tb_netport.sv $(EDGE_SRCS)
+$(BUILD)/default/Vtb_netport: tb_netport.sv $(EDGE_SRCS) $(VERDICT)
 	mkdir -p $(BUILD)/default
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/default -o Vtb_netport $(EDGE_SRCS) tb_netport.sv \
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/default -o Vtb_netport $(EDGE_SRCS) $(VERDICT) tb_netport.sv \
 	  > $(BUILD)/default/build.log
 
-$(BUILD)/small/Vtb_netport: tb_netport.sv $(EDGE_SRCS)
+$(BUILD)/small/Vtb_netport: tb_netport.sv $(EDGE_SRCS) $(VERDICT)
 	mkdir -p $(BUILD)/small
-	$(VERILATOR) $(VFLAGS) $(CFG_SMALL) --Mdir $(BUILD)/small -o Vtb_netport $(EDGE_SRCS) tb_netport.sv \
+	$(VERILATOR) $(VFLAGS) $(CFG_SMALL) --Mdir $(BUILD)/small -o Vtb_netport $(EDGE_SRCS) $(VERDICT) tb_netport.sv \
 	  > $(BUILD)/small/build.log

@@ -622,6 +622,7 @@ module tb_netport;
 
     if (pulses_unlinked != 0) fail($sformatf("%0d credit pulses while unlinked", pulses_unlinked));
     $display("netport: %0d flits checked in all", received);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS tb_netport");
       $finish;

@@ -23,6 +23,7 @@ EDGE_SRCS := $(ROOT)/rtl/common/shn_fifo.v \
              $(ROOT)/rtl/sva/shn_llc_ingress_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_regs_chk.sv \
              $(ROOT)/rtl/sva/shn_bind_edge.sv
+VERDICT   := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS    := --binary --timing --assert -j $(JOBS) -MAKEFLAGS "$(OPT)" \
@@ -52,7 +53,7 @@ run: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vtb_regs)
 	  $(BUILD)/$$c/Vtb_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE)/regs_$$c.dat); done
 
-$(BUILD)/%/Vtb_regs: tb_regs.sv $(EDGE_SRCS)
+$(BUILD)/%/Vtb_regs: tb_regs.sv $(EDGE_SRCS) $(VERDICT)
 	mkdir -p $(BUILD)/$*
-	$(VERILATOR) $(VFLAGS) $(CFG_$*) --Mdir $(BUILD)/$* -o Vtb_regs $(EDGE_SRCS) tb_regs.sv \
+	$(VERILATOR) $(VFLAGS) $(CFG_$*) --Mdir $(BUILD)/$* -o Vtb_regs $(EDGE_SRCS) $(VERDICT) tb_regs.sv \
 	  > $(BUILD)/$*/build.log

@@ -1097,6 +1097,7 @@ module tb_regs;
     test_reset();
 
     $display("regs: %0d register checks", checks);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS tb_regs");
       $finish;

@@ -14,7 +14,8 @@ SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.s
              $(ROOT)/rtl/sva/shn_llc_tp_ram_chk.sv $(ROOT)/rtl/sva/shn_llc_shr_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_lbuf_chk.sv $(ROOT)/rtl/sva/shn_fifo_ram_chk.sv \
              $(ROOT)/rtl/sva/shn_fifo_ram_formal_chk.sv
-TB_FILES  := $(ROOT)/dv/tb/shn_tb_pkg.sv $(ROOT)/dv/tb/shn_tb_axi_mem.sv tb_slice.sv
+TB_FILES  := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp $(ROOT)/dv/tb/shn_tb_pkg.sv \
+             $(ROOT)/dv/tb/shn_tb_axi_mem.sv tb_slice.sv
 
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1

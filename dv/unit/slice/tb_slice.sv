@@ -2404,6 +2404,7 @@ module tb_slice;
           "%0d hits and %0d misses counted for %0d commit reports", hit_events, miss_events, commits
           ));
     errors += int'(shn_tb_pkg::errors);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) begin
       $display("PASS: tb_slice");
     end else begin
@@ -2659,6 +2660,7 @@ module tb_slice;
     end
 
     errors += int'(shn_tb_pkg::errors);
+    errors += shn_tb_verdict_pkg::assert_failures();
     if (errors == 0) $display("PASS: tb_slice perf");
     else $display("FAIL: tb_slice perf, %0d errors", errors);
     $finish;
