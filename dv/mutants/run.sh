@@ -4,7 +4,8 @@
 # ============================================================================
 # A row counts only when its unit is marked for CI in units.tsv. A fault is
 # killed when its test fails by a check, an assertion or the cycle watchdog. A
-# build error or a wall-clock time-out is reported and is never a kill.
+# failed copy, a build error, a full disk or a wall-clock time-out is reported
+# and is never a kill.
 # MUTANT_IDS, a list of ids separated by spaces, runs those rows alone.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
@@ -24,7 +25,10 @@ run_one() {
   local copy=$out/m$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$root" && tar cf - Makefile rtl dv) | (cd "$copy" && tar xf -)
+  if ! (cd "$root" && tar cf - Makefile rtl dv) | (cd "$copy" && tar xf -); then
+    echo "broken $id $unit copy failed"
+    return
+  fi
   if ! "$copy/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "gone $id $unit line $file:$line no longer holds the drawn text"
     return
@@ -41,16 +45,21 @@ run_one() {
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "timeout $id $unit wall-clock time-out, not a kill"
-  elif grep -qE "Exiting due to [0-9]+ error|error: " "$copy/run.log" &&
-       ! grep -qE "^(PASS|FAIL)|Assertion failed|watchdog" "$copy/run.log"; then
+  elif grep -rqs --include="*.log" "No space left on device" "$copy/run.log" "$copy/build"; then
+    echo "broken $id $unit ran out of disk space, see m$id/run.log"
+  elif grep -q "^FAIL build" "$copy/run.log" ||
+       { grep -qE "Exiting due to [0-9]+ error|error: " "$copy/run.log" &&
+         ! grep -qE "^(PASS|FAIL)|Assertion failed|watchdog" "$copy/run.log"; }; then
     echo "broken $id $unit does not build, see m$id/run.log"
   elif [ $rc -ne 0 ] && grep -qE "FAIL|Assertion failed|watchdog|%Fatal" "$copy/run.log"; then
     local why
     why=$(grep -m1 -E "ERROR|FAIL|Assertion failed|watchdog|%Fatal" "$copy/run.log" | cut -c1-160)
     echo "killed $id $unit by $test, first report: $why"
     rm -rf "$copy"
-  else
+  elif [ $rc -eq 0 ]; then
     echo "survived $id $unit $test"
+  else
+    echo "broken $id $unit failed with no kill report, see m$id/run.log"
   fi
 }
 export -f run_one
