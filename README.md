@@ -220,10 +220,6 @@ found by a probe, with its reason.
   design needs room only for ReqV, ReqS, ReqO+data and ReqWT+data. While the
   queue is full, the wait count of another operation restarts and the
   progress checks skip it.
-- A test run with the error limit raised (+verilator+error+limit) prints
-  PASS even when assertions fired, because assertion failures are not
-  counted as test errors. The list runs stop at the first assertion, and the
-  sweep loops above grep for Assertion.
 - The per-file coverage table in dv/coverage/README.rst and the planted-fault
   result table in dv/README.rst name the files and lines of earlier runs, not
   those of the split tracker and tag pipeline.
