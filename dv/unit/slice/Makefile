@@ -19,7 +19,8 @@ SVA_FILES := $(ROOT)/rtl/sva/shn_llc_core_chk.sv $(ROOT)/rtl/sva/shn_bind_core.s
              $(ROOT)/rtl/sva/shn_llc_tp_formal_chk.sv $(ROOT)/rtl/sva/shn_llc_vbuf_formal_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_owner_formal_chk.sv $(ROOT)/rtl/sva/shn_llc_shr_formal_chk.sv \
              $(ROOT)/rtl/sva/shn_llc_tp_dec_chk.sv
-TB_FILES  := $(ROOT)/dv/tb/shn_tb_pkg.sv $(ROOT)/dv/tb/shn_tb_axi_mem.sv tb_slice.sv
+TB_FILES  := $(ROOT)/dv/tb/shn_tb_verdict_pkg.sv $(ROOT)/dv/tb/shn_tb_verdict.cpp $(ROOT)/dv/tb/shn_tb_pkg.sv \
+             $(ROOT)/dv/tb/shn_tb_axi_mem.sv tb_slice.sv
 
 # the simulations are short, so the C++ is built without optimization
 OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1

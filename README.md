@@ -228,13 +228,10 @@ found by a probe, with its reason.
   route fits beside test builds on this machine. The skew budget itself is a
   requirement on slice assembly that no slice clock tree has yet been built
   to check, and output delays are still counted from the ideal clock edge.
-- A test run with the error limit raised (+verilator+error+limit) prints
-  PASS even when assertions fired, because assertion failures are not
-  counted as test errors. The list runs stop at the first assertion, and the
-  sweep loops above grep for Assertion.
-- The per-file coverage table in dv/coverage/README.rst and the planted-fault
-  result table in dv/README.rst name the files and lines of earlier runs, not
-  those of the split tracker and tag pipeline.
+- The planted-fault result table in dv/README.rst, and the uncovered-line
+  list and cover-point table in dv/coverage/README.rst, name the files and
+  lines of earlier runs, not those of the split tracker and tag pipeline.
+  dv/mutants/table.tsv and the output of make coverage are current.
 - The formal proofs are per unit, not of the whole slice with client models.
   The tag pipeline proof is bounded at depth 20 and follows one ReqWB commit
   pass per trace. The tracker entry states after the answer wait (commit and
