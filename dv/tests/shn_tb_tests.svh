@@ -548,6 +548,9 @@ endtask
 // ---------------------------------------------------------------------------
 bit [45:0] pool[$];
 
+// lines held out of the pool while a test works on them through the door
+bit pool_hold[longint];
+
 function automatic void make_pool(int lines, int sets);
   pool.delete();
   for (int i = 0; i < lines; i++)
@@ -574,7 +577,9 @@ function automatic void random_cmd(int c, bit allow_s);
   rand_stream rng = client_rng(c);
   bit [45:0] la = pool[rng.range(pool.size()-1)];
   int kind;
-  int r = rng.range(99);
+  int r;
+  while (pool_hold.exists(longint'(la))) la = pool[rng.range(pool.size()-1)];
+  r = rng.range(99);
   if (no_amo)
     while ((c < NUM_MESI && r >= 80 && r < 90) || (c >= NUM_MESI && c < NUM_MESI + NUM_GPU && r >= 75 && r < 90)
                        || (c >= NUM_MESI + NUM_GPU && r >= 78 && r < 86))
@@ -1911,6 +1916,7 @@ bit test_done = 0;
 `include "shn_tb_tests_poison.svh"
 `include "shn_tb_tests_evict.svh"
 `include "shn_tb_tests_marks.svh"
+`include "shn_tb_tests_errinj.svh"
 
 `undef SHN_TB_TEST
 
