@@ -195,8 +195,21 @@ task automatic errinj_check_round(int round, output bit ce_any, output bit ue_an
       end
     end
   end
-  expect_irq(IRQ_ECC_CE, ce_any);
-  expect_irq(IRQ_ECC_UE, ue_any);
+
+  // the irq output is the OR of both enabled bits, so the bits are read alone
+  begin
+    logic [31:0] status;
+    apb_rd(REG_IRQ_STATUS, status);
+    checks++;
+    if (status[IRQ_ECC_CE] != ce_any || status[IRQ_ECC_UE] != ue_any)
+      fail($sformatf(
+           "round %0d: IRQ_STATUS %08h, expected ECC_CE %0d and ECC_UE %0d",
+           round,
+           status,
+           ce_any,
+           ue_any
+           ));
+  end
 endtask
 
 // one ReqV of the word on a quiet home is one data-array operation

@@ -316,9 +316,16 @@ found by a probe, with its reason.
 - The accelerator L1 model keeps rule 14 of section 7 of the specification
   for the granules that a RspO+data returns poisoned. Data that a RspV or
   RspWT+data returns poisoned is used once and leaves no mark, and a mark is
-  dropped with the last word of its granule that the model holds. The random tests inject
-  no error, so the marks are reached by directed tests only
-  (test_acc_poison_marks, test_fwd_poison_whole_write). The answers of the
+  dropped with the last word of its granule that the model holds. test_random_errors
+  runs the random traffic of test_random in rounds and flips one or two bits
+  of an unowned, resident granule through the RAM door in each round, into a
+  line held out of the traffic until it has been quiet for 400 cycles. It
+  checks that every ECC count and capture of a round names an injected
+  granule and that one read of each live error counts exactly once. Its first
+  sweep, seeds 1 to 10 on main before a fix of its own interrupt check,
+  failed on that check in every seed, and seed 3 also had a ReqV answered
+  with a poisoned granule that the model held good. That case is not yet
+  diagnosed, and the test has not been run on acc. The answers of the
   other kind that section 8.3 counts are made only on a test's request
   (test_fwd_answer_kinds, and test_inv_answer_data on builds with the sharer
   directory).
