@@ -147,7 +147,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eight of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_resp (reduced), each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 82.5 ps (none in the merge unit); the data bank (reduced) routes clean and fails with a 110.8 ps fast-corner spread and a -25.5 ps reset removal check; the tracker, tag pipeline, miss unit and register block have not finished a run under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eleven of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge, and at reduced sizes shn_llc_resp, shn_llc_trk, shn_llc_miss and shn_llc_tp, each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 89.9 ps (none in the merge unit); the data bank (reduced) routes clean and fails with a 110.8 ps fast-corner spread and a -25.5 ps reset removal check; the register block has not been laid out under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (248,691 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision 06158be (split tracker and tag pipeline, issue rule S2a); every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 22 minutes beside two layouts and a CI run | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -210,24 +210,38 @@ found by a probe, with its reason.
   placement density of 0.50, and clock tree synthesis clusters macro clock
   pins within 20 um and register clock pins within 40 um. shn_llc_maint,
   shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport,
-  shn_llc_lbuf, shn_llc_merge and shn_llc_resp (at 16 trackers) pass;
+  shn_llc_lbuf, shn_llc_merge, and at reduced sizes shn_llc_resp (16
+  trackers), shn_llc_trk (6), shn_llc_miss (4) and shn_llc_tp (8) pass;
   shn_llc_maint, shn_llc_shr and shn_llc_merge were laid out before the
   clock tree settings changed and not again. shn_llc_lbuf failed the budget
   with 147.7 ps on its first attempt and passes at 82.5 ps on its second.
-  The tracker (at 6 trackers) reached detailed routing and was stopped when
-  its issue logic changed. The data bank, after two starts of detailed routing
-  stopped by the kernel for lack of memory, finished a run from its global
-  route with no DRC violation and +26.6 ps setup at the slow corner, and
-  fails the budget with its own sinks spread 110.8 ps at the fast corner
-  (a read pipeline register against a wide data RAM macro clock), and a
-  -25.5 ps removal check of the reset input at the write queue, which the
-  flow's hold repair does not treat. The tag pipeline (at 8 trackers), the
-  miss unit (at 4 trackers) and the register block have not been laid out
+  The data bank, after two starts of detailed routing stopped by the kernel
+  for lack of memory, finished a run from its global route with no DRC
+  violation and +26.6 ps setup at the slow corner, and fails the budget
+  with its own sinks spread 110.8 ps at the fast corner (a read pipeline
+  register against a wide data RAM macro clock), and a -25.5 ps removal
+  check of the reset input at the write queue, which the flow's hold repair
+  does not treat. The register block has not been laid out
   under this budget. A detailed route of 20,000 to 30,000 cells takes 8 to
   13 GB and one to two and a half hours beside other work, so only one such
   route fits beside test builds on this machine. The skew budget itself is a
   requirement on slice assembly that no slice clock tree has yet been built
   to check, and output delays are still counted from the ideal clock edge.
+- A read of the requirements and the specification against the tests found
+  statements that no top-level test checks exactly. CNT_FWD is never read,
+  and CNT_HIT and CNT_MISS are checked only as a sum. test_target_norvk does
+  not check that no forward is sent. The order of one client's requests to
+  one word is not raced, and the reference model applies requests in commit
+  order, so a ReqV that overtook the same client's ReqWT would pass. T_PASS
+  is never measured and T_HIT only for a ReqV hit. The wmask of RspO, RspWT,
+  RspWB and RspErr, the byte enables of carried words and the chunk order
+  are not compared. The credits a slice returns after link-up are checked
+  against the maximum only, and the link-up time against NUM_SETS + 100
+  cycles rather than NUM_SETS + 8. Counter saturation, the counter-clear
+  race, PSLVERR and PSTRB are checked by the register unit testbench only.
+  An atomic on an owned word or on a miss takes a second pass (section 6.5
+  of the specification) where bound B0 of section 6.6 allows one T_PASS
+  after the answer or fill, which was not measured.
 - The planted-fault result table in dv/README.rst, and the uncovered-line
   list and cover-point table in dv/coverage/README.rst, name the files and
   lines of earlier runs, not those of the split tracker and tag pipeline.
