@@ -15,10 +15,10 @@ typedef struct {
   int        round;
 } errinj_t;
 
-errinj_t    errinj_log     [$];
-bit         errinj_used    [longint];
-int         errinj_skipped = 0;
-int         errinj_probes  = 0;
+errinj_t errinj_log[$];
+bit errinj_used[longint];
+int errinj_skipped = 0;
+int errinj_probes = 0;
 rand_stream errinj_rng;
 
 // A tracker can still write the array some cycles after its response (the
@@ -74,7 +74,7 @@ endtask
 task automatic errinj_one(int round, int delay);
   cycles(delay);
   for (int tries = 0; tries < 16; tries++) begin
-    bit [45:0] la = pool[errinj_rng.range(pool.size() - 1)];
+    bit [45:0] la = pool[errinj_rng.range(pool.size()-1)];
     int g = errinj_rng.range(WORDS / 2 - 1);
     int w = 2 * g + int'(errinj_rng.range(1));
     bit ue = errinj_rng.chance(50);
@@ -114,8 +114,8 @@ task automatic errinj_one(int round, int delay);
     // are unknown until written again.
     if (ue) begin
       pois_gran[wkey(la, g)] = 1;
-      sh_unknown[wkey(la, 2 * g)] = 1;
-      sh_unknown[wkey(la, 2 * g + 1)] = 1;
+      sh_unknown[wkey(la, 2*g)] = 1;
+      sh_unknown[wkey(la, 2*g+1)] = 1;
     end
     note($sformatf(
          "round %0d: %s error in line %0h word %0d (slice %0d, bits %0d %0d)",
@@ -178,7 +178,8 @@ task automatic errinj_check_round(int round, output bit ce_any, output bit ue_an
              "round %0d: slice %0d %s_CNT %0d with no such error injected", round, s, what, cnt));
       checks++;
       if ((cnt != 0) != info[31])
-        fail($sformatf("round %0d: slice %0d %s_CNT %0d with INFO %08h", round, s, what, cnt, info));
+        fail($sformatf("round %0d: slice %0d %s_CNT %0d with INFO %08h", round, s, what, cnt, info
+             ));
       if (info[31] && errinj_named(s, ue, round, ba, int'(info[4:0])) < 0)
         fail($sformatf(
              "round %0d: slice %0d %s capture names line address %0h granule %0d, not injected",
@@ -222,8 +223,8 @@ task automatic errinj_probe_one(errinj_t e);
   rd(p, e.laddr, wbit(e.word));
   wait_idle();
   expect_capture(e.ue ? "probe ECC_UE" : "probe ECC_CE", e.slice, e.ue, e.laddr, 1, g, -1);
-  expect_reg(e.ue ? "probe ECC_CE_CNT" : "probe ECC_UE_CNT",
-             sreg(e.slice, e.ue ? SREG_ECC_CE_CNT : SREG_ECC_UE_CNT), 0);
+  expect_reg(e.ue ? "probe ECC_CE_CNT" : "probe ECC_UE_CNT", sreg(
+             e.slice, e.ue ? SREG_ECC_CE_CNT : SREG_ECC_UE_CNT), 0);
   expect_irq(e.ue ? IRQ_ECC_UE : IRQ_ECC_CE, 1);
 endtask
 
@@ -278,8 +279,9 @@ task automatic test_random_errors();
     errinj_check_round(r, ce_any, ue_any);
     errinj_probe(r);
   end
-  foreach (errinj_log[i]) if (errinj_log[i].ue) n_ue++;
-  else n_ce++;
+  foreach (errinj_log[i])
+    if (errinj_log[i].ue) n_ue++;
+    else n_ce++;
   checks++;
   if (errinj_log.size() == 0) fail("no error was injected");
   figure = $sformatf(
