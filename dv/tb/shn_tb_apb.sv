@@ -28,14 +28,14 @@ module shn_tb_apb (
   end
 
   task automatic xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                      output logic [31:0] rdata, output bit slverr);
+                      input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
     @(posedge clk);
     psel    <= 1;
     penable <= 0;
     pwrite  <= write;
     paddr   <= addr;
     pwdata  <= wdata;
-    pstrb   <= write ? 4'hF : 4'h0;
+    pstrb   <= write ? strb : 4'h0;
     @(posedge clk);
     penable <= 1;
     do @(posedge clk); while (!pready);
@@ -45,16 +45,17 @@ module shn_tb_apb (
     penable <= 0;
   endtask
 
-  task automatic write(input logic [11:0] addr, input logic [31:0] data);
+  task automatic write(input logic [11:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hF);
     logic [31:0] unused_rdata;
     bit err;
-    xfer(1, addr, data, unused_rdata, err);
+    xfer(1, addr, data, strb, unused_rdata, err);
     if (err) shn_tb_pkg::fail($sformatf("APB write to %03h answered PSLVERR", addr));
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data);
     bit err;
-    xfer(0, addr, 0, data, err);
+    xfer(0, addr, 0, 4'h0, data, err);
     if (err) shn_tb_pkg::fail($sformatf("APB read of %03h answered PSLVERR", addr));
   endtask
 

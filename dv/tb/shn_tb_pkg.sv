@@ -599,6 +599,9 @@ package shn_tb_pkg;
   int inv_lines[longint];
   longint unsigned n_rvk_s[16];
   longint unsigned n_inv_s[16];
+  longint unsigned n_fwd_s[16] = '{default: 0};
+  longint unsigned n_commit_s[16] = '{default: 0};
+  longint unsigned n_rej_s[16] = '{default: 0};
 
   // counters
   longint unsigned n_commit = 0;
@@ -987,6 +990,7 @@ package shn_tb_pkg;
       r.is_err      = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
       r.met_evict   = 0;
+      if (r.is_err) n_rej_s[slice]++;
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
@@ -1165,6 +1169,7 @@ package shn_tb_pkg;
       bit [31:0] shr;
       bit self_owned = 0;
       n_commit++;
+      n_commit_s[slice]++;
       checks++;
       if (!reqs.exists(rk)) begin
         fail($sformatf("slice %0d commit of c%0d/t%0d, no such request in flight", slice, src, txn
@@ -1647,6 +1652,7 @@ package shn_tb_pkg;
       fout_t        o;
       int           matched = 0;
       n_fwd++;
+      n_fwd_s[slice]++;
       checks++;
       if (op == FWD_RVKO) begin
         n_rvk++;

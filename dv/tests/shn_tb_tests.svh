@@ -851,12 +851,15 @@ endtask
 task automatic test_target_norvk();
   int a = acc_id(0), b = acc_id(1);
   bit [45:0] la = line_at(0, 6, 0);
-  logic [31:0] rvk0, rvk1;
+  logic [31:0] rvk0, rvk1, fwd0, fwd1;
   bit [31:0] even = 32'h5555_5555 & all_words(), odd = 32'hAAAA_AAAA & all_words();
-  longint unsigned n0 = n_rvk;
+  longint unsigned n0, f0;
   rd(a, la, all_words());
   wait_idle();
+  n0 = n_rvk;
+  f0 = n_fwd;
   apb_rd(sreg(0, SREG_CNT_RVK), rvk0);
+  apb_rd(sreg(0, SREG_CNT_FWD), fwd0);
   for (int k = 0; k < 40; k++) begin
     int w = main_rng().range(WORDS / 2 - 1);
     own(a, la, k % 2 ? even : wbit(2 * w));
@@ -868,8 +871,16 @@ task automatic test_target_norvk();
   end
   wait_idle();
   apb_rd(sreg(0, SREG_CNT_RVK), rvk1);
+  apb_rd(sreg(0, SREG_CNT_FWD), fwd1);
   figure = $sformatf("%0d RvkO on the link, CNT_RVK +%0d (target 0)", n_rvk - n0, rvk1 - rvk0);
   if (n_rvk != n0 || rvk1 != rvk0) figure_fail = 1;
+
+  // no message of any kind on the FWD channel either
+  checks++;
+  if (n_fwd != f0 || fwd1 != fwd0)
+    fail($sformatf(
+         "disjoint ReqO sent %0d FWD messages, CNT_FWD +%0d, none allowed", n_fwd - f0, fwd1 - fwd0
+         ));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1918,6 +1929,7 @@ bit test_done = 0;
 `include "shn_tb_tests_evict.svh"
 `include "shn_tb_tests_marks.svh"
 `include "shn_tb_tests_errinj.svh"
+`include "shn_tb_tests_counters.svh"
 
 `undef SHN_TB_TEST
 
