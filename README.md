@@ -146,9 +146,9 @@ Other results:
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps; RTL of revision fec127f | `make synth` |
 | Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eleven of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge, and at reduced sizes shn_llc_resp, shn_llc_trk, shn_llc_miss and shn_llc_tp, each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 89.9 ps (none in the merge unit); the data bank (reduced) routes clean and fails with a 110.8 ps fast-corner spread and a -25.5 ps reset removal check; the register block has not been laid out under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
-| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (248,691 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision 06158be (split tracker and tag pipeline, issue rule S2a); every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 22 minutes beside two layouts and a CI run | `make -C syn gls` |
+| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (249,402 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision fec127f; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 25 minutes beside two layouts and test builds | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
 
