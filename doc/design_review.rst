@@ -716,10 +716,13 @@ were settled in the specification, and the RTL was not changed.
        for waiters that have one, would end the repeated loss. It changes
        the issue checker and its proof and was not made.
      - a_first_free, a_once and a_wait_total, which every test runs, cover
-       the S3 case and held in the seven runs listed for C36. No test holds
-       the DAT queue one entry short of full while misses of a set with
-       every way held are woken by releases in other sets, so the repeated
-       loss has no test and is listed in the README known issues.
+       the S3 case and held in the seven runs listed for C36.
+       test_dat_room_wait (main, seeds 1 to 3) holds the DAT queue one
+       entry short of full, and full, while two misses of a set with every
+       way held are woken by releases in another set, and a ReqO to the set
+       commits behind a ReqV that waits for DAT room, pass. Which pass takes
+       the last entry is not visible at the ports, so the repeated loss
+       stays in the README known issues.
    * - C36
      - A ReqO+data miss to word 0 of line L evicts line V, whose word 0 is
        owned by accelerator A, and A answers the RvkO with NotOwner. The

@@ -82,12 +82,14 @@ module shn_tb_net #(
   // Test hooks
   // ---------------------------------------------------------------------------
   // hold_c and hold_s keep a class queue toward one endpoint from delivering,
-  // fwd_crd_period paces the FWD credits returned to a slice, and swallow
-  // takes a client's forward answers off the network unobserved, for
+  // fwd_crd_period paces the FWD credits returned to a slice, dat_crd_left
+  // caps the DAT credits still returned to a slice (-1 for no cap), and
+  // swallow takes a client's forward answers off the network unobserved, for
   // forwards that a test injected at its link.
   bit              hold_c         [NUM_CLIENTS] [3];
   bit              hold_s         [ NUM_SLICES] [4];
   int unsigned     fwd_crd_period [ NUM_SLICES];
+  int              dat_crd_left   [ NUM_SLICES];
   bit              swallow        [NUM_CLIENTS];
   int              park_rsp_op    [NUM_CLIENTS];
   flit_t           parked         [NUM_CLIENTS] [$];
@@ -137,6 +139,7 @@ module shn_tb_net #(
     for (int s = 0; s < NUM_SLICES; s++) begin
       net_rdy_s[s] = 1;
       fwd_crd_period[s] = 0;
+      dat_crd_left[s] = -1;
       for (int k = 0; k < 4; k++) hold_s[s][k] = 0;
     end
     for (int c = 0; c < NUM_CLIENTS; c++) begin
@@ -409,10 +412,12 @@ module shn_tb_net #(
             s_owed[s][1]--;
             s_held[s][1]++;
           end
-          if (s_owed[s][2] > 0 && !stall(crd_pct)) begin
+          // the cap is tested after the draw, so an uncapped run draws as before
+          if (s_owed[s][2] > 0 && !stall(crd_pct) && dat_crd_left[s] != 0) begin
             k_dato[s] = 1;
             s_owed[s][2]--;
             s_held[s][2]++;
+            if (dat_crd_left[s] > 0) dat_crd_left[s]--;
           end
         end
 

@@ -266,8 +266,13 @@ found by a probe, with its reason.
   costs a waiting pass one pass of its tracker at most. A pass that needs a
   DAT queue entry starts a new wait whenever none is free, and a replay that
   takes the last entry and parks again can pass it once in each such wait.
-  That pass is then bounded by the wait of the replay, not by T_PASS_L, and
-  no test yet holds the DAT queue one entry short of full to show it. The
+  That pass is then bounded by the wait of the replay, not by T_PASS_L.
+  test_dat_room_wait holds the DAT queue one entry short of full while two
+  ReqV misses of a set with every way held are woken by releases in another
+  set, and a ReqV to the set passed T3 at most 15 cycles after its
+  acceptance (7 with nothing ahead of it) in seeds 1 to 3. Which pass took
+  the last entry is not visible at the ports, so the test cannot show that a
+  replay passed the ReqV, and a longer loss is not excluded. The
   longest wait seen in the test_random_evict sweep is
   62 cycles against 96 on main, 33 against 128 on acc, 13 against 16 on big
   and 17 against 24 on clients6. It is 16 cycles against 96 in
