@@ -1930,6 +1930,7 @@ bit test_done = 0;
 `include "shn_tb_tests_marks.svh"
 `include "shn_tb_tests_errinj.svh"
 `include "shn_tb_tests_counters.svh"
+`include "shn_tb_tests_dat.svh"
 
 `undef SHN_TB_TEST
 
