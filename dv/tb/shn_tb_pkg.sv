@@ -444,6 +444,7 @@ package shn_tb_pkg;
     bit [31:0] exp_val[32];
     bit [31:0] got;
     bit        got_last;
+    int        rsp_chunk;
     bit        pay_done;
     bit [31:0] pay_mask;
     bit [31:0] pay_val[32];
@@ -987,6 +988,7 @@ package shn_tb_pkg;
       r.is_err      = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
       r.met_evict   = 0;
+      r.rsp_chunk   = -1;
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
       rk = rkey(r.client, r.txn);
@@ -1588,6 +1590,15 @@ package shn_tb_pkg;
       if (reqs[rk].committed && reqs[rk].trk != trk)
         fail($sformatf(
              "DataPull of %s names tracker %0d, committed on %0d", rname(rk), trk, reqs[rk].trk));
+      if (f[RSP_WMASK_LSB+:32] != reqs[rk].wmask)
+        fail($sformatf(
+             "DataPull of %s carries wmask %0h, the request names %0h",
+             rname(
+                 rk
+             ),
+             f[RSP_WMASK_LSB+:32],
+             reqs[rk].wmask
+             ));
       reqs[rk].pulled = 1;
       reqs[rk].trk    = trk;
       pull_req[tkey(slice, trk)] = rk;
@@ -1898,6 +1909,14 @@ package shn_tb_pkg;
       o = fout[client][i];
       fout[client].delete(i);
       note($sformatf("answer c%0d -> s%0d trk%0d rsp op%0d L%0h", client, slice, trk, op, o.laddr));
+      if ((op == RSP_FWDACK || op == RSP_NOTOWNER) && f[RSP_WMASK_LSB+:32] != o.mask)
+        fail($sformatf(
+             "client %0d answer op%0d carries wmask %0h, the forward names %0h",
+             client,
+             op,
+             f[RSP_WMASK_LSB+:32],
+             o.mask
+             ));
       case (op)
         RSP_INVACK: begin
           if (f[RSP_WMASK_LSB+:32] != 32'd0)
@@ -2178,6 +2197,24 @@ package shn_tb_pkg;
              "slice %0d response op%0d to c%0d/t%0d, no such request", slice, op, client, txn));
         return;
       end
+
+      // every final RSP repeats the request's word mask
+      checks++;
+      if (f[RSP_WMASK_LSB+:32] != reqs[rk].wmask)
+        fail($sformatf(
+             "slice %0d response op%0d for %s carries wmask %0h, the request names %0h",
+             slice,
+             op,
+             rname(
+                 rk
+             ),
+             f[RSP_WMASK_LSB+:32],
+             reqs[rk].wmask
+             ));
+      if (op != RSP_ERR && err != ERR_NONE)
+        fail($sformatf(
+             "slice %0d response op%0d for %s carries error code %0d", slice, op, rname(rk), err));
+
       if (op == RSP_ERR) begin
         if (err == ERR_FILL && reqs[rk].fill_err_ok && reqs[rk].op != REQ_V && reqs[rk].exp_err == ERR_NONE) begin
           undo(rk);
@@ -2271,6 +2308,56 @@ package shn_tb_pkg;
         if (amo_n == 1) amo_first = cycle;
         amo_last = cycle;
       end
+
+      // One flit per chunk that holds a named word, in ascending chunk
+      // order, with every byte of a carried word enabled and last on the
+      // final flit only.
+      begin
+        int last_chunk = -1;
+        for (int k = 0; k < int'(cfg_line_bytes) / 32; k++)
+        if (exp_words[k*8+:8] != 0) last_chunk = k;
+        checks++;
+        if (chunk <= reqs[rk].rsp_chunk)
+          fail($sformatf(
+               "%s response chunk %0d follows chunk %0d", rname(rk), chunk, reqs[rk].rsp_chunk));
+        else if (chunk >= int'(cfg_line_bytes) / 32 || exp_words[chunk*8+:8] == 0)
+          fail($sformatf(
+               "%s response carries chunk %0d, which holds no named word", rname(rk), chunk));
+        else if (wval != exp_words[chunk*8+:8])
+          fail($sformatf(
+               "%s response chunk %0d carries words %02h, expected %02h",
+               rname(
+                   rk
+               ),
+               chunk,
+               wval,
+               exp_words[chunk*8+:8]
+               ));
+        if (f[DAT_LAST_LSB] != (chunk == last_chunk))
+          fail($sformatf(
+               "%s response chunk %0d has last %0d, the final chunk is %0d",
+               rname(
+                   rk
+               ),
+               chunk,
+               f[DAT_LAST_LSB],
+               last_chunk
+               ));
+        for (int k = 0; k < 8; k++)
+        if (wval[k] && f[DAT_BE_LSB+4*k+:4] != 4'hF)
+          fail($sformatf(
+               "%s response word %0d has byte enables %h",
+               rname(
+                   rk
+               ),
+               chunk * 8 + k,
+               f[DAT_BE_LSB+4*k+:4]
+               ));
+        if (f[DAT_KEEPS_LSB])
+          fail($sformatf("%s response chunk %0d has keep_shared set", rname(rk), chunk));
+        reqs[rk].rsp_chunk = chunk;
+      end
+
       for (int k = 0; k < 8; k++) begin
         int w = chunk * 8 + k;
         if (wval[k]) begin

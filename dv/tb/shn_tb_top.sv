@@ -25,6 +25,12 @@ module shn_tb_top #(
   // the MESI translation units are the line-granular owners
   localparam bit [31:0] LINE_OWNERS = (32'd1 << NUM_MESI) - 32'd1;
 
+  // slice input buffers, the credits of each link class after link-up
+  localparam int REQ_GEN_DEPTH = 8;
+  localparam int REQ_WB_DEPTH = 4;
+  localparam int RSP_IN_DEPTH = 8;
+  localparam int DAT_IN_DEPTH = 8;
+
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
@@ -110,15 +116,19 @@ module shn_tb_top #(
   // Design under test
   // ---------------------------------------------------------------------------
   shn_llc #(
-      .NUM_SLICES  (NUM_SLICES),
-      .NUM_SETS    (NUM_SETS),
-      .NUM_WAYS    (NUM_WAYS),
-      .LINE_BYTES  (LINE_BYTES),
-      .NUM_CLIENTS (NUM_CLIENTS),
-      .NUM_TRACKERS(NUM_TRACKERS),
-      .PADDR_WIDTH (PADDR_WIDTH),
-      .SHARERS_EN  (SHARERS_EN),
-      .LINE_OWNERS (LINE_OWNERS)
+      .NUM_SLICES   (NUM_SLICES),
+      .NUM_SETS     (NUM_SETS),
+      .NUM_WAYS     (NUM_WAYS),
+      .LINE_BYTES   (LINE_BYTES),
+      .NUM_CLIENTS  (NUM_CLIENTS),
+      .NUM_TRACKERS (NUM_TRACKERS),
+      .PADDR_WIDTH  (PADDR_WIDTH),
+      .SHARERS_EN   (SHARERS_EN),
+      .LINE_OWNERS  (LINE_OWNERS),
+      .REQ_GEN_DEPTH(REQ_GEN_DEPTH),
+      .REQ_WB_DEPTH (REQ_WB_DEPTH),
+      .RSP_IN_DEPTH (RSP_IN_DEPTH),
+      .DAT_IN_DEPTH (DAT_IN_DEPTH)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -447,6 +457,99 @@ module shn_tb_top #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n && (shn_tb_pkg::cycle % 64) == 0) shn_tb_pkg::watchdog();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Link-up after a block reset
+  // ---------------------------------------------------------------------------
+  // Sampled one time unit after the falling edge, where the tests have
+  // finished changing rst_n. A slice keeps lnk_rdy_o low through its walk of
+  // NUM_SETS sets and raises it no later than NUM_SETS + 8 cycles after rst_n
+  // rises. From the second cycle in which both levels are high it returns one
+  // credit per buffer entry on each credit wire, one pulse per cycle.
+  localparam int CREDIT_DEPTH[4] = '{REQ_GEN_DEPTH, REQ_WB_DEPTH, RSP_IN_DEPTH, DAT_IN_DEPTH};
+
+  function automatic string credit_name(int k);
+    case (k)
+      0:       return "lnk_req_crd_gen";
+      1:       return "lnk_req_crd_wb";
+      2:       return "lnk_rspi_crd";
+      default: return "lnk_dati_crd";
+    endcase
+  endfunction
+
+  time rst_rise = 0;
+  bit  rst_rose = 0;
+  int  up_run       [NS];
+  bit  up_fresh     [NS];
+  bit  rdy_late     [NS];
+
+  always @(posedge rst_n) begin
+    rst_rose = 1;
+    rst_rise = $time;
+  end
+
+  always @(negedge clk) begin
+    #1;
+    for (int s = 0; s < NS; s++) begin
+      automatic bit [3:0] crd = {s_dati_crd[s], s_rspi_crd[s], s_req_crd_wb[s], s_req_crd_gen[s]};
+      automatic longint since = longint'(($time - 1 - rst_rise) / 10);
+      if (!rst_n) begin
+        up_run[s]   = 0;
+        up_fresh[s] = 1;
+        rdy_late[s] = 0;
+        if (s_rdy_o[s]) shn_tb_pkg::fail($sformatf("slice %0d lnk_rdy_o high in reset", s));
+        continue;
+      end
+      if (!rst_rose) continue;
+
+      // level against the walk
+      if (since < NUM_SETS && s_rdy_o[s])
+        shn_tb_pkg::fail($sformatf(
+                         "slice %0d raised lnk_rdy_o %0d cycles after reset, within its walk of %0d sets",
+                         s,
+                         since,
+                         NUM_SETS
+                         ));
+      if (since >= NUM_SETS + 8 && !s_rdy_o[s] && !rdy_late[s]) begin
+        rdy_late[s] = 1;
+        shn_tb_pkg::fail($sformatf(
+                         "slice %0d lnk_rdy_o low %0d cycles after reset, the bound is NUM_SETS + 8 = %0d",
+                         s,
+                         since,
+                         NUM_SETS + 8
+                         ));
+      end
+      if (since == NUM_SETS + 8) shn_tb_pkg::checks++;
+
+      // initial credits
+      if (s_rdy_o[s] && s_rdy_i[s]) up_run[s]++;
+      else if (up_run[s] > 0) begin
+        up_run[s]   = 0;
+        up_fresh[s] = 0;
+      end
+      if (up_fresh[s] && up_run[s] > 0) begin
+        for (int k = 0; k < 4; k++) begin
+          automatic bit want = up_run[s] >= 2;
+          if (up_run[s] <= CREDIT_DEPTH[k] + 1 && crd[k] != want)
+            shn_tb_pkg::fail($sformatf(
+                             "slice %0d %s is %0d in cycle %0d of link-up, expected %0d (%0d credits from the second cycle)",
+                             s,
+                             credit_name(
+                                 k
+                             ),
+                             crd[k],
+                             up_run[s],
+                             want,
+                             CREDIT_DEPTH[k]
+                             ));
+        end
+        if (up_run[s] > 16) begin
+          up_fresh[s] = 0;
+          shn_tb_pkg::checks++;
+        end
+      end
+    end
   end
 
   // first REQ taken and first DAT presented, per slice

@@ -230,6 +230,28 @@ task automatic final_check();
       fail($sformatf("%s: forward to client %0d never sent", rname(rk), fexp[rk][i].dst));
   for (int c = 0; c < NC; c++)
     if (c_proto_err[c]) fail($sformatf("client %0d unit raised its protocol error", c));
+
+  // every credit of a quiet link is back at the network
+  cycles(40);
+  for (int s = 0; s < NS; s++) begin
+    if (!(s_rdy_o[s] && s_rdy_i[s])) begin
+      fail($sformatf("slice %0d link is down at the end of the test", s));
+      continue;
+    end
+    for (int k = 0; k < 4; k++) begin
+      checks++;
+      if (u_net.s_tx_crd[s][k] != CREDIT_DEPTH[k])
+        fail($sformatf(
+             "slice %0d: the network holds %0d credits of %s on a quiet link, the buffer has %0d entries",
+             s,
+             u_net.s_tx_crd[s][k],
+             credit_name(
+                 k
+             ),
+             CREDIT_DEPTH[k]
+             ));
+    end
+  end
 endtask
 
 task automatic finish_test();
@@ -1918,6 +1940,7 @@ bit test_done = 0;
 `include "shn_tb_tests_evict.svh"
 `include "shn_tb_tests_marks.svh"
 `include "shn_tb_tests_errinj.svh"
+`include "shn_tb_tests_latency.svh"
 
 `undef SHN_TB_TEST
 

@@ -131,6 +131,8 @@ Other results:
 
 | Check | Result | Make target |
 |---|---|---|
+| T_HIT and T_PASS of section 6.6 of the specification for every request kind, unloaded | T_HIT 8 to 16 cycles over 20 kinds (limit 16); T_PASS 2 to 12 cycles over 17 kinds (limit 12), and 16 and 14 cycles for an atomic that revokes an owned word and for an atomic miss (known issues) | `make test` (test_target_latency_kinds on main) |
+| Link-up after reset, every block reset of every test | lnk_rdy_o within NUM_SETS + 8 cycles of rst_n rising, each credit wire returning its buffer depth from the second cycle of link-up, and every credit back at the network at the end of each test; all 103 main list lines checked, 101 pass and the two that fail are listed known failures | `make test` |
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 176 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty | `make test COVER=1` |
@@ -232,16 +234,20 @@ found by a probe, with its reason.
   and CNT_HIT and CNT_MISS are checked only as a sum. test_target_norvk does
   not check that no forward is sent. The order of one client's requests to
   one word is not raced, and the reference model applies requests in commit
-  order, so a ReqV that overtook the same client's ReqWT would pass. T_PASS
-  is never measured and T_HIT only for a ReqV hit. The wmask of RspO, RspWT,
-  RspWB and RspErr, the byte enables of carried words and the chunk order
-  are not compared. The credits a slice returns after link-up are checked
-  against the maximum only, and the link-up time against NUM_SETS + 100
-  cycles rather than NUM_SETS + 8. Counter saturation, the counter-clear
-  race, PSLVERR and PSTRB are checked by the register unit testbench only.
-  An atomic on an owned word or on a miss takes a second pass (section 6.5
-  of the specification) where bound B0 of section 6.6 allows one T_PASS
-  after the answer or fill, which was not measured.
+  order, so a ReqV that overtook the same client's ReqWT would pass.
+  Counter saturation, the counter-clear race, PSLVERR and PSTRB are checked
+  by the register unit testbench only.
+- test_target_latency_kinds fails on two of its 39 cases. An atomic
+  (ReqWT+data) on a word owned by another client ends its RspWT+data 16
+  cycles after the owner's FwdData reaches the slice, and an atomic that
+  misses ends it 14 cycles after the last fill beat, where bound B0 of
+  section 6.6 of the specification allows one T_PASS of 12 cycles. Section
+  6.5 has the atomic pass again after the commit pass of its revocation or
+  the install pass of its miss, so the two sections disagree and one of
+  them must change. Every other kind is within T_HIT and T_PASS. The release
+  of a hold is not seen at the ports, so the test measures a parked request
+  from its holder's completion, the latest cycle at which the release may
+  come, which makes those three cases a weaker check than T_PASS.
 - The planted-fault result table in dv/README.rst, and the uncovered-line
   list and cover-point table in dv/coverage/README.rst, name the files and
   lines of earlier runs, not those of the split tracker and tag pipeline.
