@@ -55,7 +55,7 @@ snapshot:
 	mkdir -p $(SRC)/syn
 	cp -r $(ROOT)/rtl $(SRC)/
 	cp $(CURDIR)/config.mk $(CURDIR)/constraints.sdc $(CURDIR)/pnr_check.tcl \
-	  $(CURDIR)/input_reference.tcl $(SRC)/syn/
+	  $(CURDIR)/input_reference.tcl $(CURDIR)/macros_*.tcl $(SRC)/syn/
 
 # ----------------------------------------------------------------------------
 # make synth

@@ -91,6 +91,9 @@ export IO_PLACER_V          = M5 M7
 export CORE_ASPECT_RATIO    = 1
 export PLACE_DENSITY        ?= 0.50
 export MACRO_PLACE_HALO     = 2 2
+
+# A unit with a placement file of its own has its macros placed from it.
+export MACRO_PLACEMENT_TCL  = $(wildcard $(SHN_SYN)/macros_$(PNR_TOP).tcl)
 export TNS_END_PERCENT      = 100
 
 # Hold is repaired before detailed routing to a 20 ps margin, because the
