@@ -1483,6 +1483,11 @@ package shn_tb_pkg;
             reqs[rk].cap_unspec[w] = 1'b1;
           if (!reqs[rk].cap_mask[w] && pois_exact.exists(wkey(la, w)) && gran_lost(la, w))
             reqs[rk].cap_exact[w] = 1'b1;
+
+          // A later write can clear the granule before the response leaves, so
+          // its poison is taken when the word is read.
+          if (!reqs[rk].cap_mask[w] && gran_lost(la, w)) reqs[rk].cap_gpois[w/2] = 1'b1;
+
           case (reqs[rk].op)
             REQ_V, REQ_S: reqs[rk].exp_val[w] = v;
             REQ_WT: begin
@@ -2154,12 +2159,12 @@ package shn_tb_pkg;
       end
     endfunction
 
-    // A word taken from a forward answer is poisoned exactly when the answer
-    // marked it, and any other word when its granule is lost.
-    static function automatic bit pois_expected(int rk, int w);
-      if (reqs[rk].cap_gpois[w/2]) return 1;
-      if (reqs[rk].cap_mask[w]) return reqs[rk].cap_pois[w];
-      return gran_lost(reqs[rk].laddr, w);
+    // The flit has one poison bit for both words of a granule. It is set when
+    // either word was read from a lost granule, or was taken from an answer
+    // that marked it and is carried by the response.
+    static function automatic bit pois_expected(int rk, int w, bit [31:0] carried);
+      bit [31:0] marked = reqs[rk].cap_mask & reqs[rk].cap_pois & carried;
+      return reqs[rk].cap_gpois[w/2] || marked[w] || marked[w^1];
     endfunction
 
     static function automatic void obs_home_rsp(int slice, flit_t f);
@@ -2288,7 +2293,7 @@ package shn_tb_pkg;
             // its granule is. An unpoisoned one read from the array, or taken
             // over by the requester, then holds the value returned here.
             bit kept_by_owner = reqs[rk].op == REQ_V && reqs[rk].cap_mask[w];
-            if (!pz && pois_expected(rk, w))
+            if (!pz && pois_expected(rk, w, exp_words))
               fail($sformatf(
                    "%s response word %0d of a lost granule returned without poison", rname(rk), w));
             else if (!pz && !kept_by_owner && sh_unknown.exists(
@@ -2297,9 +2302,9 @@ package shn_tb_pkg;
               sh_adopt(reqs[rk].laddr, w, d);
             note($sformatf(
                  "%s response word %0d = %08h poison %0d, not specified", rname(rk), w, d, pz));
-          end else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w))
+          end else if (pz && !reqs[rk].fill_err_ok && !pois_expected(rk, w, exp_words))
             fail($sformatf("%s response word %0d poisoned", rname(rk), w));
-          else if (!pz && pois_expected(rk, w))
+          else if (!pz && pois_expected(rk, w, exp_words))
             fail($sformatf(
                  "%s response word %0d of a lost granule returned without poison", rname(rk), w));
           else if (!pz && d != reqs[rk].exp_val[w])

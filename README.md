@@ -338,22 +338,23 @@ found by a probe, with its reason.
   accelerators and are not run on clients6. The accelerator index still
   wraps, so a test that checks no count can still run with a repeated
   client.
-- The accelerator L1 model keeps rule 14 of section 7 of the specification
-  for the granules that a RspO+data returns poisoned. Data that a RspV or
+- The accelerator L1 model keeps rule 14 of section 7 of the specification for
+  the granules that a RspO+data returns poisoned. Data that a RspV or
   RspWT+data returns poisoned is used once and leaves no mark, and a mark is
-  dropped with the last word of its granule that the model holds. test_random_errors
-  runs the random traffic of test_random in rounds and flips one or two bits
-  of an unowned, resident granule through the RAM door in each round, into a
-  line held out of the traffic until it has been quiet for 400 cycles. It
-  checks that every ECC count and capture of a round names an injected
-  granule and that one read of each live error counts exactly once. Its first
-  sweep, seeds 1 to 10 on main before a fix of its own interrupt check,
-  failed on that check in every seed, and seed 3 also had a ReqV answered
-  with a poisoned granule that the model held good. That case is not yet
-  diagnosed, and the test has not been run on acc. The answers of the
-  other kind that section 8.3 counts are made only on a test's request
-  (test_fwd_answer_kinds, and test_inv_answer_data on builds with the sharer
-  directory).
+  dropped with the last word of its granule that the model holds.
+  test_random_errors runs the random traffic of test_random in rounds and
+  flips one or two bits of an unowned, resident granule through the RAM door
+  in each round, into a line held out of the traffic until it has been quiet
+  for 400 cycles. It checks that every ECC count and capture of a round names
+  an injected granule and that one read of each live error counts exactly
+  once. Seeds 1 to 10 pass on main, each run as run.sh runs a list line with
+  only +seed set, and seeds 1 and 3 are list lines. Before that run the
+  reference model was corrected in two ways. It now expects the response
+  poison of a granule as one bit for both carried words, and it takes that bit
+  when the request reads the word, not when the response leaves. The test has
+  not been run on acc. The answers of the other kind that section 8.3 counts
+  are made only on a test's request (test_fwd_answer_kinds, and
+  test_inv_answer_data on builds with the sharer directory).
 - test_r11_dirty_victim_bandwidth on big (8 trackers) reaches 6.05 bytes per
   cycle with +axi_ready=50 or +axi_w_toggle=1, below the 8.0 floor the test
   sets for it, with the same figure under both, so the 8 trackers and not the
