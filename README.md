@@ -351,10 +351,11 @@ found by a probe, with its reason.
   only +seed set, and seeds 1 and 3 are list lines. Before that run the
   reference model was corrected in two ways. It now expects the response
   poison of a granule as one bit for both carried words, and it takes that bit
-  when the request reads the word, not when the response leaves. The test has
-  not been run on acc. The answers of the other kind that section 8.3 counts
-  are made only on a test's request (test_fwd_answer_kinds, and
-  test_inv_answer_data on builds with the sharer directory).
+  when the request reads the word, not when the response leaves. On acc seeds
+  1 and 3 were run once the same way and pass, and no acc line of the test is
+  in the list. The answers of the other kind that section 8.3 counts are made
+  only on a test's request (test_fwd_answer_kinds, and test_inv_answer_data on
+  builds with the sharer directory).
 - test_r11_dirty_victim_bandwidth on big (8 trackers) reaches 6.05 bytes per
   cycle with +axi_ready=50 or +axi_w_toggle=1, below the 8.0 floor the test
   sets for it, with the same figure under both, so the 8 trackers and not the
