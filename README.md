@@ -366,7 +366,10 @@ found by a probe, with its reason.
   poison of a granule as one bit for both carried words, and it takes that bit
   when the request reads the word, not when the response leaves. On acc seeds
   1 and 3 were run once the same way and pass, and no acc line of the test is
-  in the list. The answers of the other kind that section 8.3 counts are made
+  in the list. The model does not see the eviction of a clean line, so a
+  granule injected into a clean line that is then evicted and refilled
+  would come back good against a model that still holds it lost. No seed
+  of that run reached the case. The answers of the other kind that section 8.3 counts are made
   only on a test's request (test_fwd_answer_kinds, and test_inv_answer_data on
   builds with the sharer directory).
 - test_r11_dirty_victim_bandwidth on big (8 trackers) reaches 6.05 bytes per
