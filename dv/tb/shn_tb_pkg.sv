@@ -465,6 +465,7 @@ package shn_tb_pkg;
     longint    t_sent;
     longint    t_acc;
     longint    t_commit;
+    longint    acc_seq;
     int        older;
     bit        met_evict;
   } req_t;
@@ -612,6 +613,8 @@ package shn_tb_pkg;
   longint unsigned n_evict_met_o = 0;
   longint unsigned n_evict_met_v = 0;
   longint unsigned n_evict_met = 0;
+  longint unsigned n_accept = 0;
+  longint unsigned n_order_meet = 0;
 
   // last eviction counted per tracker, so that the RvkO or Inv fan-out of
   // one victim counts once
@@ -983,6 +986,7 @@ package shn_tb_pkg;
       r.trk         = -1;
       r.t_sent      = longint'(cycle);
       r.t_acc       = -1;
+      r.acc_seq     = -1;
       r.exp_err     = ingress_err(f, slice);
       r.is_err      = (r.exp_err != ERR_NONE);
       r.fill_err_ok = fill_err_line.exists(longint'(r.laddr));
@@ -1011,8 +1015,9 @@ package shn_tb_pkg;
       // a maintenance line operation on the line counts as an older request
       // with a bound below twice that of a request
       if (maint[reqs[rk].slice].active) older += 2;
-      reqs[rk].t_acc = longint'(cycle);
-      reqs[rk].older = older;
+      reqs[rk].t_acc   = longint'(cycle);
+      reqs[rk].acc_seq = longint'(n_accept++);
+      reqs[rk].older   = older;
       if (evict_open(reqs[rk].laddr)) evict_meet(rk);
     endfunction
 
@@ -1195,6 +1200,7 @@ package shn_tb_pkg;
       if (reqs[rk].pulled && reqs[rk].trk != trk)
         fail($sformatf(
              "commit of %s on tracker %0d, pulled on tracker %0d", rname(rk), trk, reqs[rk].trk));
+      order_check(rk);
       reqs[rk].committed = 1;
       reqs[rk].trk       = trk;
       reqs[rk].t_commit  = longint'(cycle);
@@ -1294,6 +1300,37 @@ package shn_tb_pkg;
            reqs[rk].inv_wait
            ));
       try_perform(rk);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Same-client order
+    // -------------------------------------------------------------------------
+    // Requests of one client to one word are performed in acceptance order,
+    // and the commit report gives the order of every word. An older request of
+    // the client on a shared word must therefore have been reported first. One
+    // that is refused at ingress or for tag parity is never reported.
+    static function automatic void order_check(int rk);
+      foreach (reqs[j]) begin
+        if (j == rk || reqs[j].client != reqs[rk].client || reqs[j].laddr != reqs[rk].laddr)
+          continue;
+        if (reqs[j].slice != reqs[rk].slice || (reqs[j].wmask & reqs[rk].wmask) == 0) continue;
+        if (reqs[j].acc_seq < 0 || reqs[j].acc_seq > reqs[rk].acc_seq) continue;
+        if (reqs[j].is_err || reqs[j].exp_err == ERR_TAG_PAR) continue;
+        n_order_meet++;
+        checks++;
+        if (!reqs[j].committed)
+          fail($sformatf(
+               "slice %0d reported %s before %s, which it accepted first from the client, on words %0h",
+               reqs[rk].slice,
+               rname(
+                   rk
+               ),
+               rname(
+                   j
+               ),
+               reqs[j].wmask & reqs[rk].wmask
+               ));
+      end
     endfunction
 
     // -------------------------------------------------------------------------

@@ -1918,6 +1918,7 @@ bit test_done = 0;
 `include "shn_tb_tests_evict.svh"
 `include "shn_tb_tests_marks.svh"
 `include "shn_tb_tests_errinj.svh"
+`include "shn_tb_tests_order.svh"
 
 `undef SHN_TB_TEST
 

@@ -230,18 +230,16 @@ found by a probe, with its reason.
 - A read of the requirements and the specification against the tests found
   statements that no top-level test checks exactly. CNT_FWD is never read,
   and CNT_HIT and CNT_MISS are checked only as a sum. test_target_norvk does
-  not check that no forward is sent. The order of one client's requests to
-  one word is not raced, and the reference model applies requests in commit
-  order, so a ReqV that overtook the same client's ReqWT would pass. T_PASS
-  is never measured and T_HIT only for a ReqV hit. The wmask of RspO, RspWT,
-  RspWB and RspErr, the byte enables of carried words and the chunk order
-  are not compared. The credits a slice returns after link-up are checked
-  against the maximum only, and the link-up time against NUM_SETS + 100
-  cycles rather than NUM_SETS + 8. Counter saturation, the counter-clear
-  race, PSLVERR and PSTRB are checked by the register unit testbench only.
-  An atomic on an owned word or on a miss takes a second pass (section 6.5
-  of the specification) where bound B0 of section 6.6 allows one T_PASS
-  after the answer or fill, which was not measured.
+  not check that no forward is sent. T_PASS is never measured and T_HIT only
+  for a ReqV hit. The wmask of RspO, RspWT, RspWB and RspErr, the byte
+  enables of carried words and the chunk order are not compared. The credits
+  a slice returns after link-up are checked against the maximum only, and
+  the link-up time against NUM_SETS + 100 cycles rather than NUM_SETS + 8.
+  Counter saturation, the counter-clear race, PSLVERR and PSTRB are checked
+  by the register unit testbench only. An atomic on an owned word or on a
+  miss takes a second pass (section 6.5 of the specification) where bound B0
+  of section 6.6 allows one T_PASS after the answer or fill, which was not
+  measured.
 - The planted-fault result table in dv/README.rst, and the uncovered-line
   list and cover-point table in dv/coverage/README.rst, name the files and
   lines of earlier runs, not those of the split tracker and tag pipeline.
