@@ -1954,6 +1954,7 @@ bit test_done = 0;
 `include "shn_tb_tests_counters.svh"
 `include "shn_tb_tests_dat.svh"
 `include "shn_tb_tests_latency.svh"
+`include "shn_tb_tests_order.svh"
 
 `undef SHN_TB_TEST
 

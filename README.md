@@ -230,10 +230,7 @@ found by a probe, with its reason.
   requirement on slice assembly that no slice clock tree has yet been built
   to check, and output delays are still counted from the ideal clock edge.
 - A read of the requirements and the specification against the tests found
-  statements that no top-level test checks exactly. The order of one
-  client's requests to one word is not raced, and the reference model
-  applies requests in commit order, so a ReqV that overtook the same
-  client's ReqWT would pass. Counter saturation takes 2^32 events and
+  statements that no top-level test checks exactly. Counter saturation takes 2^32 events and
   no register presets a counter, so it is checked by the register unit
   testbench only, as are the counter-clear race, PSLVERR, and PSTRB on
   read-write fields. At the top level test_counter_clear shows only that a
