@@ -149,7 +149,7 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps; RTL of revision fec127f | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | eleven of thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge, and at reduced sizes shn_llc_resp, shn_llc_trk, shn_llc_miss and shn_llc_tp, each routed with no DRC violation and positive slack at both corners, own sink spreads 20.1 to 89.9 ps (none in the merge unit); the data bank (reduced) routes clean and fails with a 110.8 ps fast-corner spread and a -25.5 ps reset removal check; the register block has not been laid out under this budget (known issues, syn/README.rst section 4.2) | `make pnr` |
+| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, and shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, each routed with no DRC violation and positive setup and hold slack at both corners; own sink spreads 20.1 to 89.9 ps (none in the merge unit); the register block (41,532 cells) and the data bank (25,929 cells, 4 macros, second attempt with its macros placed in one row) on the RTL of revision fec127f (syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (249,402 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision fec127f; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 25 minutes beside two layouts and test builds | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
@@ -207,28 +207,17 @@ found by a probe, with its reason.
   of combinational and 27 MB of sequential logic, and 32 MB of initial
   blocks. The plain build was stopped by the kernel for lack of memory in
   its C++ compile, so its time was not measured.
-- `make pnr` does not yet pass for every slice unit. The slice clock skew
-  budget is 100 ps, every unit is laid out at 30 % utilization and a
-  placement density of 0.50, and clock tree synthesis clusters macro clock
-  pins within 20 um and register clock pins within 40 um. shn_llc_maint,
-  shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport,
-  shn_llc_lbuf, shn_llc_merge, and at reduced sizes shn_llc_resp (16
-  trackers), shn_llc_trk (6), shn_llc_miss (4) and shn_llc_tp (8) pass;
-  shn_llc_maint, shn_llc_shr and shn_llc_merge were laid out before the
-  clock tree settings changed and not again. shn_llc_lbuf failed the budget
-  with 147.7 ps on its first attempt and passes at 82.5 ps on its second.
-  The data bank, after two starts of detailed routing stopped by the kernel
-  for lack of memory, finished a run from its global route with no DRC
-  violation and +26.6 ps setup at the slow corner, and fails the budget
-  with its own sinks spread 110.8 ps at the fast corner (a read pipeline
-  register against a wide data RAM macro clock), and a -25.5 ps removal
-  check of the reset input at the write queue, which the flow's hold repair
-  does not treat. The register block has not been laid out
-  under this budget. A detailed route of 20,000 to 30,000 cells takes 8 to
-  13 GB and one to two and a half hours beside other work, so only one such
-  route fits beside test builds on this machine. The skew budget itself is a
+- `make pnr` lays out the slice unit by unit, not whole. The 100 ps slice
+  clock skew budget against which every unit's input delays are counted is a
   requirement on slice assembly that no slice clock tree has yet been built
   to check, and output delays are still counted from the ideal clock edge.
+  shn_llc_maint, shn_llc_shr and shn_llc_merge were laid out before the
+  clock tree settings changed and not again. The data bank needed a macro
+  placement of its own (syn/README.rst section 2.3): with the macro placer's
+  it failed its first attempt with a 110.8 ps fast-corner spread and a
+  -25.5 ps reset removal check. A detailed route of 20,000 to 40,000 cells
+  takes 8 to 15 GB, so only one such route fits beside test builds on a
+  machine of 23 GB.
 - A read of the requirements and the specification against the tests found
   statements that no top-level test checks exactly. Counter saturation takes 2^32 events and
   no register presets a counter, so it is checked by the register unit
