@@ -144,10 +144,10 @@ Other results:
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on an earlier revision, before the tracker and tag pipeline were split and issue rule S2a was added; on this revision seeds 1 to 12 of both tests on main only, 24 of 24 pass; no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
 | Victim order check of the reference model in the test_random_evict sweep above (run on the RTL before the issue rule that holds back a tracker which issued within a wait, when 7 main seeds stopped on the issue wait assertion and were rerun with `+verilator+error+limit+100000`) | no victim against the order on any of the 80 runs. Evictions checked per run: main 287 to 320, acc 62 to 97, big 354 to 400, clients6 156 to 193, of which with owned words 1,382, 1,633, 4,432 and 911 over the 20 runs. Misses for which the model knew a free way: 1,280, 160, 480 and 960. Misses for which it knew an unheld way without owned words: 0 to 66 per run on main, 0 to 2 on acc, 12 to 33 on big and 125 to 192 on clients6. The check adds no list line. On big it took test_random_evict seeds 1 to 4 from 62 to 71 CPU-seconds in all, and three big list lines of test_random and test_maint_walk_random from 66 to 68 | second loop below |
-| Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 131 and 240 CPU-seconds | `make model` |
-| Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 159 and 173 CPU-seconds | `make model` |
-| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 146 and 153 CPU-seconds | `make model` |
-| Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each variant reports its violation as required | `make -C model variants` |
+| Message model, 3 clients, one two-word line | 564,338 and 1,225,760 states (two client mixes), no violation; 98 and 185 CPU-seconds with rumur 2025.02.02 in the last run | `make model` |
+| Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 119 and 129 CPU-seconds | `make model` |
+| Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 114 and 116 CPU-seconds | `make model` |
+| Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each of the six variants reports one violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps; RTL of revision fec127f | `make synth` |
 | Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, and shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, each routed with no DRC violation and positive setup and hold slack at both corners; own sink spreads 20.1 to 89.9 ps (none in the merge unit); the register block (41,532 cells) and the data bank (25,929 cells, 4 macros, second attempt with its macros placed in one row) on the RTL of revision fec127f (syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (249,402 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision fec127f; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 25 minutes beside two layouts and test builds | `make -C syn gls` |
