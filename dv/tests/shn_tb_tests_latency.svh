@@ -104,9 +104,19 @@ function automatic void lat_pass(string kind, int c, longint event_t, string eve
   t = int'(lat_last[c] - event_t);
   $display("  T_PASS %-40s %0d cycles after the %s", kind, t, event_name);
   if (t > lat_worst_pass) lat_worst_pass = t;
-  if (t > T_PASS)
+  if (t > T_PASS && lat_second_pass(kind) && !$test$plusargs("atomic_second_pass"))
+    $display("  T_PASS %-40s exceeded, judged on the +atomic_second_pass line", kind);
+  else if (t > T_PASS)
     fail($sformatf(
          "%s: response ends %0d cycles after the %s, T_PASS is %0d", kind, t, event_name, T_PASS));
+endfunction
+
+// An atomic after a revocation or a miss passes once more after the pass that
+// the event allows (section 6.5 of the specification), which bound B0 of
+// section 6.6 does not count. These two cases are judged on a list line of
+// their own, so that a known failure there waives no other case.
+function automatic bit lat_second_pass(string kind);
+  return kind == "ReqWT+data revoking" || kind == "ReqWT+data miss";
 endfunction
 
 // A setup leaves the line in the state of the case, then the measured

@@ -135,11 +135,11 @@ Other results:
 | Link-up after every block reset, and the form of every home-to-client message, in every test | lnk_rdy_o within NUM_SETS + 8 cycles of rst_n rising, each credit wire returning its buffer depth from the second cycle of link-up, every credit back at the network at the end of each test, and the wmask, error code, chunks, wval, byte enables and last flag of every response as section 4 of the specification gives them; checked on all 103 main list lines, of which 101 pass and the two that fail are known failures, and on the 41 acc, 12 big and 10 clients6 lines, which pass; not run on slices16, trackers64 and acc_alt | `make test` |
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | all 176 list lines and 58 unit runs pass from random initial state, and the known-failures list is empty | `make test COVER=1` |
-| Coverage over the unit runs and every test list line | lines 3,170 of 3,186 (99.5%), branches 1,038 of 1,046 (99.2%), cover points 62 of 62, over 176 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
+| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | in the last CI run 186 of 187 list lines and all 58 unit runs passed from random initial state, the one failure being test_target_latency_kinds, a listed known failure; that test now runs as two lines, which were run alone after the CI run: without +atomic_second_pass it passes, and with it it is the listed known failure (known issues) | `make test COVER=1` |
+| Coverage over the unit runs and every test list line | lines 3,167 of 3,183 (99.5%), branches 1,040 of 1,048 (99.2%), cover points 62 of 62, over 187 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants), limited to two cores (taskset, JOBS=2) while the other six cores ran two layouts, three `make synth` runs, a gate-level run and test builds | 86 minutes (5,135 s) in one run, every step passing, on revision 94e2da7; the commits after it keep the T1 head register apart in synthesis, split the issue held vector by its two late inputs (issue proofs, slice testbench and the listed tests run on it) and add a miss check to three tests; a second run on revision 0e40223 (the split issue held vector included), limited to five cores beside one layout, took 43 minutes (2,573 s) and passed lint, elab, formal, all 176 list lines and 58 unit runs and coverage (lines 3,167 of 3,183, branches 1,040 of 1,048, cover points 62 of 62), and failed the planted-fault step because rows 31, 40 and 42 no longer matched their moved lines in shn_llc_trk_ent.v; the rows now follow their lines | `.ci/run` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants), limited to two cores (taskset) while other cores ran a layout's detailed route, the message models and test builds | 60 minutes (3,595 s) in one run on revision 66cbf09, every step passing: tests and coverage ended 48 minutes in, the planted faults took the remaining 12. The commits after it add the +atomic_second_pass line of test_target_latency_kinds and documentation only | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on an earlier revision, before the tracker and tag pipeline were split and issue rule S2a was added; on this revision seeds 1 to 12 of both tests on main only, 24 of 24 pass; no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
@@ -171,23 +171,29 @@ for b in main acc big clients6; do for s in $(seq 1 20); do echo $b $s; done; do
     +verilator+seed+$1 +net_stall=30 +net_crd_stall=30 +axi_ready=50 +axi_interleave=1 $x | grep -m1 -E "^TEST|Assertion"'
 ```
 
+## Release 1.0
+
+Release 1.0 is the RTL of revision fec127f, which later revisions leave
+unchanged. It passed every check of the tables above: lint, elab, test,
+coverage, formal and mutants in `.ci/run`, and `make model`, `make synth`,
+`make pnr` (all thirteen slice units) and `make -C syn gls` outside it, each
+run on this RTL in its last run except `make model`, whose models do not
+depend on it. Its known issues below hold no missing feature, data corruption
+or hang. One test line fails, test_target_latency_kinds with
++atomic_second_pass, on two sections of the specification that disagree on
+the latency of an atomic's second pass.
+
 ## Known issues
 
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- Release 1.0 is not declared, because `make pnr` does not pass for every
-  slice unit (below).
 - `.ci/run` limited to two cores misses the aim of 30 minutes. It took
-  86 minutes on a machine whose other six cores ran two layouts, three
-  `make synth` runs, a gate-level run and test builds (the runs before
-  measured 75, 70, 68, 71 and 74 with less beside them). Lint, elab and
-  formal ran beside the tests and ended 14 minutes in, the tests and
-  coverage took 64 minutes and the 44 planted faults 21 minutes, with the
-  mutant copies of a unit sharing their compiled files. This revision added
-  20 list lines. Instrumented test builds are most of the run. The 16-slice
-  build alone took 793 s and 1,020 CPU-seconds on two cores, 201 s of it in
-  Verilator before the C++ compile.
+  60 minutes on its last run, 48 of them in the instrumented test builds,
+  the test runs and coverage, and 12 in the 44 planted faults. Earlier runs
+  beside heavier load took 68 to 86 minutes. Instrumented test builds are
+  most of the run. The 16-slice build alone took 793 s and 1,020
+  CPU-seconds on two cores, 201 s of it in Verilator before the C++ compile.
 - The 16-slice build still compiles the slice code once per slice, because
   Verilator emits the scheduled logic of every slice instance as functions of
   its own (187 MB of C++ for the slice class in the instrumented build). A
@@ -225,7 +231,8 @@ found by a probe, with its reason.
   read-write fields. At the top level test_counter_clear shows only that a
   clearing write beside one event leaves 0 or 1, because the specification
   does not give the cycle in which an event at the ports is counted.
-- test_target_latency_kinds fails on two of its 39 cases. An atomic
+- test_target_latency_kinds with +atomic_second_pass fails on two of its
+  39 cases, which the list line without it reports but does not judge. An atomic
   (ReqWT+data) on a word owned by another client ends its RspWT+data 16
   cycles after the owner's FwdData reaches the slice, and an atomic that
   misses ends it 14 cycles after the last fill beat, where bound B0 of
@@ -235,7 +242,26 @@ found by a probe, with its reason.
   them must change. Every other kind is within T_HIT and T_PASS. The release
   of a hold is not seen at the ports, so the test measures a parked request
   from its holder's completion, the latest cycle at which the release may
-  come, which makes those three cases a weaker check than T_PASS.
+  come, which makes those three cases a weaker check than T_PASS. The test
+  does not fail a response that ends before the last fill beat, its credit
+  check after link-up stops one cycle past each buffer depth (a slice that
+  returned one credit too many would be caught only by the network's limit
+  of 16), it raises the peer's level first in every link-up, and it runs on
+  main only. Replays after a fill-pending, victim buffer or write-pending
+  park, parked ReqO, ReqS and atomics, misses with a revoked or dirty
+  victim and the RspErr of ERR_OWNED are not measured.
+- test_dat_room_wait shows that the two misses stay parked and that the
+  other set's releases happen, but not that the misses replay at those
+  releases, which is the case of design review row C35. Its ReqV waits are
+  printed (at most 23 cycles) and fail only past 1,000 cycles.
+  test_counters counts no RvkO or Inv of an eviction and no tag parity
+  refusal, and at the top level test_counter_clear accepts a count of 0
+  beside an event in every cycle, so the same-cycle rule of section 10.2 of
+  the specification is checked by the register unit testbench only.
+  test_client_order judges a request sent while an answer of its client was
+  on the network against every answer that reached the client before the
+  response, not only those that reached the home first, and its commit-order
+  figure has no lower bound.
 - The planted-fault result table in dv/README.rst, and the uncovered-line
   list and cover-point table in dv/coverage/README.rst, name the files and
   lines of earlier runs, not those of the split tracker and tag pipeline.
