@@ -138,12 +138,18 @@ module shn_llc_merge #(
   // ---------------------------------------------------------------------------
   // A granule that read uncorrectable stays poisoned unless both of its words
   // are written whole. An atomic never clears poison, and a poisoned operand
-  // poisons its granule.
-  integer granule;
+  // poisons its granule. A write's poison reaches only a granule in which it
+  // changes a word, so a stale writeback leaves the other owner's granules.
+  reg     [CHUNK_WORDS-1:0] word_written;
+  integer                   granule;
 
   always @(*) begin
     for (granule = 0; granule < CHUNK_GRAN; granule = granule + 1) begin
-      mrg_new_poison[granule] = ((is_write | is_amo) & mrg_wpoison[granule]) |
+      word_written[2*granule] = (is_write & mrg_own_mask[2*granule]) | mrg_own_match[2*granule];
+      word_written[2*granule+1] = (is_write & mrg_own_mask[2*granule+1]) |
+          mrg_own_match[2*granule+1];
+      mrg_new_poison[granule] = (is_amo & mrg_wpoison[granule]) |
+          (is_write & mrg_wpoison[granule] & (word_written[2*granule] | word_written[2*granule+1])) |
           (mrg_old_bad[granule] & ~(word_full[2*granule] & word_full[2*granule+1]));
     end
   end

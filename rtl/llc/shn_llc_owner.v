@@ -360,22 +360,42 @@ module shn_llc_owner #(
     end
   end
 
+  // S-capable bit of the head job
+  // It is sampled in the job's first cycle and held until the pop, so that a
+  // flit waiting for a FWD credit keeps its opcode when S_CAPABLE is written.
+  reg  s_cap_valid_q;
+  reg  s_cap_q;
+  wire h_s_capable = s_cap_valid_q ? s_cap_q : rg_s_capable[lead_owner];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_cap_valid_q <= 1'b0;
+      s_cap_q       <= 1'b0;
+    end else if (pop) begin
+      s_cap_valid_q <= 1'b0;
+    end else if (!empty) begin
+      s_cap_valid_q <= 1'b1;
+      s_cap_q       <= h_s_capable;
+    end
+  end
+
   // A request naming a word that its own sender owns is refused before any
   // forward leaves.
   wire h_err = !empty && !h_vic && (h_op != OP_MAINT) && (sent_q == {WORDS{1'b0}}) &&
       (is_src != {WORDS{1'b0}});
-  wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single &&
-                 rg_s_capable[lead_owner];
+  wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single && h_s_capable;
 
   // Line-granular owners
   // A write or ReqO that finds a fully owned line brings every owned word
   // here. A line-granular owner then gives up all of them, with RvkO unless
   // the request names them all, because a partial take would force its
-  // translation unit into a writeback. Other owners give up only the named
-  // words, and the rest of their group is left with them.
+  // translation unit into a writeback. A line-granular owner none of whose
+  // words is named keeps them. Other owners give up only the named words, and
+  // the rest of their group is left with them.
   localparam [31:0] LINE_OWNERS_FULL = LINE_OWNERS;
   wire [NUM_CLIENTS-1:0] line_owner = LINE_OWNERS_FULL[NUM_CLIENTS-1:0];
-  wire take_all = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT) || (!cur_void && line_owner[cur_owner]);
+  wire take_all = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT) ||
+      (!cur_void && line_owner[cur_owner] && ((grp & h_wmask) != {WORDS{1'b0}}));
   wire [WORDS-1:0] step = h_s_fwd ? remain : grp;
   wire [WORDS-1:0] fwd_mask = take_all ? step : (step & h_wmask);
   wire take_more = (fwd_mask & ~h_wmask) != {WORDS{1'b0}};

@@ -382,7 +382,7 @@ module shn_llc_regs #(
         REG_CFG1:       rd_value = CFG1_VALUE;
         REG_CFG2:       rd_value = CFG2_VALUE;
         REG_STATUS: begin
-          rd_value[STATUS_INIT_BIT]  = ready_q;
+          rd_value[STATUS_INIT_BIT]  = &init_done;
           rd_value[STATUS_MAINT_BIT] = maint_busy;
         end
         REG_S_CAPABLE:  rd_value[NUM_CLIENTS-1:0] = s_capable_q;

@@ -260,14 +260,16 @@ module shn_llc_tp_dec_upd #(
               n_owned         = t3_wmask;
               n_state         = LS_O;
               dp_cmd_own_mask = t3_wmask;
+              dp_cmd_wpoison  = t3_fpois & ~pair_gran(t3_wmask);
               tp_up_next      = (t3_op == REQ_O) ? NX_RSP : NX_DRSP;
               tp_up_rsp_op    = RSP_RSPO;
             end
             REQ_WT: begin
-              n_state      = LS_V;
-              n_dirty      = 1'b1;
-              tp_up_next   = NX_RSP;
-              tp_up_rsp_op = RSP_RSPWT;
+              n_state        = LS_V;
+              n_dirty        = 1'b1;
+              dp_cmd_wpoison = t3_fpois & ~full_gran(t3_be);
+              tp_up_next     = NX_RSP;
+              tp_up_rsp_op   = RSP_RSPWT;
             end
             default: begin
               n_state          = LS_V;
