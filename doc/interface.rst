@@ -85,10 +85,11 @@ NUM_SLICES = 1 and NUM_SETS = 64 with the other defaults.
      - any
      - Reset value of the S_CAPABLE register
    * - LINE_OWNERS
-     - 32'hFFFF_FFFF
+     - 32'h0000_0000
      - any
-     - Bit c marks client c as a line-granular owner (section 6.4). Bits at
-       and above NUM_CLIENTS are ignored.
+     - Bit c marks client c as a line-granular owner (section 6.4). The
+       integrator sets the bit of every client attached through shn_mesi_tu
+       and of no other. Bits at and above NUM_CLIENTS are ignored.
    * - REQ_GEN_DEPTH
      - 8
      - 1 to 16
@@ -175,6 +176,9 @@ Two builds of the same RTL are shipped. They differ as shown below.
    * - shn_gpu_tu in the file list
      - yes
      - yes
+   * - LINE_OWNERS
+     - set by the integrator, one bit for each client behind shn_mesi_tu
+     - 0 (default)
    * - ReqS
      - served
      - answered RspErr ERR_REQS_OFF at ingress
@@ -437,7 +441,8 @@ are listed below.
    * - clk, rst_n
      - in
      - 1, 1
-     - Clock and active-low asynchronous reset of the unit
+     - Clock, and active-low reset of the unit, asserted asynchronously and
+       released synchronously to clk (the unit has no reset synchronizer)
    * - lnk_rdy_o, lnk_rdy_i
      - out, in
      - 1, 1
@@ -492,6 +497,8 @@ are listed below.
      - Credit for lnk_dati
 
 On the L1 side a valid and ready pair transfers in each cycle both are high.
+Once raised, l1_snp_valid and l1_inv_valid stay high, with their fields
+unchanged, until the transfer.
 Response and snoop-answer strobes without a ready (l1_rsp_valid,
 l1_sna_valid) carry one transfer per cycle in which they are high, and the L1
 must take them. The opcodes are the localparams of shn_tu.vh.
@@ -734,8 +741,10 @@ The MESI unit maps GetS to ReqS, GetM and upgrades to ReqO+data for the whole
 line and PutM to ReqWB for the whole line. It never grants E and keeps one
 request per line. The home must treat the unit's client as a line-granular
 owner (its LINE_OWNERS bit set, section 6.4), so every forward that moves
-ownership names every word of the line. Both shipped builds keep the default
-LINE_OWNERS, which sets every bit. The forwards and Inv of the home reach the
+ownership names every word of the line. The default LINE_OWNERS is zero, so
+the integrator of the full build sets the bit of each client behind
+shn_mesi_tu. GPU units and accelerators keep their bits clear and own single
+words. The forwards and Inv of the home reach the
 L1 as the snoops listed below.
 
 .. list-table::
@@ -1789,7 +1798,9 @@ section 7), so it owns every word of a line or none. The home therefore
 applies the rule above only to a line of which every word is owned, and such
 a request holds the whole line until it commits. A line-granular owner found
 owning only part of a line, which such clients never cause, is treated as
-word-granular. Forwarding the extra words to the requester instead was
+word-granular, except that in a line of which every word is owned it gives up
+every word it owns, with RvkO, to a request that names some of them.
+Forwarding the extra words to the requester instead was
 rejected, because a forwarded ReqO moves no data (rule 9 of section 7) and the
 requester would receive ownership it did not name. RvkO is the external
 request by which the Spandex LLC takes ownership back (reference talk,
@@ -2013,14 +2024,16 @@ for what it parked on, and not by T_PASS_L.
 
 A request that meets no older request completes within
 
-    B0 = T_HIT + p(2N + C) + a(2N + C + T_PASS) + m(M + T_PASS) + e(2N + C) + w W
+    B0 = T_HIT + p(2N + C) + a(2N + C + T_PASS) + m(M + T_PASS) + e(2N + C) + w W + x T_PASS
 
 where p = 1 for a request with a payload, a = 1 when it waits for forward,
 revocation or Inv answers, m = 1 for a miss, e = 1 when the miss's victim is
-revoked or back-invalidated, and w = 1 when the miss waits for the
-write-pending table. The largest value, with every term 1, is
+revoked or back-invalidated, w = 1 when the miss waits for the write-pending
+table, and x = 1 for an atomic that waits for answers or for its fill, which
+passes again after the commit or install pass (section 6.5). The largest
+value, with every term 1, is
 
-    B_MAX = T_HIT + 3(2N + C) + 2 T_PASS + M + W
+    B_MAX = T_HIT + 3(2N + C) + 3 T_PASS + M + W
 
 Each older incomplete request on an overlapping word, or on any word of the
 line when either request holds the line, adds at most B_MAX + T_PASS, so a
@@ -2298,7 +2311,10 @@ ECC_CE registers if they are empty, and sets IRQ_ECC_CE. The array is not
 rewritten by a read. An uncorrectable error returns its granule with poison
 set, is counted in ECC_UE_CNT, captured in the ECC_UE registers if they are
 empty, and sets IRQ_ECC_UE. Counts are per data-array operation, and the
-capture names the first erroring granule of the operation.
+capture names the first erroring granule of the operation. A read checks the
+granules of its named words, every granule for ReqS and for a line written
+back, and a write or atomic checks every granule of each 32-byte chunk that it
+changes, except the granules that it writes whole.
 
 A poisoned granule is stored with its check bits XORed with 0x7F
 (ECC_POISON_MASK), so it reads back as uncorrectable with syndrome 0x7F and

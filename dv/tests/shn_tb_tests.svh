@@ -2013,7 +2013,7 @@ function automatic int bound_cycles();
   int m_rd = 200 + 8 * (LINE_BYTES / 32);
   int w_wr = 200;
   int t_pass_l = 12 + 2 * NUM_TRACKERS;
-  int b_max = 16 + 3 * (2 * n_lat + c_ans) + 2 * t_pass_l + m_rd + w_wr;
+  int b_max = 16 + 3 * (2 * n_lat + c_ans) + 3 * t_pass_l + m_rd + w_wr;
   return b_max + t_pass_l;
 endfunction
 

@@ -21,6 +21,7 @@ longint lat_answer = 0;
 longint lat_fill = 0;
 int lat_worst_hit = 0;
 int lat_worst_pass = 0;
+int lat_worst_pass2 = 0;
 int lat_cases = 0;
 
 always @(negedge clk) begin
@@ -95,6 +96,7 @@ endfunction
 // response.
 function automatic void lat_pass(string kind, int c, longint event_t, string event_name);
   int t;
+  int limit;
   checks++;
   lat_cases++;
   if (event_t == 0 || !lat_last.exists(c)) begin
@@ -103,18 +105,18 @@ function automatic void lat_pass(string kind, int c, longint event_t, string eve
   end
   t = int'(lat_last[c] - event_t);
   $display("  T_PASS %-40s %0d cycles after the %s", kind, t, event_name);
-  if (t > lat_worst_pass) lat_worst_pass = t;
-  if (t > T_PASS && lat_second_pass(kind) && !$test$plusargs("atomic_second_pass"))
-    $display("  T_PASS %-40s exceeded, judged on the +atomic_second_pass line", kind);
-  else if (t > T_PASS)
+  limit = lat_second_pass(kind) ? 2 * T_PASS : T_PASS;
+  if (lat_second_pass(kind) && t > lat_worst_pass2) lat_worst_pass2 = t;
+  if (!lat_second_pass(kind) && t > lat_worst_pass) lat_worst_pass = t;
+  if (t > limit)
     fail($sformatf(
-         "%s: response ends %0d cycles after the %s, T_PASS is %0d", kind, t, event_name, T_PASS));
+         "%s: response ends %0d cycles after the %s, the limit is %0d", kind, t, event_name, limit
+         ));
 endfunction
 
 // An atomic after a revocation or a miss passes once more after the pass that
-// the event allows (section 6.5 of the specification), which bound B0 of
-// section 6.6 does not count. These two cases are judged on a list line of
-// their own, so that a known failure there waives no other case.
+// the event allows (section 6.5 of the specification), so term x T_PASS of
+// bound B0 gives it two T_PASS.
 function automatic bit lat_second_pass(string kind);
   return kind == "ReqWT+data revoking" || kind == "ReqWT+data miss";
 endfunction
@@ -454,11 +456,13 @@ task automatic test_target_latency_kinds();
   end
 
   figure = $sformatf(
-      "T_HIT worst %0d cycles (spec %0d), T_PASS worst %0d cycles (spec %0d), %0d cases",
+      "T_HIT worst %0d cycles (spec %0d), T_PASS worst %0d cycles (spec %0d), atomic second pass worst %0d cycles (spec %0d), %0d cases",
       lat_worst_hit,
       T_HIT,
       lat_worst_pass,
       T_PASS,
+      lat_worst_pass2,
+      2 * T_PASS,
       lat_cases
   );
 endtask
