@@ -669,6 +669,22 @@ module shn_gpu_tu #(
   reg [WR_W-1:0] pl_rd_idx_q;
   reg pl_rd_ok_q;
 
+  // Payload byte enables are formed as the write is taken. A store enables its
+  // own bytes of the named words, an atomic every byte of the named word or
+  // pair, and a CAS also its compare lanes at chunk word index XOR 4.
+  reg [LINE_BYTES-1:0] acc_pay_be;
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < LINE_BYTES; b = b + 1) begin
+      if (l1_acc_op == GTU_OP_ATOMIC) begin
+        acc_pay_be[b] = l1_acc_wmask[b/4] || ((l1_acc_amo_op == AMO_CAS) && l1_acc_wmask[(b/4)^4]);
+      end else begin
+        acc_pay_be[b] = l1_acc_wmask[b/4] && l1_acc_be[b];
+      end
+    end
+  end
+
   shn_ram_1r1w #(
       .DEPTH  (WRITE_ENTRIES),
       .WIDTH  (LINE_BYTES + TU_LINE_W),
@@ -680,7 +696,7 @@ module shn_gpu_tu #(
       .rdata({pl_line_be, pl_line}),
       .we   (wr_alloc),
       .waddr(wr_free_idx),
-      .wdata({l1_acc_be, l1_acc_data}),
+      .wdata({acc_pay_be, l1_acc_data}),
       .wmask(1'b1)
   );
 
@@ -699,7 +715,6 @@ module shn_gpu_tu #(
   // ---------------------------------------------------------------------------
   // Payloads
   // ---------------------------------------------------------------------------
-  // The home ignores byte enables of an atomic, so they are sent whole.
 
   shn_tu_payload #(
       .CLIENT_ID  (CLIENT_ID),
@@ -719,7 +734,7 @@ module shn_gpu_tu #(
       .pl_next_idx  (pl_next_wr),
       .pl_mask      (wr_mask_q[pl_wr]),
       .pl_line      (pl_line),
-      .pl_line_be   (wr_atomic_q[pl_wr] ? {LINE_BYTES{1'b1}} : pl_line_be),
+      .pl_line_be   (pl_line_be),
       .pl_poison    ({TU_GRANULES{1'b0}}),
       .pl_valid     (pl_valid),
       .pl_send      (send_dat),

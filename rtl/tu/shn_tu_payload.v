@@ -175,18 +175,17 @@ module shn_tu_payload #(
   // ---------------------------------------------------------------------------
   // Flit
   // ---------------------------------------------------------------------------
+  // Byte enables are sent as the parent gives them, not masked with wval,
+  // because a CAS also enables its compare lanes, which wval leaves out.
 
   reg [MSG_CWORDS-1:0] pl_wval;
   reg [MSG_CBYTES-1:0] pl_be;
   reg [MSG_CGRAN-1:0] pl_pois;
-  integer e;
   integer g;
 
   always @(*) begin
     pl_wval = pl_mask[pl_chunk*MSG_CWORDS+:MSG_CWORDS];
-    for (e = 0; e < MSG_CBYTES; e = e + 1) begin
-      pl_be[e] = pl_wval[e/4] && pl_line_be[pl_chunk*MSG_CBYTES+e];
-    end
+    pl_be   = pl_line_be[pl_chunk*MSG_CBYTES+:MSG_CBYTES];
     for (g = 0; g < MSG_CGRAN; g = g + 1) begin
       pl_pois[g] = pl_poison[pl_chunk*MSG_CGRAN+g] && (pl_wval[2*g] || pl_wval[2*g+1]);
     end
