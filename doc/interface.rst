@@ -811,11 +811,16 @@ atomic, then invalidates every valid line of the L1. A ReqV outstanding when
 the acquire is taken serves its loads without being installed, and so does a
 ReqV outstanding when a store or atomic to its line is taken. The GPU L1 has no O state and
 never becomes a sharer, so the unit answers any forward or RvkO with NotOwner
-and any Inv with InvAck, and raises gtu_proto_err. An RSP flit that names no
-outstanding request of the unit or that was routed to another unit, a DAT
-flit of the wrong kind or out of range for its request, and a
-DataPull that finds the payload queue full are dropped and also set
-gtu_proto_err.
+and any Inv with InvAck, and raises gtu_proto_err. The flits listed below
+are dropped with no effect on any request, and each also sets gtu_proto_err.
+
+* An RSP flit that names no outstanding request of the unit, that was routed
+  to another unit (client is not CLIENT_ID) or whose opcode does not answer
+  its request.
+* A DataPull whose slice is not the home slice of its request, or that finds
+  the payload queue full.
+* A DAT flit of the wrong kind for its request, or out of range for it (its
+  chunk holds no word that the request names).
 
 The GPU unit sets l1_rsp_poison on a load or acquire response when any DAT
 flit of the RspV that serves it had a poison bit set, and on an atomic

@@ -354,16 +354,17 @@ module shn_gpu_tu #(
   wire [WR_W-1:0] rsp_wr = rsp_idx[WR_W-1:0];
   wire rsp_miss_ok = !rsp_txn[TU_TXN_POOL] && (rsp_idx < MISS_IDX) && ms_valid_q[rsp_miss] && !ms_done_q[rsp_miss];
   wire rsp_wr_ok = rsp_txn[TU_TXN_POOL] && (rsp_idx < WR_IDX) && wr_valid_q[rsp_wr];
-
-  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wr_ok;
-  wire rsp_is_wtdone = (rsp_op == RSP_RSPWT) && rsp_wr_ok && !wr_atomic_q[rsp_wr];
-  wire rsp_is_wr_err = (rsp_op == RSP_ERR) && rsp_wr_ok;
-  wire rsp_is_miss_err = (rsp_op == RSP_ERR) && rsp_miss_ok;
-  wire rsp_wants_l1 = rsp_is_wtdone || rsp_is_wr_err;
-  wire rsp_unexpected = !rsp_is_pull && !rsp_wants_l1 && !rsp_is_miss_err;
-  wire rsp_misrouted = (rsp_client != CLIENT) || (rsp_is_pull && (rsp_slice != shn_home_slice(
+  wire rsp_misrouted = (rsp_client != CLIENT) || ((rsp_op == RSP_PULL) && (rsp_slice != shn_home_slice(
       tu_laddr_ext(wr_laddr_q[rsp_wr])
   )));
+
+  // a misrouted or unexpected flit is dropped
+  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wr_ok && !rsp_misrouted;
+  wire rsp_is_wtdone = (rsp_op == RSP_RSPWT) && rsp_wr_ok && !wr_atomic_q[rsp_wr] && !rsp_misrouted;
+  wire rsp_is_wr_err = (rsp_op == RSP_ERR) && rsp_wr_ok && !rsp_misrouted;
+  wire rsp_is_miss_err = (rsp_op == RSP_ERR) && rsp_miss_ok && !rsp_misrouted;
+  wire rsp_wants_l1 = rsp_is_wtdone || rsp_is_wr_err;
+  wire rsp_unexpected = !rsp_is_pull && !rsp_wants_l1 && !rsp_is_miss_err;
 
   wire [DAT_OP_W-1:0] dat_op = dati_head[DAT_OP_LSB+:DAT_OP_W];
   wire [MSG_TXN_W-1:0] dat_txn = dati_head[DAT_TXN_LSB+:MSG_TXN_W];
@@ -375,11 +376,26 @@ module shn_gpu_tu #(
   wire dat_last = dati_head[DAT_LAST_LSB];
   wire dat_poison = (dati_head[DAT_POISON_LSB+:MSG_CGRAN] != {MSG_CGRAN{1'b0}});
   wire [MSG_CDATA_W-1:0] dat_data = dati_head[DAT_DATA_LSB+:MSG_CDATA_W];
-  wire dat_range_ok = (tu_chunk_ext(dat_chunk) == dat_chunk_full);
+  wire [TU_WORDS-1:0] dat_req_mask = dat_txn[TU_TXN_POOL] ? wr_mask_q[dat_wr] : ms_mask_q[dat_miss];
+
+  // the chunk must fit the line and hold a word of the request
+  reg dat_chunk_named;
+  integer k;
+
+  always @(*) begin
+    dat_chunk_named = 1'b0;
+    for (k = 0; k < TU_CHUNKS; k = k + 1) begin
+      if ((dat_chunk == k[TU_CHUNK_IDX_W-1:0]) && (dat_req_mask[k*MSG_CWORDS+:MSG_CWORDS] != {MSG_CWORDS{1'b0}})) begin
+        dat_chunk_named = 1'b1;
+      end
+    end
+  end
+
+  wire dat_range_ok = (tu_chunk_ext(dat_chunk) == dat_chunk_full) && dat_chunk_named;
   wire dat_is_fill = (dat_op == DAT_RSPV) && !dat_txn[TU_TXN_POOL] && (dat_idx < MISS_IDX)
-      && ms_valid_q[dat_miss] && !ms_done_q[dat_miss];
+      && ms_valid_q[dat_miss] && !ms_done_q[dat_miss] && dat_range_ok;
   wire dat_is_amo = (dat_op == DAT_RSPWTDATA) && dat_txn[TU_TXN_POOL] && (dat_idx < WR_IDX)
-      && wr_valid_q[dat_wr] && wr_atomic_q[dat_wr];
+      && wr_valid_q[dat_wr] && wr_atomic_q[dat_wr] && dat_range_ok;
 
   // ---------------------------------------------------------------------------
   // L1 response port
@@ -792,8 +808,8 @@ module shn_gpu_tu #(
   // Protocol error
   // ---------------------------------------------------------------------------
 
-  wire dat_bad = dat_go && ((!dat_is_fill && !dat_is_amo) || !dat_range_ok);
-  wire rsp_bad = rsp_go && (rsp_unexpected || rsp_misrouted || (rsp_is_pull && pullq_full));
+  wire dat_bad = dat_go && !dat_is_fill && !dat_is_amo;
+  wire rsp_bad = rsp_go && (rsp_unexpected || (rsp_is_pull && pullq_full));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
