@@ -59,4 +59,29 @@ module shn_tb_apb (
     if (err) shn_tb_pkg::fail($sformatf("APB read of %03h answered PSLVERR", addr));
   endtask
 
+  // Read whose setup phase is driven after delay rising edges, at once for
+  // a delay of zero. waits counts the access-phase edges with PREADY low.
+  task automatic read_at(input int unsigned delay, input logic [11:0] addr,
+                         output logic [31:0] data, output int unsigned waits);
+    repeat (delay) @(posedge clk);
+    psel    <= 1;
+    penable <= 0;
+    pwrite  <= 0;
+    paddr   <= addr;
+    pwdata  <= 0;
+    pstrb   <= 4'h0;
+    @(posedge clk);
+    penable <= 1;
+    waits = 0;
+    @(posedge clk);
+    while (!pready) begin
+      waits++;
+      @(posedge clk);
+    end
+    data = prdata;
+    if (pslverr) shn_tb_pkg::fail($sformatf("APB read of %03h answered PSLVERR", addr));
+    psel    <= 0;
+    penable <= 0;
+  endtask
+
 endmodule
