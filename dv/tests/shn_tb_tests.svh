@@ -1955,6 +1955,7 @@ bit test_done = 0;
 `include "shn_tb_tests_dat.svh"
 `include "shn_tb_tests_latency.svh"
 `include "shn_tb_tests_order.svh"
+`include "shn_tb_tests_clear.svh"
 `include "shn_tb_tests_walk.svh"
 
 `undef SHN_TB_TEST
