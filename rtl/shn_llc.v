@@ -13,7 +13,7 @@ module shn_llc #(
     parameter SHARERS_EN      = 1,
     parameter NUM_VBUFS       = 8,
     parameter S_CAPABLE_RESET = 32'hFFFF_FFFF,
-    parameter LINE_OWNERS     = 32'hFFFF_FFFF,
+    parameter LINE_OWNERS     = 32'h0000_0000,
     parameter REQ_GEN_DEPTH   = 8,
     parameter REQ_WB_DEPTH    = 4,
     parameter RSP_IN_DEPTH    = 8,
