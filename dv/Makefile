@@ -36,11 +36,13 @@ PARAM_main := -GNUM_SLICES=2 -GNUM_SETS=64 -GNUM_WAYS=16 -GLINE_BYTES=64 -GNUM_C
               -GNUM_TRACKERS=48 -GSHARERS_EN=1 -GNUM_MESI=2 -GNUM_GPU=2
 
 # The accelerator-only file list has no shn_mesi_tu, so its checker and the
-# translation-unit binds stay out. The build has no GPU client either.
+# translation-unit binds stay out. The build has no GPU client either, and it
+# keeps the LINE_OWNERS default of shn_llc, as the shipped build does.
 FLIST_acc  := rtl/shn_llc_accel.f
 SVA_acc    := $(SVA_CORE)
 PARAM_acc  := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=2 \
-              -GNUM_TRACKERS=64 -GSHARERS_EN=0 -GNUM_MESI=0 -GNUM_GPU=0 -DSHN_TB_NO_MESI
+              -GNUM_TRACKERS=64 -GSHARERS_EN=0 -GNUM_MESI=0 -GNUM_GPU=0 -DSHN_TB_NO_MESI \
+              -DSHN_TB_SHIPPED_LINE_OWNERS
 
 FLIST_big  := rtl/shn_llc_full.f
 SVA_big    := $(SVA_CORE) $(SVA_TU)

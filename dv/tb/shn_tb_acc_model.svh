@@ -532,12 +532,20 @@ class acc_model;
     return t;
   endfunction
 
+  // A line-granular owner names every word of the line in each ReqO and
+  // ReqO+data (rule 13 of section 7). It also writes back whole lines, so it
+  // never keeps part of a line that a later ReqO would have to leave out.
+  function automatic bit whole_lines();
+    return cfg_line_owners[CLIENT] && !part_line_owner[CLIENT];
+  endfunction
+
   // returns 1 when the command was consumed
   function automatic bit run_cmd(cmd_t c);
     bit [45:0] la = c.laddr;
     bit [31:0] m = c.wmask & line_mask();
     bit [31:0] owned = 0, rest;
     int t;
+    if (whole_lines() && c.kind inside {CMD_OWN, CMD_OWN_DATA, CMD_WB, CMD_EVICT}) m = line_mask();
     for (int w = 0; w < WORDS; w++) if (m[w] && own_val.exists(k(la, w))) owned[w] = 1;
     rest = m & ~owned;
 

@@ -21,6 +21,11 @@ package shn_tb_pkg;
   int unsigned cfg_sharers_en = 1;
   bit [31:0] cfg_s_capable = 32'hFFFF_FFFF;
   bit [31:0] cfg_line_owners = 32'hFFFF_FFFF;
+
+  // Line-granular clients that a test lets take part of a line, against
+  // rule 13 of section 7
+  bit part_line_owner[32];
+
   int unsigned cfg_bound = 20000;
   int unsigned cfg_max_errors = 20;
   bit cfg_verbose = 0;
@@ -999,6 +1004,15 @@ package shn_tb_pkg;
       if (r.is_err) n_rej_s[slice]++;
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
+      if (!r.is_err && (r.op == REQ_O || r.op == REQ_ODATA) && cfg_line_owners[r.client] &&
+          !part_line_owner[r.client] && r.wmask != line_mask())
+        fail($sformatf(
+             "client %0d, a line-granular owner, sent op%0d naming %0h of line %0h, not every word (rule 13 of section 7)",
+             r.client,
+             r.op,
+             r.wmask,
+             r.laddr
+             ));
       rk = rkey(r.client, r.txn);
       if (reqs.exists(rk))
         fail($sformatf("client %0d reused txn %0d while in flight", client, r.txn));

@@ -22,7 +22,10 @@ module shn_tb_top #(
   localparam int WORDS = LINE_BYTES / 4;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
   localparam int SET_W = $clog2(NUM_SETS);
-  // the MESI translation units are the line-granular owners
+  // The MESI translation units are the line-granular owners.
+  // SHN_TB_SHIPPED_LINE_OWNERS leaves LINE_OWNERS at the default of shn_llc,
+  // as an integrator without MESI clients would, and the reference model
+  // reads it from the instance.
   localparam bit [31:0] LINE_OWNERS = (32'd1 << NUM_MESI) - 32'd1;
 
   // slice input buffers, the credits of each link class after link-up
@@ -124,7 +127,9 @@ module shn_tb_top #(
       .NUM_TRACKERS (NUM_TRACKERS),
       .PADDR_WIDTH  (PADDR_WIDTH),
       .SHARERS_EN   (SHARERS_EN),
+`ifndef SHN_TB_SHIPPED_LINE_OWNERS
       .LINE_OWNERS  (LINE_OWNERS),
+`endif
       .REQ_GEN_DEPTH(REQ_GEN_DEPTH),
       .REQ_WB_DEPTH (REQ_WB_DEPTH),
       .RSP_IN_DEPTH (RSP_IN_DEPTH),

@@ -894,7 +894,13 @@ task automatic test_target_norvk();
   wait_idle();
   apb_rd(sreg(0, SREG_CNT_RVK), rvk1);
   apb_rd(sreg(0, SREG_CNT_FWD), fwd1);
-  figure = $sformatf("%0d RvkO on the link, CNT_RVK +%0d (target 0)", n_rvk - n0, rvk1 - rvk0);
+  figure = $sformatf(
+      "%0d RvkO and %0d FWD messages on the link, CNT_RVK +%0d, CNT_FWD +%0d (target 0)",
+      n_rvk - n0,
+      n_fwd - f0,
+      rvk1 - rvk0,
+      fwd1 - fwd0
+  );
   if (n_rvk != n0 || rvk1 != rvk0) figure_fail = 1;
 
   // no message of any kind on the FWD channel either
@@ -1983,7 +1989,7 @@ initial begin
   cfg_trackers = NUM_TRACKERS;
   cfg_laddr_w = PADDR_WIDTH - LINE_SHIFT;
   cfg_sharers_en = SHARERS_EN;
-  cfg_line_owners = LINE_OWNERS;
+  cfg_line_owners = u_dut.LINE_OWNERS;
   cfg_verbose = $test$plusargs("verbose");
   cfg_test = test_name;
   for (int c = 0; c < NC; c++) begin
