@@ -44,10 +44,11 @@ PARAM_acc  := -GNUM_SLICES=1 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_C
               -GNUM_TRACKERS=64 -GSHARERS_EN=0 -GNUM_MESI=0 -GNUM_GPU=0 -DSHN_TB_NO_MESI \
               -DSHN_TB_SHIPPED_LINE_OWNERS
 
+# The last two accelerators of the wide build are line-granular owners.
 FLIST_big  := rtl/shn_llc_full.f
 SVA_big    := $(SVA_CORE) $(SVA_TU)
 PARAM_big  := -GNUM_SLICES=3 -GNUM_SETS=16 -GNUM_WAYS=4 -GLINE_BYTES=128 -GNUM_CLIENTS=32 \
-              -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4
+              -GNUM_TRACKERS=8 -GSHARERS_EN=1 -GNUM_MESI=4 -GNUM_GPU=4 -GLINE_ACCS=2
 
 # parameter corners: sixteen slices, and one full slice with 64 trackers
 FLIST_slices16 := rtl/shn_llc_full.f

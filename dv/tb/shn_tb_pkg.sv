@@ -474,6 +474,7 @@ package shn_tb_pkg;
     longint    acc_seq;
     int        older;
     bit        met_evict;
+    bit [31:0] named_owners;
   } req_t;
 
   req_t reqs[int];
@@ -1231,11 +1232,13 @@ package shn_tb_pkg;
       victim_note(slice, tk, op, la);
 
       // owners of the named words
+      reqs[rk].named_owners = 0;
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (wmask[w]) begin
           int o = own_get(la, w);
           if (o == src) self_owned = 1;
           if (o >= 0) own_by[o] = own_by.exists(o) ? (own_by[o] | (32'd1 << w)) : (32'd1 << w);
+          if (o >= 0 && !own_vote_void.exists(wkey(la, w))) reqs[rk].named_owners[o] = 1'b1;
         end
       end
 
@@ -1756,6 +1759,31 @@ package shn_tb_pkg;
                  ));
             return;
           end
+        end
+      end
+
+      // A request sends no forward or RvkO to an owner none of whose words it
+      // names, also when every word of its line is owned (section 6.4).
+      if (op != FWD_INV && trk_req.exists(
+              tk
+          ) && reqs.exists(
+              trk_req[tk]
+          ) && !maint_in_scope(
+              slice, la
+          )) begin
+        int rk = trk_req[tk];
+        if (reqs[rk].committed && reqs[rk].laddr == la && !reqs[rk].named_owners[dst]) begin
+          fail($sformatf(
+               "slice %0d sent op%0d mask %0h to client %0d for %s, which names no word the client owns",
+               slice,
+               op,
+               mask,
+               dst,
+               rname(
+                   rk
+               )
+               ));
+          return;
         end
       end
 

@@ -12,6 +12,7 @@ module shn_tb_top #(
     parameter int SHARERS_EN   = 1,
     parameter int NUM_MESI     = 2,
     parameter int NUM_GPU      = 2,
+    parameter int LINE_ACCS    = 0,
     parameter int PADDR_WIDTH  = 48
 );
 
@@ -22,11 +23,12 @@ module shn_tb_top #(
   localparam int WORDS = LINE_BYTES / 4;
   localparam int LINE_SHIFT = (LINE_BYTES == 128) ? 7 : 6;
   localparam int SET_W = $clog2(NUM_SETS);
-  // The MESI translation units are the line-granular owners.
-  // SHN_TB_SHIPPED_LINE_OWNERS leaves LINE_OWNERS at the default of shn_llc,
-  // as an integrator without MESI clients would, and the reference model
-  // reads it from the instance.
-  localparam bit [31:0] LINE_OWNERS = (32'd1 << NUM_MESI) - 32'd1;
+  // The MESI translation units are the line-granular owners, with the last
+  // LINE_ACCS accelerator IDs beside them. SHN_TB_SHIPPED_LINE_OWNERS leaves
+  // LINE_OWNERS at the default of shn_llc, as an integrator without MESI
+  // clients would, and the reference model reads it from the instance.
+  localparam bit [31:0] LINE_OWNERS =
+      ((32'd1 << NUM_MESI) - 32'd1) | (((32'd1 << LINE_ACCS) - 32'd1) << (NC - LINE_ACCS));
 
   // slice input buffers, the credits of each link class after link-up
   localparam int REQ_GEN_DEPTH = 8;

@@ -1961,6 +1961,7 @@ bit test_done = 0;
 `include "shn_tb_tests_dat.svh"
 `include "shn_tb_tests_latency.svh"
 `include "shn_tb_tests_order.svh"
+`include "shn_tb_tests_owners.svh"
 
 `undef SHN_TB_TEST
 
