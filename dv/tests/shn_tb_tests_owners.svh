@@ -134,3 +134,108 @@ task automatic test_unnamed_line_owner_kept();
 endtask
 
 `SHN_TB_TEST("test_unnamed_line_owner_kept", test_unnamed_line_owner_kept)
+
+// ---------------------------------------------------------------------------
+// test_waiting_fwd_keeps_op
+// ---------------------------------------------------------------------------
+// Slice 0 spends its FWD credits on forwarded ReqV and gets none back, so the
+// forward of a ReqS to a line that one accelerator owns whole waits for a
+// credit: a forwarded ReqS while the owner is S-capable, an RvkO while it is
+// not. S_CAPABLE is then written with the owner's bit inverted, and the
+// credit is returned. The flit that leaves must be the one that waited, as
+// the reference model predicted it at the commit report.
+task automatic test_waiting_fwd_keeps_op();
+  int o = acc_id(0), q = acc_id(1), r = acc_id(2);
+  bit [45:0] la = line_at(0, 5, 0), lb = line_at(0, 9, 0);
+  logic [31:0] cap;
+  if (!SHARERS_EN) begin
+    fail("the test needs the sharer directory");
+    return;
+  end
+  if (lacks_acc(3)) return;
+  u_net.log_en[o] = 1;
+  ownd(o, lb, all_words());
+  wait_idle();
+
+  for (int v = 0; v < 2; v++) begin
+    bit capable = (v == 0);
+    int want = capable ? FWD_REQS : FWD_RVKO;
+    string row = capable ? "forwarded ReqS" : "RvkO";
+    int rk, took = 0, n = 0, op;
+    bit [31:0] fm;
+    longint t0;
+
+    apb_rd(REG_S_CAPABLE, cap);
+    cap[o] = capable;
+    apb_wr(REG_S_CAPABLE, cap);
+    apb_rd(REG_S_CAPABLE, cap);
+    cfg_s_capable = cap;
+    ownd(o, la, all_words());
+    fence(o);
+    lwr(o, la, all_words());
+    wait_idle();
+
+    // slice 0 spends every FWD credit it holds
+    fwd_credits(0);
+    while (u_net.s_held[0][0] > 0 && n < 32) begin
+      rd(r, lb, wbit(n % WORDS));
+      wait_idle();
+      n++;
+    end
+    checks++;
+    if (u_net.s_held[0][0] != 0) begin
+      fail($sformatf("slice 0 still holds %0d FWD credits", u_net.s_held[0][0]));
+      fwd_credits(1);
+      return;
+    end
+
+    // the forward of the ReqS waits for a credit
+    mark();
+    t0 = longint'(cycle);
+    share(q, la);
+    wait_accepted("ReqS", q, la, REQ_S, all_words(), 400, rk);
+    while (rk >= 0 && parked(
+        rk
+    ) && took < 400) begin
+      @(negedge clk);
+      took++;
+    end
+    cycles(40);
+    checks++;
+    if (rk < 0 || !reqs.exists(rk) || !reqs[rk].committed || n_fwd != mark_fwd) begin
+      fail($sformatf(
+           "%s: the ReqS was not reported and held, or a FWD left without a credit (%0d sent)",
+           row,
+           n_fwd - mark_fwd
+           ));
+      fwd_credits(1);
+      return;
+    end
+
+    $display("  %s: %0d FWD credits spent, ReqS reported at cycle %0d, S_CAPABLE written at %0d",
+             row, n, reqs[rk].t_commit, cycle);
+
+    // S_CAPABLE changes under the waiting flit
+    cap[o] = !capable;
+    apb_wr(REG_S_CAPABLE, cap);
+    apb_rd(REG_S_CAPABLE, cap);
+    cfg_s_capable = cap;
+    cycles(20);
+    fwd_credits(1);
+    expect_msgs(row, 1, capable ? 0 : 1, 0);
+
+    n = fwds_got(o, la, t0, op, fm);
+    checks++;
+    if (n != 1 || op != want || fm != all_words())
+      fail($sformatf(
+           "%s: the owner got %0d FWD, the last op%0d mask %0h, expected the op%0d that waited",
+           row,
+           n,
+           op,
+           fm,
+           want
+           ));
+  end
+endtask
+
+`SHN_TB_TEST("test_waiting_fwd_keeps_op", test_waiting_fwd_keeps_op)
