@@ -30,9 +30,10 @@ endfunction
 // Two line-granular accelerators own one half of a line each, which rule 13
 // of section 7 forbids and the test allows them. A ReqO, ReqO+data, ReqWT or
 // 32-bit atomic of a word-granular accelerator naming one or two words of
-// one half revokes every word of that half and sends nothing to the owner
-// of the other half, which keeps its words. Each round works on a line of
-// its own, and the named half alternates.
+// one half revokes every word of that half, leaves its unnamed words
+// unowned and sends nothing to the owner of the other half, which keeps its
+// words. Each round works on a line of its own, and the named half
+// alternates.
 localparam int UNNAMED_KINDS = 8;
 
 task automatic test_unnamed_line_owner_kept();
@@ -128,6 +129,7 @@ task automatic test_unnamed_line_owner_kept();
            fm
            ));
     expect_owner(row, la, upper ? lo : hi, other);
+    expect_owner(row, la, half & ~m, -1);
     if (v < 4) expect_owner(row, la, m, r);
     else expect_owner(row, la, m, -1);
   end
