@@ -21,6 +21,11 @@ package shn_tb_pkg;
   int unsigned cfg_sharers_en = 1;
   bit [31:0] cfg_s_capable = 32'hFFFF_FFFF;
   bit [31:0] cfg_line_owners = 32'hFFFF_FFFF;
+
+  // Line-granular clients that a test lets take part of a line, against
+  // rule 13 of section 7
+  bit part_line_owner[32];
+
   int unsigned cfg_bound = 20000;
   int unsigned cfg_max_errors = 20;
   bit cfg_verbose = 0;
@@ -469,6 +474,7 @@ package shn_tb_pkg;
     longint    acc_seq;
     int        older;
     bit        met_evict;
+    bit [31:0] named_owners;
   } req_t;
 
   req_t reqs[int];
@@ -999,6 +1005,15 @@ package shn_tb_pkg;
       if (r.is_err) n_rej_s[slice]++;
       if (r.client != client && r.exp_err != ERR_SRC)
         fail($sformatf("client %0d sent a request with source %0d", client, r.client));
+      if (!r.is_err && (r.op == REQ_O || r.op == REQ_ODATA) && cfg_line_owners[r.client] &&
+          !part_line_owner[r.client] && r.wmask != line_mask())
+        fail($sformatf(
+             "client %0d, a line-granular owner, sent op%0d naming %0h of line %0h, not every word (rule 13 of section 7)",
+             r.client,
+             r.op,
+             r.wmask,
+             r.laddr
+             ));
       rk = rkey(r.client, r.txn);
       if (reqs.exists(rk))
         fail($sformatf("client %0d reused txn %0d while in flight", client, r.txn));
@@ -1217,11 +1232,13 @@ package shn_tb_pkg;
       victim_note(slice, tk, op, la);
 
       // owners of the named words
+      reqs[rk].named_owners = 0;
       for (int w = 0; w < int'(cfg_words); w++) begin
         if (wmask[w]) begin
           int o = own_get(la, w);
           if (o == src) self_owned = 1;
           if (o >= 0) own_by[o] = own_by.exists(o) ? (own_by[o] | (32'd1 << w)) : (32'd1 << w);
+          if (o >= 0 && !own_vote_void.exists(wkey(la, w))) reqs[rk].named_owners[o] = 1'b1;
         end
       end
 
@@ -1742,6 +1759,31 @@ package shn_tb_pkg;
                  ));
             return;
           end
+        end
+      end
+
+      // A request sends no forward or RvkO to an owner none of whose words it
+      // names, also when every word of its line is owned (section 6.4).
+      if (op != FWD_INV && trk_req.exists(
+              tk
+          ) && reqs.exists(
+              trk_req[tk]
+          ) && !maint_in_scope(
+              slice, la
+          )) begin
+        int rk = trk_req[tk];
+        if (reqs[rk].committed && reqs[rk].laddr == la && !reqs[rk].named_owners[dst]) begin
+          fail($sformatf(
+               "slice %0d sent op%0d mask %0h to client %0d for %s, which names no word the client owns",
+               slice,
+               op,
+               mask,
+               dst,
+               rname(
+                   rk
+               )
+               ));
+          return;
         end
       end
 
