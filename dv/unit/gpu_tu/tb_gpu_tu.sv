@@ -165,7 +165,9 @@ module tb_gpu_tu #(
   localparam EV_STORE_MARK = 8;
   localparam EV_POIS_LOAD = 9;
   localparam EV_POIS_AMO = 10;
-  localparam EV_N = 11;
+  localparam EV_CAS_LANES = 11;
+  localparam EV_DROP = 12;
+  localparam EV_N = 13;
   int events[EV_N];
   string ev_name[EV_N] = '{
       "load across acquire",
@@ -178,7 +180,9 @@ module tb_gpu_tu #(
       "64-bit atomic",
       "store after load miss",
       "poisoned load",
-      "poisoned atomic"
+      "poisoned atomic",
+      "CAS compare lanes",
+      "home flit dropped"
   };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
@@ -333,7 +337,10 @@ module tb_gpu_tu #(
   bit release_held = 0;
   int delay_wt = 0;
   int reqv_count[NL];
+  logic [7:0] reqv_txn[NL];
   bit fwd_phase = 0;
+  bit expect_proto = 0;
+  int force_amo = -1;
 
   // granules of one line that the home returns poisoned
   int pois_line = -1;
@@ -397,7 +404,10 @@ module tb_gpu_tu #(
     h.pulled = 0;
     h.trk = 6'($urandom_range(63));
     case (h.op)
-      REQ_V:   reqv_count[i]++;
+      REQ_V: begin
+        reqv_count[i]++;
+        reqv_txn[i] = h.txn;
+      end
       REQ_WT, REQ_WTDATA: begin
         int sq;
         if (wr_order.size() == 0) begin
@@ -470,6 +480,20 @@ module tb_gpu_tu #(
       int k = 0;
       logic [63:0] old, arg, cmp, nw;
       logic [TU_LINE_W-1:0] line = '0;
+
+      // every byte of the named word or pair and, for CAS, of the compare lanes
+      for (int n = 0; n < W; n++)
+      if ((h.mask[n] || (h.amo == AMO_CAS && h.mask[n^4])) && pay_be[i][4*n+:4] != 4'hF)
+        fail($sformatf(
+             "line %0d: atomic op %0d payload be %h on word %0d, %s",
+             i,
+             h.amo,
+             pay_be[i][4*n+:4],
+             n,
+             h.mask[n] ? "a named word" : "a compare lane"
+             ));
+      if (h.amo == AMO_CAS) events[EV_CAS_LANES]++;
+
       while (!h.mask[k]) k++;
       old = {mem[i][k+1<W?k+1 : k], mem[i][k]};
       arg = {pay_data[i][32*(k+1<W?k+1 : k)+:32], pay_data[i][32*k+:32]};
@@ -589,7 +613,7 @@ module tb_gpu_tu #(
       a.data[32*k+:32] = $urandom;
       for (int b = 0; b < 4; b++) a.be[4*k+b] = mask[k] && $urandom_range(3) != 0;
     end
-    a.amo_op   = 3'($urandom_range(6));
+    a.amo_op   = (force_amo >= 0) ? 3'(force_amo) : 3'($urandom_range(6));
     a.amo_size = 0;
     if (op == GTU_OP_ATOMIC) begin
       int k = 0;
@@ -693,9 +717,12 @@ module tb_gpu_tu #(
     areq_v = 0;
   endtask
 
+  logic [W-1:0] rsp_wmask_seen[256];
+
   task automatic l1_response();
     int   id = int'(l1_rsp_id);
     acc_t a = acc[id];
+    rsp_wmask_seen[id] = l1_rsp_wmask;
     if (!a.valid) begin
       fail($sformatf("response for id %0d not in flight", id));
       return;
@@ -931,7 +958,8 @@ module tb_gpu_tu #(
       if (!areq_v && random_l1 && $urandom_range(99) < 40) l1_random();
       l1_acc_valid <= areq_v;
 
-      if (gtu_proto_err && !fwd_phase) fail("protocol error flagged without a forward");
+      if (gtu_proto_err && !fwd_phase && !expect_proto)
+        fail("protocol error flagged without a forward or a dropped flit");
       if (dut.merge_hit && dut.acc_take && dut.acc_load) events[EV_MERGE]++;
       if (dut.acc_take && dut.acc_write && dut.line_hit != 0) events[EV_STORE_MARK]++;
     end
@@ -977,6 +1005,84 @@ module tb_gpu_tu #(
       for (int i = 0; i < NL; i++) busy |= (hq[i].size() > 0);
     end
     if (busy) fail($sformatf("traffic did not drain: %0d accesses in flight", acc_out));
+  endtask
+
+  // waits for the next ReqV of line i at the home
+  task automatic wait_reqv(input int i, input int n0);
+    int t = 0;
+    while (reqv_count[i] == n0 && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (reqv_count[i] == n0) fail($sformatf("line %0d: no ReqV sent", i));
+  endtask
+
+  // Reset the unit and present a load in the first cycle after the reset.
+  // rst_n is released at the falling edge, so the load is valid at the first
+  // rising edge the unit sees out of reset.
+  task automatic reset_then_load(input int len, input int i, input logic [W-1:0] mask);
+    int id;
+    rst_n <= 1'b0;
+    cycles(len);
+    @(negedge clk);
+    rst_n = 1'b1;
+    id = next_id % 256;
+    l1_issue(GTU_OP_LOAD, i, mask);
+    l1_acc_valid = 1'b1;
+    for (int t = 0; t < 2000 && areq_v; t++) @(posedge clk);
+    if (areq_v) fail("load after the reset never taken");
+    wait_done(id);
+  endtask
+
+  // A home flit that the unit must drop arrives while a load of words 0 and
+  // 1 of line i waits for its RspV: a RspErr routed to another unit, or a
+  // RspV flit of a chunk that holds no word of the load.
+  localparam DROP_MISROUTED_ERR = 0;
+  localparam DROP_CHUNK_RANGE = 1;
+
+  task automatic drop_case(input int kind, input int i);
+    int id, n0, t;
+    logic [RSP_W-1:0] r;
+    logic [DAT_W-1:0] d;
+    logic [TU_LINE_W-1:0] junk;
+    settle();
+    expect_proto = 1;
+    hold_reqv = 1;
+    hold_reqv_line = i;
+    n0 = reqv_count[i];
+    issue(GTU_OP_LOAD, i, W'(32'h0000_0003), id);
+    wait_reqv(i, n0);
+    if (kind == DROP_MISROUTED_ERR) begin
+      r = mk_rsp(RSP_ERR, i, reqv_txn[i], 6'd0);
+      r[RSP_ERR_LSB+:4] = ERR_PROTOCOL;
+      r[RSP_CLIENT_LSB+:5] = 5'(CLIENT_ID + 1);
+      rsp_q.push_back(r);
+    end else begin
+      for (int k = 0; k < W; k++) junk[32*k+:32] = ~mem[i][k];
+      d = mk_dat(DAT_RSPV, i, reqv_txn[i], 1, W'(1) << 15, 1, junk);
+      dat_q.push_back(d);
+    end
+    t = 0;
+    while (!gtu_proto_err && t < 300) begin
+      @(posedge clk);
+      t++;
+    end
+    cycles(40);
+    if (!gtu_proto_err) fail($sformatf("dropped flit %0d did not set gtu_proto_err", kind));
+    if (!acc[id].valid) fail($sformatf("load answered by flit %0d, which must be dropped", kind));
+    release_held = 1;
+    wait_done(id);
+    release_held = 0;
+    hold_reqv = 0;
+    hold_reqv_line = -1;
+    if ((rsp_wmask_seen[id] & ~W'(32'h0000_0003)) != 0)
+      fail($sformatf(
+           "load answered with words %h that no RspV flit for it carried", rsp_wmask_seen[id]));
+    settle();
+    events[EV_DROP]++;
+    reset_then_load(5, i, W'(32'h0000_0001));
+    expect_proto = 0;
+    if (gtu_proto_err) fail("gtu_proto_err still set after the reset");
   endtask
 
   // stimulus seed, +seed=n
@@ -1057,6 +1163,18 @@ module tb_gpu_tu #(
     if (lv[5][2] || lv[5][3]) fail("poisoned load data installed");
     if (!lv[5][4] || !lv[5][5]) fail("clean load data not installed");
 
+    // CAS of a word, of a pair, and of a pair in the last chunk
+    force_amo = AMO_CAS;
+    issue(GTU_OP_ATOMIC, 4, W'(32'h0000_0020), id0);
+    issue(GTU_OP_ATOMIC, 4, W'(32'h0000_000C), id1);
+    issue(GTU_OP_ATOMIC, 4, W'(3) << (W - 4), id2);
+    force_amo = -1;
+    settle();
+
+    // flits that the unit must drop
+    drop_case(DROP_MISROUTED_ERR, 3);
+    drop_case(DROP_CHUNK_RANGE, 2);
+
     // random traffic with other writers
     random_l1  = 1;
     phantom_en = 1;
@@ -1067,12 +1185,8 @@ module tb_gpu_tu #(
     // reset in mid-traffic, then an access in the first cycle after it
     random_l1 = 1;
     cycles(3000);
-    rst_n <= 1'b0;
-    cycles(5);
     random_l1 = 0;
-    rst_n <= 1'b1;
-    issue(GTU_OP_LOAD, 4, W'(32'h0000_0001), id0);
-    wait_done(id0);
+    reset_then_load(5, 4, W'(32'h0000_0001));
     random_l1 = 1;
     cycles(10000);
     random_l1  = 0;

@@ -176,7 +176,9 @@ module tb_mesi_tu #(
   localparam EV_POIS_COPY = 13;
   localparam EV_WB_BACK = 14;
   localparam EV_WB_GIVEN = 15;
-  localparam EV_N = 16;
+  localparam EV_DROP_KIND = 16;
+  localparam EV_DROP_ROUTE = 17;
+  localparam EV_N = 18;
   int events[EV_N];
   string ev_name[EV_N] = '{
       "Inv during ReqS",
@@ -194,7 +196,9 @@ module tb_mesi_tu #(
       "poisoned snoop answer",
       "poisoned writeback copy answer",
       "refused PutM returned",
-      "refused PutM after a take"
+      "refused PutM after a take",
+      "wrong-kind DAT dropped",
+      "misrouted RSP dropped"
   };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
@@ -316,6 +320,8 @@ module tb_mesi_tu #(
   int wb_err_seen = 0;
   int snoops_seen = 0;
   bit put_over[NL];
+  bit force_wrong_kind = 0;
+  bit force_misroute = 0;
   logic [L1_ID_W-1:0] put_id[NL];
 
   // ---------------------------------------------------------------------------
@@ -544,7 +550,22 @@ module tb_mesi_tu #(
     case (pop[i])
       REQ_S: begin
         sharer[i] = 1;
-        if (force_inv_reqs || race()) begin
+        if (force_wrong_kind || force_misroute) begin
+          // an RspO+data for the ReqS, or a RspErr for it routed to another
+          // unit, comes ahead of the RspS
+          if (force_wrong_kind) begin
+            for (int c = 0; c < C; c++) begin
+              logic [DAT_W-1:0] d = mk_dat(DAT_RSPODATA, i, ptxn[i], c, c == C - 1);
+              d[DAT_DATA_LSB+:256] = ~d[DAT_DATA_LSB+:256];
+              dat_q.push_back(d);
+            end
+          end else begin
+            logic [RSP_W-1:0] r = mk_rsp(RSP_ERR, i, ptxn[i], 6'd0, ERR_PROTOCOL);
+            r[RSP_CLIENT_LSB+:5] = 5'(CLIENT_ID + 1);
+            rsp_q.push_back(r);
+          end
+          send_line(i, DAT_RSPS, ptxn[i], 1, now + 80);
+        end else if (force_inv_reqs || race()) begin
           send_line(i, DAT_RSPS, ptxn[i], 1, 64'h7fff_ffff_ffff_ffff);
           exp_noinst[i] = 1;
           events[EV_INV_REQS]++;
@@ -1355,8 +1376,8 @@ module tb_mesi_tu #(
     end
     l1_do(1, (st[1] == ST_S) ? MTU_OP_UPGRADE : (st[1] == ST_M) ? MTU_OP_PUTM : MTU_OP_GETS, 0);
     settle();
-    do_reset(5);
-    cycles(10);
+    reset_then_access(5, 2, MTU_OP_GETM);
+    settle();
     expect_proto = 0;
   endtask
 
@@ -1405,10 +1426,52 @@ module tb_mesi_tu #(
     end
   endtask
 
-  task automatic do_reset(input int len);
+  // Reset the unit and present an L1 request in the first cycle after the
+  // reset. rst_n is released at the falling edge, so the request is valid at
+  // the first rising edge the unit sees out of reset.
+  task automatic reset_then_access(input int len, input int i, input logic [1:0] op);
+    int start_cnt;
+    int t = 0;
     rst_n <= 1'b0;
     cycles(len);
-    rst_n <= 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    start_cnt = lrsp_cnt[i];
+    l1_issue(i, op);
+    l1_req_valid = 1'b1;
+    while (lrsp_cnt[i] == start_cnt && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (t >= 2000)
+      fail($sformatf("line %0d: L1 request op %0d after the reset never answered", i, op));
+  endtask
+
+  // A GetS of line i meets an RspO+data for its txn, or a RspErr for its
+  // txn routed to another unit. The flit is dropped and flagged, and the
+  // GetS is answered by its own RspS.
+  task automatic drop_case(input bit wrong_kind, input int i);
+    int t = 0;
+    if (st[i] == ST_M) l1_do(i, MTU_OP_PUTM, 0);
+    settle();
+    if (st[i] == ST_S) st[i] = ST_I;
+    expect_proto = 1;
+    force_wrong_kind = wrong_kind;
+    force_misroute = !wrong_kind;
+    l1_do(i, MTU_OP_GETS, 0);
+    force_wrong_kind = 0;
+    force_misroute   = 0;
+    if (!mtu_proto_err)
+      fail($sformatf(
+           "%s did not set mtu_proto_err", wrong_kind ? "RspO+data for a ReqS" : "misrouted RspErr"
+           ));
+    if (st[i] != ST_S) fail($sformatf("line %0d: GetS not answered by its RspS", i));
+    settle();
+    events[wrong_kind?EV_DROP_KIND : EV_DROP_ROUTE]++;
+    reset_then_access(5, 0, MTU_OP_GETS);
+    settle();
+    expect_proto = 0;
+    if (mtu_proto_err) fail("mtu_proto_err still set after the reset");
   endtask
 
   // stimulus seed, +seed=n
@@ -1574,10 +1637,9 @@ module tb_mesi_tu #(
     cycles(20000);
 
     // reset in mid-traffic, then an access in the first cycle after it
-    do_reset(5);
     random_l1   = 0;
     random_home = 0;
-    l1_do(0, MTU_OP_GETS, 0);
+    reset_then_access(5, 0, MTU_OP_GETS);
     settle();
 
     // every writeback buffer in use before the first forward after reset
@@ -1638,6 +1700,8 @@ module tb_mesi_tu #(
     cycles(10);
 
     for (int k = 0; k < PE_N; k++) proto_case(k);
+    drop_case(1, 5);
+    drop_case(0, 6);
     cycles(50);
 
     // every receive credit is back with the home
