@@ -40,6 +40,14 @@ module shn_tb_acc #(
   bit up_q, up_qq;
   bit rdy_en = 1;
 
+  // Before a reset of this client alone the level falls for 3 cycles and
+  // rises again with no FWD credit returned, and quiet rises once every
+  // forward taken is answered and no request is outstanding.
+  bit quiesce = 0;
+  bit quiet = 0;
+  bit quiesce_q = 0;
+  int quiesce_low = 0;
+
   initial void'($value$plusargs("acc_fwd_delay=%d", m.fwd_delay));
 
   // ---------------------------------------------------------------------------
@@ -63,6 +71,9 @@ module shn_tb_acc #(
       owe_dat = 0;
       up_q = 0;
       up_qq = 0;
+      quiet = 0;
+      quiesce_q = 0;
+      quiesce_low = 0;
     end else begin
       automatic bit up = lnk_rdy_o && lnk_rdy_i;
 
@@ -80,7 +91,7 @@ module shn_tb_acc #(
         owe_fwd++;
       end
       m.service_held();
-      m.step_cmd();
+      if (!quiesce) m.step_cmd();
 
       // credits
       if (lnk_req_crd_gen) crd_gen++;
@@ -104,7 +115,7 @@ module shn_tb_acc #(
       lnk_rspi_crd <= 0;
       lnk_dati_crd <= 0;
       if (up && up_qq) begin
-        if (owe_fwd > 0 && !m.stall()) begin
+        if (owe_fwd > 0 && !quiesce && !m.stall()) begin
           lnk_fwd_crd <= 1;
           owe_fwd--;
         end
@@ -148,9 +159,16 @@ module shn_tb_acc #(
           crd_dat--;
         end
       end
+
+      // quiesce for a reset alone
+      if (quiesce && !quiesce_q) quiesce_low = 3;
+      else if (quiesce_low > 0) quiesce_low--;
+      quiesce_q = quiesce;
+      quiet = quiesce && quiesce_low == 0 && up && m.held.size() == 0 && m.rsp_q.size() == 0 &&
+          m.dat_q.size() == 0 && m.req_q.size() == 0 && m.wbq_q.size() == 0 && m.n_out == 0;
     end
   end
 
-  assign lnk_rdy_o = rdy_en && rst_n;
+  assign lnk_rdy_o = rdy_en && rst_n && quiesce_low == 0;
 
 endmodule

@@ -168,7 +168,7 @@ class acc_model;
   // one DAT message, a flit for each chunk holding a carried word
   function automatic void send_dat(bit [2:0] op, int slice, int txn, int trk, bit [31:0] mask,
                                    bit [31:0] val[32], bit [3:0] be[32], bit keeps,
-                                   bit [15:0] marks);
+                                   bit [15:0] marks, bit [31:0] lanes = 0);
     int last_c = -1;
     for (int c = 0; c < CHUNKS; c++) if (mask[c*8+:8] != 0) last_c = c;
     for (int c = 0; c < CHUNKS; c++) begin
@@ -178,7 +178,7 @@ class acc_model;
         flit_t f;
         for (int i = 0; i < 8; i++) begin
           d[32*i+:32] = val[c*8+i];
-          if (mask[c*8+i]) bev[4*i+:4] = be[c*8+i];
+          if (mask[c*8+i] || lanes[c*8+i]) bev[4*i+:4] = be[c*8+i];
         end
         f = make_dat(op, CLIENT, slice, txn, trk, c, mask[c*8+:8], bev, c == last_c, d, keeps);
         f[DAT_POISON_LSB+:4] = marks[c*4+:4];
@@ -378,10 +378,13 @@ class acc_model;
     case (op)
       RSP_PULL: begin
         bit [31:0] val[32];
-        bit [ 3:0] be [32];
+        bit [3:0] be[32];
+        bit [31:0] lanes = 0;
         for (int w = 0; w < 32; w++) begin
           val[w] = out[txn].data[w];
           be[w]  = out[txn].be[w];
+          if (out[txn].op == REQ_WTDATA && out[txn].amo_op == AMO_CAS && out[txn].wmask[w^4])
+            lanes[w] = 1'b1;
         end
         if (out[txn].op == REQ_WB) begin
           for (int w = 0; w < WORDS; w++) begin
@@ -390,7 +393,7 @@ class acc_model;
           end
         end
         send_dat(DAT_PAYLOAD, slice, txn, trk, out[txn].wmask, val, be, 0, marks_of(
-                 la, out[txn].wmask));
+                 la, out[txn].wmask), lanes);
         return;
       end
       RSP_RSPO: begin

@@ -68,6 +68,9 @@ module shn_tb_gpu #(
   logic                  l1_rsp_poison;
   logic                  l1_inv_valid;
   logic                  l1_inv_ready;
+  // quiesce request before a reset of this client alone
+  bit                    quiesce = 0;
+  logic                  quiet;
 
   shn_gpu_tu #(
       .CLIENT_ID  (CLIENT),

@@ -73,6 +73,9 @@ module shn_tb_mesi #(
   logic                l1_sna_had;
   logic [  LINE_W-1:0] l1_sna_data;
   logic [GRANULES-1:0] l1_sna_poison;
+  // quiesce request before a reset of this client alone
+  bit                  quiesce = 0;
+  logic                quiet;
 
   shn_mesi_tu #(
       .CLIENT_ID  (CLIENT),

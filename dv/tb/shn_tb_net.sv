@@ -327,7 +327,8 @@ module shn_tb_net #(
         end
       end
 
-      // receive from clients
+      // Receive from clients. A flit that a client took with a credit in the
+      // cycle its level fell still arrives one cycle later.
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         if (c_req_valid[c]) begin
           automatic flit_t f = flit_t'(c_req_flit[c*99+:99]);
@@ -339,7 +340,7 @@ module shn_tb_net #(
             dst = misroute[c];
             misroute[c] = -1;
           end
-          if (!c_up(c) || c_held[c][wb?1 : 0] == 0)
+          if (!(c_up(c) || c_up_q[c]) || c_held[c][wb?1 : 0] == 0)
             fail($sformatf("client %0d sent REQ without a credit", c));
           else c_held[c][wb?1 : 0]--;
           log_flit(c, wb ? 1 : 0, 0, f);
@@ -350,7 +351,7 @@ module shn_tb_net #(
         if (c_rspo_valid[c]) begin
           automatic flit_t f = flit_t'(c_rspo_flit[c*63+:63]);
           automatic int dst = int'(f[RSP_SLICE_LSB+:4]);
-          if (!c_up(c) || c_held[c][2] == 0)
+          if (!(c_up(c) || c_up_q[c]) || c_held[c][2] == 0)
             fail($sformatf("client %0d sent RSP without a credit", c));
           else c_held[c][2]--;
           log_flit(c, 2, 0, f);
@@ -367,7 +368,7 @@ module shn_tb_net #(
         if (c_dato_valid[c]) begin
           automatic flit_t f = flit_t'(c_dato_flit[c*330+:330]);
           automatic int dst = int'(f[DAT_SLICE_LSB+:4]);
-          if (!c_up(c) || c_held[c][3] == 0)
+          if (!(c_up(c) || c_up_q[c]) || c_held[c][3] == 0)
             fail($sformatf("client %0d sent DAT without a credit", c));
           else c_held[c][3]--;
           log_flit(c, 3, 0, f);

@@ -1677,6 +1677,23 @@ package shn_tb_pkg;
       for (int i = 0; i < 8; i++) begin
         int w = chunk * 8 + i;
         reqs[rk].pay_val[w] = f[DAT_DATA_LSB+32*i+:32];
+
+        // an atomic enables every byte of its word or pair and, for CAS, of
+        // the compare lanes
+        if (reqs[rk].op == REQ_WTDATA && (reqs[rk].wmask[w] || (reqs[rk].amo_op == AMO_CAS && reqs[rk].wmask[w^4]))) begin
+          checks++;
+          if (f[DAT_BE_LSB+4*i+:4] != 4'hF)
+            fail($sformatf(
+                 "%s payload be %h on word %0d, %s",
+                 rname(
+                     rk
+                 ),
+                 f[DAT_BE_LSB+4*i+:4],
+                 w,
+                 reqs[rk].wmask[w] ? "a named word" : "a compare lane"
+                 ));
+        end
+
         if (wval[i]) begin
           if (!reqs[rk].wmask[w])
             fail($sformatf("%s payload carries unnamed word %0d", rname(rk), w));

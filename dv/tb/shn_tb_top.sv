@@ -41,6 +41,12 @@ module shn_tb_top #(
   logic [NC-1:0] cli_rst_n;
   bit cli_reset[NC];
 
+  // quiesce request and quiet report of each client before a reset alone,
+  // and the L1 requests its translation unit or link end has taken
+  bit cli_quiesce[NC];
+  logic [NC-1:0] cli_quiet;
+  int cli_taken[NC];
+
   always #5 clk = ~clk;
   always @(negedge clk) shn_tb_pkg::cycle++;
 
@@ -386,6 +392,9 @@ module shn_tb_top #(
           .lnk_dati_crd   (c_dati_crd[c]),
           .proto_err      (c_proto_err[c])
       );
+      always @(cli_quiesce[c]) u_l1.quiesce = cli_quiesce[c];
+      assign cli_quiet[c] = u_l1.quiet;
+      always @(negedge clk) cli_taken[c] = u_l1.n_out;
 `endif
     end else if (c < NUM_MESI + NUM_GPU) begin : g_gpu
       shn_tb_gpu #(
@@ -419,6 +428,9 @@ module shn_tb_top #(
           .lnk_dati_crd   (c_dati_crd[c]),
           .proto_err      (c_proto_err[c])
       );
+      always @(cli_quiesce[c]) u_l1.quiesce = cli_quiesce[c];
+      assign cli_quiet[c] = u_l1.quiet;
+      always @(negedge clk) cli_taken[c] = u_l1.n_out;
     end else begin : g_acc
       shn_tb_acc #(
           .CLIENT    (c),
@@ -449,6 +461,9 @@ module shn_tb_top #(
           .lnk_dati_crd   (c_dati_crd[c])
       );
       assign c_proto_err[c] = 1'b0;
+      always @(cli_quiesce[c]) u_l1.quiesce = cli_quiesce[c];
+      assign cli_quiet[c] = u_l1.quiet;
+      always @(negedge clk) cli_taken[c] = u_l1.m.n_out;
     end
   end
 

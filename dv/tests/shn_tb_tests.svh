@@ -191,6 +191,117 @@ task automatic do_reset();
   rst_n = 1;
 endtask
 
+// ---------------------------------------------------------------------------
+// Reset of one client alone
+// ---------------------------------------------------------------------------
+// The client is quiesced first. Its link level falls for at least 3 cycles
+// and rises again with no FWD credit returned, and quiet rises once every
+// forward it took is answered and none of its requests is outstanding. The
+// link log of the client must run from the start of the test.
+int alone_client = -1;
+int alone_phase = 0;
+int alone_count = 0;
+
+always @(negedge clk) begin
+  if (alone_client >= 0) begin
+    automatic int c = alone_client;
+    if (!(cli_quiesce[c] && cli_rst_n[c])) begin
+      alone_phase = 0;
+    end else begin
+      case (alone_phase)
+        0: begin
+          alone_phase = 1;
+          alone_count = 0;
+        end
+        1: begin
+          if (!c_rdy_o[c]) begin
+            alone_phase = 2;
+            alone_count = 1;
+          end else if (++alone_count > 8) begin
+            fail($sformatf("client %0d link level still high 8 cycles after quiesce rose", c));
+            alone_phase = 4;
+          end
+        end
+        2: begin
+          if (c_rdy_o[c]) begin
+            if (alone_count < 3)
+              fail($sformatf(
+                   "client %0d link level low for %0d cycles on quiesce, at least 3 required",
+                   c,
+                   alone_count
+                   ));
+            alone_phase = 3;
+          end else begin
+            alone_count++;
+          end
+        end
+        3: begin
+          if (c_fwd_crd[c])
+            fail($sformatf("client %0d returned a FWD credit while quiesce is high", c));
+        end
+        default: ;
+      endcase
+    end
+  end
+end
+
+// forwards delivered to client c that it has not answered
+function automatic int fwd_unanswered(int c);
+  bit used[int];
+  int open = 0;
+  foreach (u_net.log_q[c][i]) begin
+    flit_t f = u_net.log_q[c][i].f;
+    bit found = 0;
+    if (!(u_net.log_q[c][i].to_client && u_net.log_q[c][i].cls == 0)) continue;
+    foreach (u_net.log_q[c][j]) begin
+      flit_t a = u_net.log_q[c][j].f;
+      bit rsp, dat;
+      if (found || used.exists(
+              j
+          ) || u_net.log_q[c][j].to_client || u_net.log_q[c][j].t < u_net.log_q[c][i].t)
+        continue;
+      rsp = u_net.log_q[c][j].cls == 2 && a[RSP_OP_LSB+:4] >= RSP_FWDACK && a[RSP_OP_LSB+:4] <= RSP_NOTOWNER &&
+          a[RSP_TRK_LSB+:6] == f[FWD_TRK_LSB+:6] && a[RSP_SLICE_LSB+:4] == f[FWD_SLICE_LSB+:4];
+      dat = u_net.log_q[c][j].cls == 3 && a[DAT_OP_LSB+:3] == DAT_FWDDATA && a[DAT_LAST_LSB] &&
+          a[DAT_TRK_LSB+:6] == f[FWD_TRK_LSB+:6] && a[DAT_SLICE_LSB+:4] == f[FWD_SLICE_LSB+:4];
+      if (rsp || dat) begin
+        used[j] = 1;
+        found   = 1;
+      end
+    end
+    if (!found) open++;
+  end
+  return open;
+endfunction
+
+// Quiesce client c, reset it alone for len cycles once it is quiet, and
+// lower quiesce late cycles after the release.
+task automatic reset_alone(int c, int len, int late);
+  int n = 0;
+  int open;
+  checks++;
+  if (!u_net.log_en[c]) fail($sformatf("client %0d reset alone without its link log", c));
+  @(negedge clk);
+  alone_client   = c;
+  cli_quiesce[c] = 1;
+  while (!cli_quiet[c] && n < 4000) begin
+    @(negedge clk);
+    n++;
+  end
+  checks++;
+  if (!cli_quiet[c]) fail($sformatf("client %0d quiet still low %0d cycles after quiesce", c, n));
+  open = fwd_unanswered(c);
+  if (open != 0) fail($sformatf("client %0d quiet with %0d forwards it took unanswered", c, open));
+  if (cli_taken[c] != 0)
+    fail($sformatf("client %0d quiet with %0d requests outstanding", c, cli_taken[c]));
+  cli_reset[c] = 1;
+  repeat (len) @(negedge clk);
+  cli_reset[c] = 0;
+  repeat (late) @(negedge clk);
+  cli_quiesce[c] = 0;
+  alone_client   = -1;
+endtask
+
 task automatic wait_links();
   int n = 0;
   while (!(&s_rdy_o) && n < NUM_SETS + 100) begin
@@ -1745,13 +1856,12 @@ endtask
 task automatic test_s5_one_sided_link_reset();
   int a = acc_id(0), b = acc_id(1);
   bit [45:0] la = line_at(0, 23 % NUM_SETS, 0);
+  u_net.log_en[a] = 1;
   run_random(40, 8, 4);
   cmd_maker::put(a, CMD_FLUSH, 0, 0);
   wait_idle();
   // quiesced client reset alone, then used at once
-  cli_reset[a] = 1;
-  cycles(20);
-  cli_reset[a] = 0;
+  reset_alone(a, 20, 0);
   rd(a, la, all_words());
   ownd(a, la, wbit(2));
   wr(b, la, wbit(2));

@@ -1369,4 +1369,130 @@ endtask
 
 `SHN_TB_TEST("test_tu_fwd_inv_fairness", test_tu_fwd_inv_fairness)
 
+// ---------------------------------------------------------------------------
+// test_reset_alone_fwd: a client reset alone answers every forward it took
+// ---------------------------------------------------------------------------
+// A MESI L1 takes a line in S and drops it silently, so the home still
+// lists it as a sharer, and another client's ReqWT or ReqO sends it an Inv.
+// The client is quiesced 0 to 3 cycles after the Inv entered its unit and
+// reset alone for 3 to 6 cycles once quiet. The InvAck must leave before
+// quiet rises, and the write and the later requests of the line complete
+// within the bound. The GPU unit meets an injected Inv or RvkO the same way
+// with a load and a store in flight, and an accelerator meets a real Inv.
+
+// returns after the rising edge that transfers a FWD of opcode op for line
+// la into client c
+task automatic wait_fwd_enter(int c, int op, bit [45:0] la, output bit seen);
+  seen = 0;
+  for (int n = 0; n < 3000 && !seen; n++) begin
+    @(negedge clk);
+    seen = c_fwd_valid[c] && int'(c_fwd_flit[c*96+FWD_OP_LSB+:3]) == op &&
+        c_fwd_flit[c*96+FWD_LADDR_LSB+:46] == la;
+  end
+  if (seen) @(posedge clk);
+  checks++;
+  if (!seen) fail($sformatf("client %0d: no FWD op%0d for line %0h", c, op, la));
+endtask
+
+task automatic test_reset_alone_fwd();
+  int m = mesi_id(0), gp = gpu_id(0), a = acc_id(0), b = acc_id(1);
+  bit seen;
+  tu_short_hangs();
+  u_net.log_en[m]  = 1;
+  u_net.log_en[gp] = 1;
+  u_net.log_en[a]  = 1;
+
+  // MESI unit: every offset, ReqWT and ReqO, a GetS in flight in odd cases
+  for (int k = 0; k < 8; k++) begin
+    int off = k % 4;
+    int len = 3 + (k + k / 4) % 4;
+    bit [45:0] la = line_at(k % NS, 58, 1 + k);
+    bit [45:0] lb = line_at((k + 1) % NS, 59, 1 + k);
+    rd(m, la, all_words());
+    wait_idle();
+    cmd_maker::put(m, CMD_DROP_S, la, all_words());
+    wait_idle();
+    if (k % 2) rd(m, lb, all_words());
+    if (k < 4) wr(b, la, wbit(1));
+    else own(b, la, wbit(1));
+    wait_fwd_enter(m, FWD_INV, la, seen);
+    if (!seen) return;
+    repeat (off) @(posedge clk);
+    reset_alone(m, len, (k == 7) ? 2 : 0);
+    rd(m, lb, all_words());
+    wait_idle();
+    rd(a, la, all_words());
+    rd(m, la, all_words());
+    wait_idle();
+    // a lost answer holds the line for ever, so the cases after it say nothing
+    if (errors > 0) return;
+  end
+
+  // GPU unit: an injected Inv or RvkO with a load and a store in flight
+  u_net.swallow[gp] = 1;
+  for (int k = 0; k < 4; k++) begin
+    bit [45:0] lx = line_at(k % NS, 60, 1 + k);
+    bit [45:0] ly = line_at((k + 1) % NS, 61, 1 + k);
+    int op = (k % 2) ? FWD_RVKO : FWD_INV;
+    rd(gp, lx, wbit(k) | wbit(k + 4));
+    wr(gp, ly, wbit(2));
+    u_net.inject_client(gp, 0, tu_fwd(
+                        op, gp, home_of(lx), lx, (k % 2) ? wbit(3) : all_words(), 40 + k));
+    wait_fwd_enter(gp, op, lx, seen);
+    if (!seen) return;
+    repeat (k) @(posedge clk);
+    reset_alone(gp, 3 + k, 0);
+    rd(gp, lx, wbit(0));
+    wait_idle();
+    if (errors > 0) return;
+  end
+  u_net.swallow[gp] = 0;
+
+  // accelerator: a real Inv after a silent drop of S
+  for (int k = 0; k < 4; k++) begin
+    bit [45:0] la = line_at(k % NS, 62, 1 + k);
+    share(a, la);
+    wait_idle();
+    cmd_maker::put(a, CMD_DROP_S, la, all_words());
+    wait_idle();
+    wr(b, la, wbit(0));
+    wait_fwd_enter(a, FWD_INV, la, seen);
+    if (!seen) return;
+    repeat (k) @(posedge clk);
+    reset_alone(a, 3 + k, 0);
+    rd(a, la, all_words());
+    wait_idle();
+  end
+endtask
+
+`SHN_TB_TEST("test_reset_alone_fwd", test_reset_alone_fwd)
+
+// ---------------------------------------------------------------------------
+// test_cas_payload_lanes: CAS payloads enable the compare lanes
+// ---------------------------------------------------------------------------
+// A GPU client and an accelerator each send CAS of word 5, of words 2 and 3
+// and of the last pair, once with a compare value that matches and once
+// with one that does not. The reference model checks every byte enable of
+// the payload.
+task automatic test_cas_payload_lanes();
+  int gp = gpu_id(0), a = acc_id(0);
+  bit [45:0] la = line_at(0, 63, 1);
+  int words[3] = '{5, 2, WORDS - 4};
+  for (int r = 0; r < 2; r++) begin
+    foreach (words[i]) begin
+      for (int hit = 0; hit < 2; hit++) begin
+        int w = words[i];
+        bit [63:0] cmpv = {sh_get(la, w + 1), sh_get(la, w)};
+        if (!hit) cmpv = ~cmpv;
+        amo(r ? a : gp, la, w, AMO_CAS, 1'(i != 0), {main_rng().next(), main_rng().next()}, cmpv);
+        wait_idle();
+      end
+    end
+  end
+  rd(a, la, all_words());
+  wait_idle();
+endtask
+
+`SHN_TB_TEST("test_cas_payload_lanes", test_cas_payload_lanes)
+
 `endif
