@@ -935,9 +935,7 @@ endtask
 
 // a client reset alone clears the sticky error
 task automatic reset_client(int c);
-  cli_reset[c] = 1;
-  cycles(20);
-  cli_reset[c] = 0;
+  reset_alone(c, 20, 0);
   cycles(20);
   checks++;
   if (c_proto_err[c]) fail($sformatf("client %0d protocol error still set after its reset", c));
@@ -1127,9 +1125,7 @@ task automatic test_tu_wb_after_reset();
   // the unit reset alone, quiesced, then used at once
   cmd_maker::put(m, CMD_FLUSH, 0, 0);
   wait_idle();
-  cli_reset[m] = 1;
-  cycles(10);
-  cli_reset[m] = 0;
+  reset_alone(m, 10, 0);
   wb_fill("after the unit reset", 1);
   // and again after a block reset
   cmd_maker::put(m, CMD_FLUSH, 0, 0);

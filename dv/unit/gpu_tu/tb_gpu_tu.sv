@@ -61,6 +61,8 @@ module tb_gpu_tu #(
   logic l1_inv_valid;
   logic l1_inv_ready;
   logic gtu_proto_err;
+  logic gtu_quiesce = 1'b0;
+  logic gtu_quiet;
   logic lnk_rdy_o;
   logic lnk_rdy_i;
   logic lnk_req_valid;
@@ -119,6 +121,8 @@ module tb_gpu_tu #(
       .l1_inv_valid   (l1_inv_valid),
       .l1_inv_ready   (l1_inv_ready),
       .gtu_proto_err  (gtu_proto_err),
+      .gtu_quiesce    (gtu_quiesce),
+      .gtu_quiet      (gtu_quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),
@@ -167,7 +171,9 @@ module tb_gpu_tu #(
   localparam EV_POIS_AMO = 10;
   localparam EV_CAS_LANES = 11;
   localparam EV_DROP = 12;
-  localparam EV_N = 13;
+  localparam EV_QUIESCE_RESET = 13;
+  localparam EV_QUIESCE_RESUME = 14;
+  localparam EV_N = 15;
   int events[EV_N];
   string ev_name[EV_N] = '{
       "load across acquire",
@@ -182,7 +188,9 @@ module tb_gpu_tu #(
       "poisoned load",
       "poisoned atomic",
       "CAS compare lanes",
-      "home flit dropped"
+      "home flit dropped",
+      "quiesce and reset alone",
+      "quiesce and resume"
   };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
@@ -341,6 +349,10 @@ module tb_gpu_tu #(
   bit fwd_phase = 0;
   bit expect_proto = 0;
   int force_amo = -1;
+  int fwd_open = 0;
+  int quiesce_phase = 0;
+  int quiesce_count = 0;
+  bit quiet_seen = 0;
 
   // granules of one line that the home returns poisoned
   int pois_line = -1;
@@ -819,6 +831,9 @@ module tb_gpu_tu #(
     home_owe_rsp = 0;
     home_owe_dat = 0;
     link_up_q = 0;
+    fwd_open = 0;
+    quiesce_phase = 0;
+    quiet_seen = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -855,9 +870,13 @@ module tb_gpu_tu #(
       end
       if (l1_acc_valid && l1_acc_ready) l1_accepted();
 
-      // link from the DUT
-      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
+      // link from the DUT, where a flit taken in the cycle the level fell
+      // still arrives one cycle later
+      if (!up && !link_up_q && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
         fail("flit sent while the link is down");
+      if (!lnk_rdy_o && (lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd))
+        fail("credit returned while lnk_rdy_o is low");
+      if (lnk_rspo_valid) fwd_open--;
       if (lnk_req_valid) begin
         if (home_out_gen == 0) fail("request without a credit");
         home_out_gen--;
@@ -881,13 +900,76 @@ module tb_gpu_tu #(
       tu_crd_dat += lnk_dati_crd;
       if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH)
         fail("unit returned too many credits");
+      // a sender clears its counters while either level is low
+      if (!up) begin
+        tu_crd_fwd = 0;
+        tu_crd_rsp = 0;
+        tu_crd_dat = 0;
+      end
       if (up && !link_up_q) begin
+        home_out_gen = 0;
+        home_out_rsp = 0;
+        home_out_dat = 0;
         home_owe_gen = HOME_GEN;
         home_owe_wb  = 2;
         home_owe_rsp = HOME_RSP;
         home_owe_dat = HOME_DAT;
       end
       link_up_q = up;
+
+      // Quiesce: the level falls for at least 3 cycles, rises again with no
+      // FWD credit returned, and no L1 access is taken. Quiet rises only
+      // with the link up, every forward sent answered and no access or
+      // request outstanding, and stays high until quiesce falls.
+      if (gtu_quiesce) begin
+        if (l1_acc_valid && l1_acc_ready) fail("L1 access taken while quiesce is high");
+        case (quiesce_phase)
+          0: begin
+            quiesce_phase = 1;
+            quiesce_count = 0;
+          end
+          1: begin
+            if (!lnk_rdy_o) begin
+              quiesce_phase = 2;
+              quiesce_count = 1;
+            end else if (++quiesce_count > 3) begin
+              fail("lnk_rdy_o still high 3 cycles after quiesce rose");
+              quiesce_phase = 4;
+            end
+          end
+          2: begin
+            if (lnk_rdy_o) begin
+              if (quiesce_count < 3)
+                fail($sformatf("lnk_rdy_o low for %0d cycles on quiesce", quiesce_count));
+              quiesce_phase = 3;
+            end else begin
+              quiesce_count++;
+            end
+          end
+          3: if (lnk_fwd_crd) fail("FWD credit returned while quiesce is high");
+          default: ;
+        endcase
+        if (gtu_quiet) begin
+          bit open = !up || quiesce_phase != 3 || fwd_open != 0 || acc_out != 0;
+          for (int i = 0; i < NL; i++) open |= (hq[i].size() > 0);
+          if (open)
+            fail($sformatf(
+                 "gtu_quiet high with work left: up %0d phase %0d forwards %0d accesses %0d",
+                 up,
+                 quiesce_phase,
+                 fwd_open,
+                 acc_out
+                 ));
+          quiet_seen = 1;
+        end else if (quiet_seen) begin
+          fail("gtu_quiet fell while quiesce is high");
+          quiet_seen = 0;
+        end
+      end else begin
+        quiesce_phase = 0;
+        quiet_seen = 0;
+        if (gtu_quiet) fail("gtu_quiet high without quiesce");
+      end
 
       // home work
       if ($urandom_range(99) >= stall_pct) begin
@@ -916,6 +998,7 @@ module tb_gpu_tu #(
         lnk_fwd_valid <= 1'b1;
         lnk_fwd_flit  <= fwd_q.pop_front();
         tu_crd_fwd--;
+        fwd_open++;
       end
       if (up && rsp_q.size() > 0 && tu_crd_rsp > 0 && $urandom_range(99) >= stall_pct) begin
         lnk_rspi_valid <= 1'b1;
@@ -1026,12 +1109,87 @@ module tb_gpu_tu #(
     cycles(len);
     @(negedge clk);
     rst_n = 1'b1;
+    gtu_quiesce = 1'b0;
     id = next_id % 256;
     l1_issue(GTU_OP_LOAD, i, mask);
     l1_acc_valid = 1'b1;
     for (int t = 0; t < 2000 && areq_v; t++) @(posedge clk);
     if (areq_v) fail("load after the reset never taken");
     wait_done(id);
+  endtask
+
+  // Quiesce with forwards and Inv arriving around the rise of quiesce, a
+  // load whose RspV is held, a store, and an access presented while
+  // quiesce is high. Quiesce rises off cycles after the first forward is
+  // sent. Once quiet, the unit is reset alone, or quiesce falls and the
+  // unit resumes.
+  task automatic quiesce_case(input int off, input bit with_reset);
+    int t = 0;
+    int id0, id1, id2;
+    int save_stall = stall_pct;
+    settle();
+    stall_pct = 0;
+    fwd_phase = 1;
+    hold_reqv = 1;
+    hold_reqv_line = 1;
+    issue(GTU_OP_LOAD, 1, W'(32'h0000_00F0), id0);
+    issue(GTU_OP_STORE, 2, W'(32'h0000_0006), id1);
+    for (int n = 0; n < 5; n++) begin
+      logic [FWD_W-1:0] f = '0;
+      logic [2:0] op = (n % 2) ? FWD_INV : 3'(n % 5);
+      f[FWD_OP_LSB+:3] = op;
+      f[FWD_DST_LSB+:5] = 5'(CLIENT_ID);
+      f[FWD_SLICE_LSB+:4] = home_of(n);
+      f[FWD_LADDR_LSB+:MSG_LADDR_W] = MSG_LADDR_W'(line_addr(n));
+      f[FWD_WMASK_LSB+:32] = (op == FWD_INV) ? 32'({W{1'b1}}) : 32'h1;
+      f[FWD_TRK_LSB+:6] = 6'(20 + n);
+      fwd_q.push_back(f);
+      fwd_trk_exp.push_back(6'(20 + n));
+      fwd_op_exp.push_back(op);
+    end
+    while (!lnk_fwd_valid && t < 200) begin
+      @(negedge clk);
+      t++;
+    end
+    repeat (off) @(negedge clk);
+    gtu_quiesce = 1'b1;
+    l1_issue(GTU_OP_LOAD, 4, W'(32'h0000_0001));
+    id2 = (next_id - 1) % 256;
+    cycles(60);
+    release_held = 1;
+    t = 0;
+    while (!gtu_quiet && t < 3000) begin
+      @(negedge clk);
+      t++;
+    end
+    release_held = 0;
+    hold_reqv = 0;
+    hold_reqv_line = -1;
+    if (!gtu_quiet) fail($sformatf("gtu_quiet low %0d cycles after quiesce", t));
+    cycles(20);
+    if (!areq_v) fail("L1 access taken while quiesce is high");
+    if (acc[id0].valid || acc[id1].valid)
+      fail("access taken before quiesce not answered before quiet");
+    events[with_reset?EV_QUIESCE_RESET : EV_QUIESCE_RESUME]++;
+    stall_pct = save_stall;
+    if (with_reset) begin
+      reset_then_load(3 + off, 3, W'(32'h0000_0100));
+    end else begin
+      @(negedge clk);
+      gtu_quiesce = 1'b0;
+      wait_done(id2);
+    end
+    settle();
+    if (fwd_trk_exp.size() != 0 && !with_reset) fail("forwards left unanswered after quiesce fell");
+    fwd_trk_exp.delete();
+    fwd_op_exp.delete();
+    cycles(20);
+    if (tu_crd_fwd != FWD_DEPTH || tu_crd_rsp != RSP_DEPTH || tu_crd_dat != DAT_DEPTH)
+      fail($sformatf(
+           "credits after quiesce: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
+    // the forwards set the sticky error, which only a reset clears
+    reset_then_load(4, 0, W'(32'h0000_0001));
+    fwd_phase = 0;
   endtask
 
   // A home flit that the unit must drop arrives while a load of words 0 and
@@ -1174,6 +1332,12 @@ module tb_gpu_tu #(
     // flits that the unit must drop
     drop_case(DROP_MISROUTED_ERR, 3);
     drop_case(DROP_CHUNK_RANGE, 2);
+
+    // quiesce before a reset alone, and quiesce that falls without one
+    for (int k = 0; k < 4; k++) begin
+      quiesce_case(k, 1);
+      quiesce_case(k, 0);
+    end
 
     // random traffic with other writers
     random_l1  = 1;

@@ -65,6 +65,8 @@ module tb_mesi_tu #(
   logic [TU_LINE_W-1:0] l1_sna_data;
   logic [G-1:0] l1_sna_poison;
   logic mtu_proto_err;
+  logic mtu_quiesce = 1'b0;
+  logic mtu_quiet;
   logic lnk_rdy_o;
   logic lnk_rdy_i;
   logic lnk_req_valid;
@@ -124,6 +126,8 @@ module tb_mesi_tu #(
       .l1_sna_data    (l1_sna_data),
       .l1_sna_poison  (l1_sna_poison),
       .mtu_proto_err  (mtu_proto_err),
+      .mtu_quiesce    (mtu_quiesce),
+      .mtu_quiet      (mtu_quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),
@@ -178,7 +182,9 @@ module tb_mesi_tu #(
   localparam EV_WB_GIVEN = 15;
   localparam EV_DROP_KIND = 16;
   localparam EV_DROP_ROUTE = 17;
-  localparam EV_N = 18;
+  localparam EV_QUIESCE_RESET = 18;
+  localparam EV_QUIESCE_RESUME = 19;
+  localparam EV_N = 20;
   int events[EV_N];
   string ev_name[EV_N] = '{
       "Inv during ReqS",
@@ -198,7 +204,9 @@ module tb_mesi_tu #(
       "refused PutM returned",
       "refused PutM after a take",
       "wrong-kind DAT dropped",
-      "misrouted RSP dropped"
+      "misrouted RSP dropped",
+      "quiesce and reset alone",
+      "quiesce and resume"
   };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
@@ -322,6 +330,11 @@ module tb_mesi_tu #(
   bit put_over[NL];
   bit force_wrong_kind = 0;
   bit force_misroute = 0;
+  int rsp_delay = 0;
+  int fwd_open = 0;
+  int quiesce_phase = 0;
+  int quiesce_count = 0;
+  bit quiet_seen = 0;
   logic [L1_ID_W-1:0] put_id[NL];
 
   // ---------------------------------------------------------------------------
@@ -479,6 +492,9 @@ module tb_mesi_tu #(
     lreq_v = 0;
     snp_busy = 0;
     snp_cnt = 0;
+    fwd_open = 0;
+    quiesce_phase = 0;
+    quiet_seen = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -571,7 +587,7 @@ module tb_mesi_tu #(
           events[EV_INV_REQS]++;
           start_inv(i, A_RELEASE);
         end else begin
-          send_line(i, DAT_RSPS, ptxn[i], 0, 0);
+          send_line(i, DAT_RSPS, ptxn[i], rsp_delay > 0, now + rsp_delay);
         end
         pv[i] = 0;
       end
@@ -1054,9 +1070,16 @@ module tb_mesi_tu #(
         if (lreq_op == MTU_OP_UPGRADE || lreq_op == MTU_OP_PUTM) st[lreq_line] = ST_I;
       end
 
-      // link from the DUT
-      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
+      // link from the DUT, where a flit taken in the cycle the level fell
+      // still arrives one cycle later
+      if (!up && !link_up_q && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
         fail("flit sent while the link is down");
+      if (!lnk_rdy_o && (lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd))
+        fail("credit returned while lnk_rdy_o is low");
+      if (lnk_rspo_valid && lnk_rspo_flit[RSP_OP_LSB+:4] >= RSP_FWDACK && lnk_rspo_flit[RSP_OP_LSB+:4] <= RSP_NOTOWNER)
+        fwd_open--;
+      if (lnk_dato_valid && lnk_dato_flit[DAT_OP_LSB+:3] == DAT_FWDDATA && lnk_dato_flit[DAT_LAST_LSB])
+        fwd_open--;
       if (lnk_req_valid) begin
         if (lnk_req_flit[REQ_OP_LSB+:3] == REQ_WB) begin
           if (home_out_wb == 0) fail("ReqWB without a writeback credit");
@@ -1085,14 +1108,77 @@ module tb_mesi_tu #(
       if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH)
         fail("unit returned too many credits");
 
-      // link state
+      // link state: a sender clears its counters while either level is low
+      if (!up) begin
+        tu_crd_fwd = 0;
+        tu_crd_rsp = 0;
+        tu_crd_dat = 0;
+      end
       if (up && !link_up_q) begin
+        home_out_gen = 0;
+        home_out_wb  = 0;
+        home_out_rsp = 0;
+        home_out_dat = 0;
         home_owe_gen = HOME_GEN;
         home_owe_wb  = HOME_WB;
         home_owe_rsp = HOME_RSP;
         home_owe_dat = HOME_DAT;
       end
       link_up_q = up;
+
+      // Quiesce: the level falls for at least 3 cycles, rises again with no
+      // FWD credit returned, and no L1 request is taken. Quiet rises only
+      // with the link up, every forward sent answered, no snoop open and no
+      // request outstanding, and stays high until quiesce falls.
+      if (mtu_quiesce) begin
+        if (l1_req_valid && l1_req_ready) fail("L1 request taken while quiesce is high");
+        case (quiesce_phase)
+          0: begin
+            quiesce_phase = 1;
+            quiesce_count = 0;
+          end
+          1: begin
+            if (!lnk_rdy_o) begin
+              quiesce_phase = 2;
+              quiesce_count = 1;
+            end else if (++quiesce_count > 3) begin
+              fail("lnk_rdy_o still high 3 cycles after quiesce rose");
+              quiesce_phase = 4;
+            end
+          end
+          2: begin
+            if (lnk_rdy_o) begin
+              if (quiesce_count < 3)
+                fail($sformatf("lnk_rdy_o low for %0d cycles on quiesce", quiesce_count));
+              quiesce_phase = 3;
+            end else begin
+              quiesce_count++;
+            end
+          end
+          3: if (lnk_fwd_crd) fail("FWD credit returned while quiesce is high");
+          default: ;
+        endcase
+        if (mtu_quiet) begin
+          bit open = !up || quiesce_phase != 3 || fwd_open != 0 || snp_busy || l1_snp_valid || arrivals.size() > 0;
+          for (int i = 0; i < NL; i++) open |= (lpend[i] != 0) || pv[i] || hs[i] == H_PAY;
+          if (open)
+            fail($sformatf(
+                 "mtu_quiet high with work left: up %0d phase %0d forwards %0d snoop %0d",
+                 up,
+                 quiesce_phase,
+                 fwd_open,
+                 snp_busy
+                 ));
+          quiet_seen = 1;
+        end else if (quiet_seen) begin
+          fail("mtu_quiet fell while quiesce is high");
+          quiet_seen = 0;
+        end
+      end else begin
+        quiesce_phase = 0;
+        quiet_seen = 0;
+        if (mtu_quiet) fail("mtu_quiet high without quiesce");
+      end
 
       // home: take one arrival, serve one line, maybe start a forward
       if (arrivals.size() > 0 && $urandom_range(99) >= stall_pct) begin
@@ -1132,6 +1218,7 @@ module tb_mesi_tu #(
         lnk_fwd_valid <= 1'b1;
         lnk_fwd_flit  <= fwd_q.pop_front();
         tu_crd_fwd--;
+        fwd_open++;
       end
       if (up && rsp_q.size() > 0 && tu_crd_rsp > 0 && $urandom_range(99) >= stall_pct) begin
         lnk_rspi_valid <= 1'b1;
@@ -1436,6 +1523,7 @@ module tb_mesi_tu #(
     cycles(len);
     @(negedge clk);
     rst_n = 1'b1;
+    mtu_quiesce = 1'b0;
     start_cnt = lrsp_cnt[i];
     l1_issue(i, op);
     l1_req_valid = 1'b1;
@@ -1445,6 +1533,77 @@ module tb_mesi_tu #(
     end
     if (t >= 2000)
       fail($sformatf("line %0d: L1 request op %0d after the reset never answered", i, op));
+  endtask
+
+  // Quiesce with forwards arriving around the rise of quiesce: Inv of the
+  // S lines 0 and 4, RvkO of 1, ReqV of 2, ReqS of 3 and ReqO of 5, all in
+  // M. A GetS of line 7 is outstanding, with its RspS held for 30 cycles,
+  // and a GetM of line 6 is presented while quiesce is high. Quiesce rises
+  // off cycles after the first forward is sent. Once quiet, the unit is
+  // reset alone, or quiesce falls and the unit resumes.
+  task automatic quiesce_case(input int off, input bit with_reset);
+    int t = 0;
+    int save_stall = stall_pct;
+    for (int i = 0; i < 8; i++) begin
+      int want = (i == 0 || i == 4) ? ST_S : (i < 6) ? ST_M : ST_I;
+      if (st[i] != want) begin
+        if (st[i] == ST_M) l1_do(i, MTU_OP_PUTM, 0);
+        else if (st[i] == ST_S) st[i] = ST_I;
+        settle();
+        if (want == ST_S) l1_do(i, MTU_OP_GETS, 0);
+        if (want == ST_M) l1_do(i, MTU_OP_GETM, 0);
+        settle();
+      end
+    end
+    stall_pct = 0;
+    rsp_delay = 30;
+    l1_start(7, MTU_OP_GETS);
+    while (!pstarted[7] && t < 200) begin
+      @(posedge clk);
+      t++;
+    end
+    rsp_delay = 0;
+    start_inv(0, A_WRITE);
+    start_fwd(1, FWD_RVKO, ALL, 0, 0);
+    start_fwd(2, FWD_REQV, rand_subset(ALL, 0), 0, 0);
+    start_fwd(3, FWD_REQS, ALL, 0, 0);
+    start_inv(4, A_WRITE);
+    start_fwd(5, FWD_REQO, ALL, 0, 0);
+    t = 0;
+    while (!lnk_fwd_valid && t < 200) begin
+      @(negedge clk);
+      t++;
+    end
+    repeat (off) @(negedge clk);
+    mtu_quiesce = 1'b1;
+    l1_force_line = 6;
+    l1_force_op = MTU_OP_GETM;
+    l1_force_writes = 0;
+    l1_force = 1;
+    t = 0;
+    while (!mtu_quiet && t < 3000) begin
+      @(negedge clk);
+      t++;
+    end
+    if (!mtu_quiet) fail($sformatf("mtu_quiet low %0d cycles after quiesce", t));
+    cycles(20);
+    if (lpend[6] != 0) fail("GetM of line 6 taken while quiesce is high");
+    if (lpend[7] != 0) fail("GetS of line 7 not answered before quiet");
+    events[with_reset?EV_QUIESCE_RESET : EV_QUIESCE_RESUME]++;
+    stall_pct = save_stall;
+    if (with_reset) begin
+      reset_then_access(3 + off, 2, MTU_OP_GETM);
+    end else begin
+      @(negedge clk);
+      mtu_quiesce = 1'b0;
+    end
+    settle();
+    if (!with_reset && (lpend[6] != 0 || st[6] != ST_M))
+      fail("GetM of line 6 not served after quiesce fell");
+    cycles(20);
+    if (tu_crd_fwd != FWD_DEPTH || tu_crd_rsp != RSP_DEPTH || tu_crd_dat != DAT_DEPTH)
+      fail($sformatf(
+           "credits after quiesce: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
   endtask
 
   // A GetS of line i meets an RspO+data for its txn, or a RspErr for its
@@ -1702,6 +1861,10 @@ module tb_mesi_tu #(
     for (int k = 0; k < PE_N; k++) proto_case(k);
     drop_case(1, 5);
     drop_case(0, 6);
+    for (int k = 0; k < 4; k++) begin
+      quiesce_case(k, 1);
+      quiesce_case(k, 0);
+    end
     cycles(50);
 
     // every receive credit is back with the home
