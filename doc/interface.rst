@@ -623,6 +623,21 @@ The L1-side ports of shn_mesi_tu are listed below.
      - out
      - 1
      - Sticky, set on a malformed or unexpected message from the home
+   * - mtu_quiesce
+     - in
+     - 1
+     - Quiesce request, held high from before a reset of the unit alone until
+       the reset is asserted (section 11). While it is high l1_req_ready is
+       low and the FWD channel is closed. When it falls without a reset, the
+       unit returns the FWD credits it owes. It is ignored in reset, and a
+       request still high after the reset closes the channel again.
+   * - mtu_quiet
+     - out
+     - 1
+     - High while mtu_quiesce is high and the unit can be reset: its FWD
+       channel is closed, every FWD taken has been answered, no request is
+       outstanding or waiting, and no flit remains to be sent. Once high it
+       stays high until mtu_quiesce falls.
 
 The parameters of shn_gpu_tu are listed below.
 
@@ -729,6 +744,15 @@ The L1-side ports of shn_gpu_tu are listed below.
      - out
      - 1
      - Sticky, set when a forward or Inv reaches the unit or a flit is dropped
+   * - gtu_quiesce
+     - in
+     - 1
+     - Quiesce request, as mtu_quiesce. While it is high l1_acc_ready is low.
+   * - gtu_quiet
+     - out
+     - 1
+     - As mtu_quiet, with no access outstanding, no fence in progress and no
+       invalidate-all or response pending on the L1 port
 
 The MESI unit maps GetS to ReqS, GetM and upgrades to ReqO+data for the whole
 line and PutM to ReqWB for the whole line. It never grants E and keeps one
@@ -3173,7 +3197,26 @@ A reset of the block alone, in mid-traffic, has the effects listed below.
 A client may also be reset alone. Its link-ready level falls and the slice
 clears its output counters and sends nothing to it until the level rises
 again. The slice keeps its records, so such a client must first be quiesced as
-above. An Inv that the slice sends it afterwards is acked as usual.
+above. The home can still list a quiesced client as a sharer and send it an
+Inv at any time, and a reset loses every FWD that the client has taken, so the
+client must also close its FWD channel in the steps listed below, the
+translation units included.
+
+1. The client lowers its link-ready level for at least 3 cycles, so the slice
+   clears its FWD credits, and then raises it again. From then until the
+   reset it returns no FWD credit, and it returns RSP and DAT credits as
+   usual.
+2. It answers every FWD that it has taken, including one that arrives while
+   its level is low, and completes every request that it has outstanding
+   without sending a new one.
+3. It then asserts its reset. After the reset its level rises and it returns
+   every credit (section 3.2).
+
+An Inv that the slice sends the client after step 1 waits in the slice for a
+FWD credit and is acked after the reset as usual. The translation units take
+these steps while their quiesce input is high and raise their quiet output
+after step 2 (section 2.2). The SoC asserts the unit's reset only while quiet
+is high. A native accelerator client must take the steps itself.
 
 12 Commit report
 ================

@@ -68,6 +68,9 @@ module shn_tb_gpu #(
   logic                  l1_rsp_poison;
   logic                  l1_inv_valid;
   logic                  l1_inv_ready;
+  // quiesce request before a reset of this client alone
+  bit                    quiesce = 0;
+  logic                  quiet;
 
   shn_gpu_tu #(
       .CLIENT_ID  (CLIENT),
@@ -98,6 +101,8 @@ module shn_tb_gpu #(
       .l1_inv_valid   (l1_inv_valid),
       .l1_inv_ready   (l1_inv_ready),
       .gtu_proto_err  (proto_err),
+      .gtu_quiesce    (quiesce),
+      .gtu_quiet      (quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),

@@ -73,6 +73,9 @@ module shn_tb_mesi #(
   logic                l1_sna_had;
   logic [  LINE_W-1:0] l1_sna_data;
   logic [GRANULES-1:0] l1_sna_poison;
+  // quiesce request before a reset of this client alone
+  bit                  quiesce = 0;
+  logic                quiet;
 
   shn_mesi_tu #(
       .CLIENT_ID  (CLIENT),
@@ -105,6 +108,8 @@ module shn_tb_mesi #(
       .l1_sna_data    (l1_sna_data),
       .l1_sna_poison  (l1_sna_poison),
       .mtu_proto_err  (proto_err),
+      .mtu_quiesce    (quiesce),
+      .mtu_quiet      (quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),

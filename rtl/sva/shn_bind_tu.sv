@@ -5,7 +5,8 @@
 bind shn_mesi_tu shn_mesi_tu_chk #(
     .LADDR_W        (TU_LADDR_W),
     .LINES_IN_FLIGHT(LINES_IN_FLIGHT),
-    .WB_DEPTH       (WB_DEPTH)
+    .WB_DEPTH       (WB_DEPTH),
+    .FWD_DEPTH      (FWD_DEPTH)
 ) u_mesi_tu_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -39,7 +40,16 @@ bind shn_mesi_tu shn_mesi_tu_chk #(
     .fe_dat_valid  (fe_dat_valid),
     .fe_dat_ready  (fe_dat_ready),
     .send_pl       (send_pl),
-    .pullq_empty   (u_pay.pullq_empty)
+    .pullq_empty   (u_pay.pullq_empty),
+    .mtu_quiesce   (mtu_quiesce),
+    .mtu_quiet     (mtu_quiet),
+    .lnk_rdy_o     (lnk_rdy_o),
+    .lnk_fwd_crd   (lnk_fwd_crd),
+    .fwd_empty     (fwd_empty),
+    .hb_valid_q    (u_fwd.hb_valid_q),
+    .fe_rsp_valid  (fe_rsp_valid),
+    .lnk_rspo_valid(lnk_rspo_valid),
+    .lnk_dato_valid(lnk_dato_valid)
 );
 
 bind shn_gpu_tu shn_gpu_tu_chk #(
@@ -80,5 +90,12 @@ bind shn_gpu_tu shn_gpu_tu_chk #(
     .pl_next_wr     (pl_next_wr),
     .pl_wr          (pl_wr),
     .pl_next_written(wr_alloc && (wr_free_idx == pl_next_wr)),
-    .pl_line_ok     (pl_line_ok)
+    .pl_line_ok     (pl_line_ok),
+    .gtu_quiesce    (gtu_quiesce),
+    .gtu_quiet      (gtu_quiet),
+    .lnk_rdy_o      (lnk_rdy_o),
+    .lnk_fwd_crd    (lnk_fwd_crd),
+    .fwd_empty      (fwd_empty),
+    .lnk_rspo_valid (lnk_rspo_valid),
+    .lnk_dato_valid (lnk_dato_valid)
 );

@@ -44,7 +44,15 @@ module shn_gpu_tu_chk #(
     input wire [$clog2(WRITE_ENTRIES)-1:0] pl_next_wr,
     input wire [$clog2(WRITE_ENTRIES)-1:0] pl_wr,
     input wire                             pl_next_written,
-    input wire                             pl_line_ok
+    input wire                             pl_line_ok,
+
+    input wire gtu_quiesce,
+    input wire gtu_quiet,
+    input wire lnk_rdy_o,
+    input wire lnk_fwd_crd,
+    input wire fwd_empty,
+    input wire lnk_rspo_valid,
+    input wire lnk_dato_valid
 );
 
   localparam [2:0] OP_ACQUIRE = 3'd3;
@@ -131,5 +139,38 @@ module shn_gpu_tu_chk #(
   assert property (send_rsp |=> gtu_proto_err);
   a_err_sticky :
   assert property (gtu_proto_err |=> gtu_proto_err);
+
+  // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+
+  // the level has been low since the request rose
+  reg qs_dropped_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qs_dropped_q <= 1'b0;
+    end else begin
+      qs_dropped_q <= gtu_quiesce && (qs_dropped_q || !lnk_rdy_o);
+    end
+  end
+
+  a_qs_no_fwd_crd :
+  assert property (gtu_quiesce && qs_dropped_q |-> !lnk_fwd_crd)
+  else $error("FWD credit returned while quiesced");
+
+  a_rdy_low_min :
+  assert property ($fell(lnk_rdy_o) |=> !lnk_rdy_o ##1 !lnk_rdy_o)
+  else $error("link level low for less than 3 cycles");
+
+  a_qs_no_take :
+  assert property (gtu_quiesce |-> !l1_acc_ready);
+
+  a_quiet_drained :
+  assert property (gtu_quiet |-> gtu_quiesce && fwd_empty && (fn_state_q == FN_NONE) && !send_rsp && !send_dat
+                   && !lnk_rspo_valid && !lnk_dato_valid)
+  else $error("quiet while a forward or answer is pending");
+
+  a_quiet_holds :
+  assert property (gtu_quiet && gtu_quiesce |=> gtu_quiet || !gtu_quiesce);
 
 endmodule

@@ -5,7 +5,8 @@
 module shn_mesi_tu_chk #(
     parameter LADDR_W         = 42,
     parameter LINES_IN_FLIGHT = 4,
-    parameter WB_DEPTH        = 2
+    parameter WB_DEPTH        = 2,
+    parameter FWD_DEPTH       = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,11 +44,22 @@ module shn_mesi_tu_chk #(
     input wire fe_dat_valid,
     input wire fe_dat_ready,
     input wire send_pl,
-    input wire pullq_empty
+    input wire pullq_empty,
+
+    input wire                 mtu_quiesce,
+    input wire                 mtu_quiet,
+    input wire                 lnk_rdy_o,
+    input wire                 lnk_fwd_crd,
+    input wire                 fwd_empty,
+    input wire [FWD_DEPTH-1:0] hb_valid_q,
+    input wire                 fe_rsp_valid,
+    input wire                 lnk_rspo_valid,
+    input wire                 lnk_dato_valid
 );
 
   `include "shn_msg.vh"
 
+  localparam [2:0] FE_IDLE = 3'd0;
   localparam [2:0] FE_SNOOP = 3'd2;
   localparam [2:0] FE_ANSWER = 3'd4;
 
@@ -142,5 +154,38 @@ module shn_mesi_tu_chk #(
   assert property (!(fe_dat_valid && fe_dat_ready && send_pl));
   a_pl_after_pull :
   assert property (send_pl |-> !pullq_empty);
+
+  // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+
+  // the level has been low since the request rose
+  reg qs_dropped_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qs_dropped_q <= 1'b0;
+    end else begin
+      qs_dropped_q <= mtu_quiesce && (qs_dropped_q || !lnk_rdy_o);
+    end
+  end
+
+  a_qs_no_fwd_crd :
+  assert property (mtu_quiesce && qs_dropped_q |-> !lnk_fwd_crd)
+  else $error("FWD credit returned while quiesced");
+
+  a_rdy_low_min :
+  assert property ($fell(lnk_rdy_o) |=> !lnk_rdy_o ##1 !lnk_rdy_o)
+  else $error("link level low for less than 3 cycles");
+
+  a_qs_no_take :
+  assert property (mtu_quiesce |-> !l1_req_ready);
+
+  a_quiet_drained :
+  assert property (mtu_quiet |-> mtu_quiesce && fwd_empty && (fe_state_q == FE_IDLE) && (hb_valid_q == '0)
+                   && !l1_snp_valid && !fe_rsp_valid && !fe_dat_valid && !lnk_rspo_valid && !lnk_dato_valid)
+  else $error("quiet while a forward or answer is pending");
+
+  a_quiet_holds :
+  assert property (mtu_quiet && mtu_quiesce |=> mtu_quiet || !mtu_quiesce);
 
 endmodule

@@ -38,6 +38,8 @@ module shn_gpu_tu #(
     l1_inv_valid,
     l1_inv_ready,
     gtu_proto_err,
+    gtu_quiesce,
+    gtu_quiet,
     lnk_rdy_o,
     lnk_rdy_i,
     lnk_req_valid,
@@ -100,6 +102,10 @@ module shn_gpu_tu #(
 
   output reg gtu_proto_err;
 
+  // quiesce before a reset of the unit alone
+  input wire gtu_quiesce;
+  output wire gtu_quiet;
+
   // client link
   output wire lnk_rdy_o;
   input wire lnk_rdy_i;
@@ -148,6 +154,7 @@ module shn_gpu_tu #(
   // ---------------------------------------------------------------------------
 
   wire gtu_up;
+  wire fwd_closed;
   wire send_gen;
   wire send_rsp;
   wire send_dat;
@@ -173,6 +180,8 @@ module shn_gpu_tu #(
   ) u_link (
       .clk           (clk),
       .rst_n         (rst_n),
+      .quiesce       (gtu_quiesce),
+      .fwd_closed    (fwd_closed),
       .lnk_rdy_o     (lnk_rdy_o),
       .lnk_rdy_i     (lnk_rdy_i),
       .link_up       (gtu_up),
@@ -295,7 +304,7 @@ module shn_gpu_tu #(
                   acc_write ? wr_free_any :
                   acc_acq ? (!acc_acq_load || miss_free_any) : acc_rel;
 
-  assign l1_acc_ready = gtu_up && (fn_state_q == FN_NONE) && acc_room;
+  assign l1_acc_ready = gtu_up && (fn_state_q == FN_NONE) && acc_room && !gtu_quiesce;
 
   wire acc_take = l1_acc_valid && l1_acc_ready;
   wire wt_alloc = acc_take && acc_load;
@@ -772,6 +781,27 @@ module shn_gpu_tu #(
       lnk_dato_flit <= pl_flit;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+
+  wire gtu_drained = fwd_closed && fwd_empty && (ms_valid_q == {MISS_ENTRIES{1'b0}})
+      && (wt_valid_q == {LOAD_ENTRIES{1'b0}}) && (wr_valid_q == {WRITE_ENTRIES{1'b0}})
+      && (fn_state_q == FN_NONE) && !l1_inv_valid && !l1_rsp_valid && !pl_valid
+      && !lnk_req_valid && !lnk_rspo_valid && !lnk_dato_valid;
+
+  reg quiet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= gtu_quiesce && gtu_drained;
+    end
+  end
+
+  assign gtu_quiet = gtu_quiesce && quiet_q;
 
   // ---------------------------------------------------------------------------
   // Protocol error

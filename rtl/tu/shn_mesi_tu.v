@@ -39,6 +39,8 @@ module shn_mesi_tu #(
     l1_sna_data,
     l1_sna_poison,
     mtu_proto_err,
+    mtu_quiesce,
+    mtu_quiet,
     lnk_rdy_o,
     lnk_rdy_i,
     lnk_req_valid,
@@ -103,6 +105,10 @@ module shn_mesi_tu #(
 
   output reg mtu_proto_err;
 
+  // quiesce before a reset of the unit alone
+  input wire mtu_quiesce;
+  output wire mtu_quiet;
+
   // client link
   output wire lnk_rdy_o;
   input wire lnk_rdy_i;
@@ -147,6 +153,7 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
 
   wire mtu_up;
+  wire fwd_closed;
   wire send_gen;
   wire send_wb;
   wire send_rsp;
@@ -171,6 +178,8 @@ module shn_mesi_tu #(
   ) u_link (
       .clk           (clk),
       .rst_n         (rst_n),
+      .quiesce       (mtu_quiesce),
+      .fwd_closed    (fwd_closed),
       .lnk_rdy_o     (lnk_rdy_o),
       .lnk_rdy_i     (lnk_rdy_i),
       .link_up       (mtu_up),
@@ -279,7 +288,7 @@ module shn_mesi_tu #(
   wire req_putm = (l1_req_op == MTU_OP_PUTM);
   wire req_room = req_putm ? wb_free_any : slot_free_any;
 
-  assign l1_req_ready = mtu_up && !req_line_busy && req_room;
+  assign l1_req_ready = mtu_up && !req_line_busy && req_room && !mtu_quiesce;
 
   wire req_take = l1_req_valid && l1_req_ready;
   wire slot_alloc = req_take && !req_putm;
@@ -606,6 +615,28 @@ module shn_mesi_tu #(
       lnk_dato_flit <= fe_dat_ready ? fe_dat_flit : pl_flit;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+  // Quiet once the FWD channel is closed and every forward, request and
+  // answer has left, including the flits in the output registers.
+
+  wire mtu_drained = fwd_closed && fwd_empty && (fwd_engine_occ == {OCC_W{1'b0}})
+      && (slot_valid_q == {LINES_IN_FLIGHT{1'b0}}) && (wb_valid_q == {WB_DEPTH{1'b0}}) && !pl_valid
+      && !lnk_req_valid && !lnk_rspo_valid && !lnk_dato_valid && !l1_rsp_valid;
+
+  reg quiet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= mtu_quiesce && mtu_drained;
+    end
+  end
+
+  assign mtu_quiet = mtu_quiesce && quiet_q;
 
   // ---------------------------------------------------------------------------
   // Protocol error

@@ -10,6 +10,8 @@ module shn_tu_link #(
 ) (
     clk,
     rst_n,
+    quiesce,
+    fwd_closed,
     lnk_rdy_o,
     lnk_rdy_i,
     link_up,
@@ -47,6 +49,10 @@ module shn_tu_link #(
 
   input wire clk;
   input wire rst_n;
+
+  // quiesce request, and the FWD channel closed behind it
+  input wire quiesce;
+  output wire fwd_closed;
 
   // levels and send credits
   output wire lnk_rdy_o;
@@ -143,8 +149,61 @@ module shn_tu_link #(
   );
 
   // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+  // A quiesce request holds the level low for three cycles, the first one
+  // and the two of QS_DROP, so the peer clears its FWD credits. The level
+  // then rises with no FWD credit returned until the request falls. A FWD
+  // sent before the peer saw the fall keeps its entry.
+
+  localparam [1:0] QS_OPEN = 2'd0;
+  localparam [1:0] QS_DROP = 2'd1;
+  localparam [1:0] QS_SHUT = 2'd2;
+
+  reg  [1:0] qs_state_q;
+  reg        qs_wait_q;
+  reg        qs_closed_q;
+  wire       link_now;
+
+  wire       qs_start = (qs_state_q == QS_OPEN) && quiesce;
+  wire       qs_rdy = !qs_start && (qs_state_q != QS_DROP);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qs_state_q  <= QS_OPEN;
+      qs_wait_q   <= 1'b0;
+      qs_closed_q <= 1'b0;
+    end else begin
+      case (qs_state_q)
+        QS_OPEN: begin
+          if (quiesce) begin
+            qs_state_q <= QS_DROP;
+            qs_wait_q  <= 1'b1;
+          end
+        end
+        QS_DROP: begin
+          qs_wait_q <= 1'b0;
+          if (!qs_wait_q) begin
+            qs_state_q <= quiesce ? QS_SHUT : QS_OPEN;
+          end
+        end
+        default: begin
+          if (!quiesce) begin
+            qs_state_q <= QS_OPEN;
+          end
+        end
+      endcase
+      qs_closed_q <= (qs_state_q == QS_SHUT) && quiesce && (qs_closed_q || link_now);
+    end
+  end
+
+  assign fwd_closed = qs_closed_q;
+
+  // ---------------------------------------------------------------------------
   // Levels and credits
   // ---------------------------------------------------------------------------
+  // Outside QS_OPEN the FWD buffer is shown to the credit block as full up
+  // to the credits the peer holds, so no FWD credit leaves.
 
   localparam [3*CRD_W-1:0] RX_DEPTHS = {
     DAT_DEPTH_NUM[CRD_W-1:0], RSP_DEPTH_NUM[CRD_W-1:0], FWD_DEPTH_NUM[CRD_W-1:0]
@@ -152,8 +211,10 @@ module shn_tu_link #(
 
   wire link_q_unused;
   wire [NUM_TX*CRD_W-1:0] tx_credits_unused;
-  wire [3*CRD_W-1:0] rx_held_unused;
-  wire [CRD_W-1:0] fwd_in_use = fwd_count + fwd_outside;
+  wire [2*CRD_W-1:0] rx_held_unused;
+  wire [CRD_W-1:0] fwd_held;
+  wire [CRD_W-1:0] fwd_in_use = (qs_state_q != QS_OPEN) ? (FWD_DEPTH_NUM[CRD_W-1:0] - fwd_held)
+                                                        : (fwd_count + fwd_outside);
 
   shn_link_credit #(
       .NUM_TX   (NUM_TX),
@@ -163,10 +224,10 @@ module shn_tu_link #(
   ) u_link (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rdy_in      (1'b1),
+      .rdy_in      (qs_rdy),
       .lnk_rdy_o   (lnk_rdy_o),
       .lnk_rdy_i   (lnk_rdy_i),
-      .link_now    (link_up),
+      .link_now    (link_now),
       .link_q      (link_q_unused),
       .tx_crd_in   (tx_crd_in),
       .tx_take     (tx_take),
@@ -175,7 +236,9 @@ module shn_tu_link #(
       .rx_push     ({lnk_dati_valid, lnk_rspi_valid, lnk_fwd_valid}),
       .rx_occupancy({dati_count, rspi_count, fwd_in_use}),
       .rx_crd      ({lnk_dati_crd, lnk_rspi_crd, lnk_fwd_crd}),
-      .rx_held     (rx_held_unused)
+      .rx_held     ({rx_held_unused, fwd_held})
   );
+
+  assign link_up = link_now;
 
 endmodule

@@ -61,6 +61,7 @@ module tb_gpu_tu #(
   logic l1_inv_valid;
   logic l1_inv_ready;
   logic gtu_proto_err;
+  logic gtu_quiet;
   logic lnk_rdy_o;
   logic lnk_rdy_i;
   logic lnk_req_valid;
@@ -119,6 +120,8 @@ module tb_gpu_tu #(
       .l1_inv_valid   (l1_inv_valid),
       .l1_inv_ready   (l1_inv_ready),
       .gtu_proto_err  (gtu_proto_err),
+      .gtu_quiesce    (1'b0),
+      .gtu_quiet      (gtu_quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),

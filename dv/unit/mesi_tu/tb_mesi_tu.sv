@@ -65,6 +65,7 @@ module tb_mesi_tu #(
   logic [TU_LINE_W-1:0] l1_sna_data;
   logic [G-1:0] l1_sna_poison;
   logic mtu_proto_err;
+  logic mtu_quiet;
   logic lnk_rdy_o;
   logic lnk_rdy_i;
   logic lnk_req_valid;
@@ -124,6 +125,8 @@ module tb_mesi_tu #(
       .l1_sna_data    (l1_sna_data),
       .l1_sna_poison  (l1_sna_poison),
       .mtu_proto_err  (mtu_proto_err),
+      .mtu_quiesce    (1'b0),
+      .mtu_quiet      (mtu_quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),
