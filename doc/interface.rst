@@ -823,9 +823,10 @@ A malformed forward is answered NotOwner without a snoop and sets
 mtu_proto_err. The last case can reach the unit only from a home whose
 LINE_OWNERS bit for the unit is clear, which the rule above forbids, and the
 unit's bound checker asserts that it is handled this way. An RSP or DAT flit
-that names no outstanding request of the unit, a DAT flit of the wrong kind
-for its request, and a DataPull that finds the payload queue full are dropped
-and set mtu_proto_err.
+that names no outstanding request of the unit or that was routed to another
+unit (client is not CLIENT_ID), a DAT flit of the wrong kind or out of range
+for its request, and a DataPull from a slice that is not the home of its line
+or that finds the payload queue full are dropped and set mtu_proto_err.
 
 The GPU unit maps loads to ReqV, stores
 to ReqWT and atomics to ReqWT+data. No access behind an acquire or release is

@@ -341,21 +341,25 @@ module shn_mesi_tu #(
   wire [WBI_W-1:0] rsp_wb = rsp_idx[WBI_W-1:0];
   wire [MSG_CLIENT_W-1:0] rsp_client = rspi_head[RSP_CLIENT_LSB+:MSG_CLIENT_W];
   wire [MSG_WMASK_W+MSG_ERR_W-1:0] rsp_fields_unused = rspi_head[RSP_WMASK_LSB+:MSG_WMASK_W+MSG_ERR_W];
-  wire rsp_slot_ok = !rsp_txn[TU_TXN_POOL] && (rsp_idx < SLOTS_IDX) && slot_valid_q[rsp_slot];
-  wire rsp_wb_ok = rsp_txn[TU_TXN_POOL] && (rsp_idx < WBS_IDX) && wb_valid_q[rsp_wb];
+  wire rsp_for_unit = (rsp_client == CLIENT);
+  wire rsp_slot_ok = rsp_for_unit && !rsp_txn[TU_TXN_POOL] && (rsp_idx < SLOTS_IDX) && slot_valid_q[rsp_slot];
+  wire rsp_wb_ok = rsp_for_unit && rsp_txn[TU_TXN_POOL] && (rsp_idx < WBS_IDX) && wb_valid_q[rsp_wb];
 
-  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wb_ok;
+  // A DataPull must come from the home of its line, because the payload goes
+  // to the slice it names. Other messages are matched by txn alone, since a
+  // slice refuses a misrouted request with RspErr.
+  wire rsp_home_ok = (rsp_slice == shn_home_slice(tu_laddr_ext(wb_laddr_q[rsp_wb])));
+
+  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wb_ok && rsp_home_ok;
   wire rsp_is_wbdone = (rsp_op == RSP_RSPWB) && rsp_wb_ok;
   wire rsp_is_slot_err = (rsp_op == RSP_ERR) && rsp_slot_ok;
   wire rsp_is_wb_err = (rsp_op == RSP_ERR) && rsp_wb_ok;
   wire rsp_unexpected = !rsp_is_pull && !rsp_is_wbdone && !rsp_is_slot_err && !rsp_is_wb_err;
-  wire rsp_misrouted = (rsp_client != CLIENT) || (rsp_wb_ok && (rsp_slice != shn_home_slice(
-      tu_laddr_ext(wb_laddr_q[rsp_wb])
-  )));
   wire rsp_wants_l1 = rsp_is_slot_err || rsp_is_wbdone || rsp_is_wb_err;
 
   wire [MSG_TXN_W-1:0] dat_txn = dati_head[DAT_TXN_LSB+:MSG_TXN_W];
   wire [DAT_OP_W-1:0] dat_op = dati_head[DAT_OP_LSB+:DAT_OP_W];
+  wire [MSG_CLIENT_W-1:0] dat_client = dati_head[DAT_CLIENT_LSB+:MSG_CLIENT_W];
   wire [TU_TXN_IDX_W-1:0] dat_idx = dat_txn[TU_TXN_IDX_W-1:0];
   wire [SLOT_W-1:0] dat_slot = dat_idx[SLOT_W-1:0];
   wire [MSG_CHUNK_W-1:0] dat_chunk_full = dati_head[DAT_CHUNK_LSB+:MSG_CHUNK_W];
@@ -363,10 +367,11 @@ module shn_mesi_tu #(
   wire dat_last = dati_head[DAT_LAST_LSB];
   wire [MSG_CGRAN-1:0] dat_poison = dati_head[DAT_POISON_LSB+:MSG_CGRAN];
   wire [MSG_CDATA_W-1:0] dat_data = dati_head[DAT_DATA_LSB+:MSG_CDATA_W];
-  wire dat_slot_ok = !dat_txn[TU_TXN_POOL] && (dat_idx < SLOTS_IDX) && slot_valid_q[dat_slot];
+  wire dat_for_unit = (dat_client == CLIENT);
+  wire dat_slot_ok = dat_for_unit && !dat_txn[TU_TXN_POOL] && (dat_idx < SLOTS_IDX) && slot_valid_q[dat_slot];
   wire dat_kind_ok = slot_own_q[dat_slot] ? (dat_op == DAT_RSPODATA) : (dat_op == DAT_RSPS);
-  wire dat_is_fill = dat_slot_ok && ((dat_op == DAT_RSPS) || (dat_op == DAT_RSPODATA));
   wire dat_range_ok = (tu_chunk_ext(dat_chunk) == dat_chunk_full);
+  wire dat_is_fill = dat_slot_ok && dat_kind_ok && dat_range_ok;
 
   // A line response has priority for the L1 response port. An RSP that
   // needs the port waits one cycle behind it.
@@ -643,8 +648,8 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
   // Sticky. Set by a message the unit cannot place; the message is dropped.
 
-  wire dat_bad = dat_go && (!dat_is_fill || !dat_kind_ok || !dat_range_ok);
-  wire rsp_bad = rsp_go && (rsp_unexpected || rsp_misrouted || (rsp_is_pull && pullq_full));
+  wire dat_bad = dat_go && !dat_is_fill;
+  wire rsp_bad = rsp_go && (rsp_unexpected || (rsp_is_pull && pullq_full));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
