@@ -108,6 +108,8 @@ module shn_tb_mesi #(
       .l1_sna_data    (l1_sna_data),
       .l1_sna_poison  (l1_sna_poison),
       .mtu_proto_err  (proto_err),
+      .mtu_quiesce    (quiesce),
+      .mtu_quiet      (quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),

@@ -39,6 +39,8 @@ module shn_mesi_tu #(
     l1_sna_data,
     l1_sna_poison,
     mtu_proto_err,
+    mtu_quiesce,
+    mtu_quiet,
     lnk_rdy_o,
     lnk_rdy_i,
     lnk_req_valid,
@@ -103,6 +105,10 @@ module shn_mesi_tu #(
 
   output reg mtu_proto_err;
 
+  // quiesce before a reset of the unit alone
+  input wire mtu_quiesce;
+  output wire mtu_quiet;
+
   // client link
   output wire lnk_rdy_o;
   input wire lnk_rdy_i;
@@ -147,6 +153,7 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
 
   wire mtu_up;
+  wire fwd_closed;
   wire send_gen;
   wire send_wb;
   wire send_rsp;
@@ -171,6 +178,8 @@ module shn_mesi_tu #(
   ) u_link (
       .clk           (clk),
       .rst_n         (rst_n),
+      .quiesce       (mtu_quiesce),
+      .fwd_closed    (fwd_closed),
       .lnk_rdy_o     (lnk_rdy_o),
       .lnk_rdy_i     (lnk_rdy_i),
       .link_up       (mtu_up),
@@ -279,7 +288,7 @@ module shn_mesi_tu #(
   wire req_putm = (l1_req_op == MTU_OP_PUTM);
   wire req_room = req_putm ? wb_free_any : slot_free_any;
 
-  assign l1_req_ready = mtu_up && !req_line_busy && req_room;
+  assign l1_req_ready = mtu_up && !req_line_busy && req_room && !mtu_quiesce;
 
   wire req_take = l1_req_valid && l1_req_ready;
   wire slot_alloc = req_take && !req_putm;
@@ -332,21 +341,25 @@ module shn_mesi_tu #(
   wire [WBI_W-1:0] rsp_wb = rsp_idx[WBI_W-1:0];
   wire [MSG_CLIENT_W-1:0] rsp_client = rspi_head[RSP_CLIENT_LSB+:MSG_CLIENT_W];
   wire [MSG_WMASK_W+MSG_ERR_W-1:0] rsp_fields_unused = rspi_head[RSP_WMASK_LSB+:MSG_WMASK_W+MSG_ERR_W];
-  wire rsp_slot_ok = !rsp_txn[TU_TXN_POOL] && (rsp_idx < SLOTS_IDX) && slot_valid_q[rsp_slot];
-  wire rsp_wb_ok = rsp_txn[TU_TXN_POOL] && (rsp_idx < WBS_IDX) && wb_valid_q[rsp_wb];
+  wire rsp_for_unit = (rsp_client == CLIENT);
+  wire rsp_slot_ok = rsp_for_unit && !rsp_txn[TU_TXN_POOL] && (rsp_idx < SLOTS_IDX) && slot_valid_q[rsp_slot];
+  wire rsp_wb_ok = rsp_for_unit && rsp_txn[TU_TXN_POOL] && (rsp_idx < WBS_IDX) && wb_valid_q[rsp_wb];
 
-  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wb_ok;
+  // A DataPull must come from the home of its line, because the payload goes
+  // to the slice it names. Other messages are matched by txn alone, since a
+  // slice refuses a misrouted request with RspErr.
+  wire rsp_home_ok = (rsp_slice == shn_home_slice(tu_laddr_ext(wb_laddr_q[rsp_wb])));
+
+  wire rsp_is_pull = (rsp_op == RSP_PULL) && rsp_wb_ok && rsp_home_ok;
   wire rsp_is_wbdone = (rsp_op == RSP_RSPWB) && rsp_wb_ok;
   wire rsp_is_slot_err = (rsp_op == RSP_ERR) && rsp_slot_ok;
   wire rsp_is_wb_err = (rsp_op == RSP_ERR) && rsp_wb_ok;
   wire rsp_unexpected = !rsp_is_pull && !rsp_is_wbdone && !rsp_is_slot_err && !rsp_is_wb_err;
-  wire rsp_misrouted = (rsp_client != CLIENT) || (rsp_wb_ok && (rsp_slice != shn_home_slice(
-      tu_laddr_ext(wb_laddr_q[rsp_wb])
-  )));
   wire rsp_wants_l1 = rsp_is_slot_err || rsp_is_wbdone || rsp_is_wb_err;
 
   wire [MSG_TXN_W-1:0] dat_txn = dati_head[DAT_TXN_LSB+:MSG_TXN_W];
   wire [DAT_OP_W-1:0] dat_op = dati_head[DAT_OP_LSB+:DAT_OP_W];
+  wire [MSG_CLIENT_W-1:0] dat_client = dati_head[DAT_CLIENT_LSB+:MSG_CLIENT_W];
   wire [TU_TXN_IDX_W-1:0] dat_idx = dat_txn[TU_TXN_IDX_W-1:0];
   wire [SLOT_W-1:0] dat_slot = dat_idx[SLOT_W-1:0];
   wire [MSG_CHUNK_W-1:0] dat_chunk_full = dati_head[DAT_CHUNK_LSB+:MSG_CHUNK_W];
@@ -354,10 +367,11 @@ module shn_mesi_tu #(
   wire dat_last = dati_head[DAT_LAST_LSB];
   wire [MSG_CGRAN-1:0] dat_poison = dati_head[DAT_POISON_LSB+:MSG_CGRAN];
   wire [MSG_CDATA_W-1:0] dat_data = dati_head[DAT_DATA_LSB+:MSG_CDATA_W];
-  wire dat_slot_ok = !dat_txn[TU_TXN_POOL] && (dat_idx < SLOTS_IDX) && slot_valid_q[dat_slot];
+  wire dat_for_unit = (dat_client == CLIENT);
+  wire dat_slot_ok = dat_for_unit && !dat_txn[TU_TXN_POOL] && (dat_idx < SLOTS_IDX) && slot_valid_q[dat_slot];
   wire dat_kind_ok = slot_own_q[dat_slot] ? (dat_op == DAT_RSPODATA) : (dat_op == DAT_RSPS);
-  wire dat_is_fill = dat_slot_ok && ((dat_op == DAT_RSPS) || (dat_op == DAT_RSPODATA));
   wire dat_range_ok = (tu_chunk_ext(dat_chunk) == dat_chunk_full);
+  wire dat_is_fill = dat_slot_ok && dat_kind_ok && dat_range_ok;
 
   // A line response has priority for the L1 response port. An RSP that
   // needs the port waits one cycle behind it.
@@ -608,12 +622,34 @@ module shn_mesi_tu #(
   end
 
   // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+  // Quiet once the FWD channel is closed and every forward, request and
+  // answer has left, including the flits in the output registers.
+
+  wire mtu_drained = fwd_closed && fwd_empty && (fwd_engine_occ == {OCC_W{1'b0}})
+      && (slot_valid_q == {LINES_IN_FLIGHT{1'b0}}) && (wb_valid_q == {WB_DEPTH{1'b0}}) && !pl_valid
+      && !lnk_req_valid && !lnk_rspo_valid && !lnk_dato_valid && !l1_rsp_valid;
+
+  reg quiet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= mtu_quiesce && mtu_drained;
+    end
+  end
+
+  assign mtu_quiet = mtu_quiesce && quiet_q;
+
+  // ---------------------------------------------------------------------------
   // Protocol error
   // ---------------------------------------------------------------------------
   // Sticky. Set by a message the unit cannot place; the message is dropped.
 
-  wire dat_bad = dat_go && (!dat_is_fill || !dat_kind_ok || !dat_range_ok);
-  wire rsp_bad = rsp_go && (rsp_unexpected || rsp_misrouted || (rsp_is_pull && pullq_full));
+  wire dat_bad = dat_go && !dat_is_fill;
+  wire rsp_bad = rsp_go && (rsp_unexpected || (rsp_is_pull && pullq_full));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
