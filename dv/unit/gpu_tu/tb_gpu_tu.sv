@@ -950,7 +950,7 @@ module tb_gpu_tu #(
           default: ;
         endcase
         if (gtu_quiet) begin
-          bit open = !up || quiesce_phase != 3 || fwd_open != 0 || acc_out != 0;
+          automatic bit open = !up || quiesce_phase != 3 || fwd_open != 0 || acc_out != 0;
           for (int i = 0; i < NL; i++) open |= (hq[i].size() > 0);
           if (open)
             fail($sformatf(
