@@ -1159,7 +1159,9 @@ module tb_mesi_tu #(
           default: ;
         endcase
         if (mtu_quiet) begin
-          automatic bit open = !up || quiesce_phase != 3 || fwd_open != 0 || snp_busy || l1_snp_valid || arrivals.size() > 0;
+          automatic bit open;
+          open = !up || quiesce_phase != 3 || fwd_open != 0 || snp_busy || l1_snp_valid;
+          open |= arrivals.size() > 0;
           for (int i = 0; i < NL; i++) open |= (lpend[i] != 0) || pv[i] || hs[i] == H_PAY;
           if (open)
             fail($sformatf(
