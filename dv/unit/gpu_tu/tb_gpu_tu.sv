@@ -61,6 +61,8 @@ module tb_gpu_tu #(
   logic l1_inv_valid;
   logic l1_inv_ready;
   logic gtu_proto_err;
+  logic gtu_quiesce = 1'b0;
+  logic gtu_quiet;
   logic lnk_rdy_o;
   logic lnk_rdy_i;
   logic lnk_req_valid;
@@ -119,6 +121,8 @@ module tb_gpu_tu #(
       .l1_inv_valid   (l1_inv_valid),
       .l1_inv_ready   (l1_inv_ready),
       .gtu_proto_err  (gtu_proto_err),
+      .gtu_quiesce    (gtu_quiesce),
+      .gtu_quiet      (gtu_quiet),
       .lnk_rdy_o      (lnk_rdy_o),
       .lnk_rdy_i      (lnk_rdy_i),
       .lnk_req_valid  (lnk_req_valid),
@@ -165,7 +169,11 @@ module tb_gpu_tu #(
   localparam EV_STORE_MARK = 8;
   localparam EV_POIS_LOAD = 9;
   localparam EV_POIS_AMO = 10;
-  localparam EV_N = 11;
+  localparam EV_CAS_LANES = 11;
+  localparam EV_DROP = 12;
+  localparam EV_QUIESCE_RESET = 13;
+  localparam EV_QUIESCE_RESUME = 14;
+  localparam EV_N = 15;
   int events[EV_N];
   string ev_name[EV_N] = '{
       "load across acquire",
@@ -178,7 +186,11 @@ module tb_gpu_tu #(
       "64-bit atomic",
       "store after load miss",
       "poisoned load",
-      "poisoned atomic"
+      "poisoned atomic",
+      "CAS compare lanes",
+      "home flit dropped",
+      "quiesce and reset alone",
+      "quiesce and resume"
   };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
@@ -333,7 +345,14 @@ module tb_gpu_tu #(
   bit release_held = 0;
   int delay_wt = 0;
   int reqv_count[NL];
+  logic [7:0] reqv_txn[NL];
   bit fwd_phase = 0;
+  bit expect_proto = 0;
+  int force_amo = -1;
+  int fwd_open = 0;
+  int quiesce_phase = 0;
+  int quiesce_count = 0;
+  bit quiet_seen = 0;
 
   // granules of one line that the home returns poisoned
   int pois_line = -1;
@@ -397,7 +416,10 @@ module tb_gpu_tu #(
     h.pulled = 0;
     h.trk = 6'($urandom_range(63));
     case (h.op)
-      REQ_V:   reqv_count[i]++;
+      REQ_V: begin
+        reqv_count[i]++;
+        reqv_txn[i] = h.txn;
+      end
       REQ_WT, REQ_WTDATA: begin
         int sq;
         if (wr_order.size() == 0) begin
@@ -470,6 +492,20 @@ module tb_gpu_tu #(
       int k = 0;
       logic [63:0] old, arg, cmp, nw;
       logic [TU_LINE_W-1:0] line = '0;
+
+      // every byte of the named word or pair and, for CAS, of the compare lanes
+      for (int n = 0; n < W; n++)
+      if ((h.mask[n] || (h.amo == AMO_CAS && h.mask[n^4])) && pay_be[i][4*n+:4] != 4'hF)
+        fail($sformatf(
+             "line %0d: atomic op %0d payload be %h on word %0d, %s",
+             i,
+             h.amo,
+             pay_be[i][4*n+:4],
+             n,
+             h.mask[n] ? "a named word" : "a compare lane"
+             ));
+      if (h.amo == AMO_CAS) events[EV_CAS_LANES]++;
+
       while (!h.mask[k]) k++;
       old = {mem[i][k+1<W?k+1 : k], mem[i][k]};
       arg = {pay_data[i][32*(k+1<W?k+1 : k)+:32], pay_data[i][32*k+:32]};
@@ -589,7 +625,7 @@ module tb_gpu_tu #(
       a.data[32*k+:32] = $urandom;
       for (int b = 0; b < 4; b++) a.be[4*k+b] = mask[k] && $urandom_range(3) != 0;
     end
-    a.amo_op   = 3'($urandom_range(6));
+    a.amo_op   = (force_amo >= 0) ? 3'(force_amo) : 3'($urandom_range(6));
     a.amo_size = 0;
     if (op == GTU_OP_ATOMIC) begin
       int k = 0;
@@ -693,9 +729,12 @@ module tb_gpu_tu #(
     areq_v = 0;
   endtask
 
+  logic [W-1:0] rsp_wmask_seen[256];
+
   task automatic l1_response();
     int   id = int'(l1_rsp_id);
     acc_t a = acc[id];
+    rsp_wmask_seen[id] = l1_rsp_wmask;
     if (!a.valid) begin
       fail($sformatf("response for id %0d not in flight", id));
       return;
@@ -792,6 +831,9 @@ module tb_gpu_tu #(
     home_owe_rsp = 0;
     home_owe_dat = 0;
     link_up_q = 0;
+    fwd_open = 0;
+    quiesce_phase = 0;
+    quiet_seen = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -828,9 +870,13 @@ module tb_gpu_tu #(
       end
       if (l1_acc_valid && l1_acc_ready) l1_accepted();
 
-      // link from the DUT
-      if (!up && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
+      // link from the DUT, where a flit taken in the cycle the level fell
+      // still arrives one cycle later
+      if (!up && !link_up_q && (lnk_req_valid || lnk_rspo_valid || lnk_dato_valid))
         fail("flit sent while the link is down");
+      if (!lnk_rdy_o && (lnk_fwd_crd || lnk_rspi_crd || lnk_dati_crd))
+        fail("credit returned while lnk_rdy_o is low");
+      if (lnk_rspo_valid) fwd_open--;
       if (lnk_req_valid) begin
         if (home_out_gen == 0) fail("request without a credit");
         home_out_gen--;
@@ -854,13 +900,76 @@ module tb_gpu_tu #(
       tu_crd_dat += lnk_dati_crd;
       if (tu_crd_fwd > FWD_DEPTH || tu_crd_rsp > RSP_DEPTH || tu_crd_dat > DAT_DEPTH)
         fail("unit returned too many credits");
+      // a sender clears its counters while either level is low
+      if (!up) begin
+        tu_crd_fwd = 0;
+        tu_crd_rsp = 0;
+        tu_crd_dat = 0;
+      end
       if (up && !link_up_q) begin
+        home_out_gen = 0;
+        home_out_rsp = 0;
+        home_out_dat = 0;
         home_owe_gen = HOME_GEN;
         home_owe_wb  = 2;
         home_owe_rsp = HOME_RSP;
         home_owe_dat = HOME_DAT;
       end
       link_up_q = up;
+
+      // Quiesce: the level falls for at least 3 cycles, rises again with no
+      // FWD credit returned, and no L1 access is taken. Quiet rises only
+      // with the link up, every forward sent answered and no access or
+      // request outstanding, and stays high until quiesce falls.
+      if (gtu_quiesce) begin
+        if (l1_acc_valid && l1_acc_ready) fail("L1 access taken while quiesce is high");
+        case (quiesce_phase)
+          0: begin
+            quiesce_phase = 1;
+            quiesce_count = 0;
+          end
+          1: begin
+            if (!lnk_rdy_o) begin
+              quiesce_phase = 2;
+              quiesce_count = 1;
+            end else if (++quiesce_count > 3) begin
+              fail("lnk_rdy_o still high 3 cycles after quiesce rose");
+              quiesce_phase = 4;
+            end
+          end
+          2: begin
+            if (lnk_rdy_o) begin
+              if (quiesce_count < 3)
+                fail($sformatf("lnk_rdy_o low for %0d cycles on quiesce", quiesce_count));
+              quiesce_phase = 3;
+            end else begin
+              quiesce_count++;
+            end
+          end
+          3: if (lnk_fwd_crd) fail("FWD credit returned while quiesce is high");
+          default: ;
+        endcase
+        if (gtu_quiet) begin
+          automatic bit open = !up || quiesce_phase != 3 || fwd_open != 0 || acc_out != 0;
+          for (int i = 0; i < NL; i++) open |= (hq[i].size() > 0);
+          if (open)
+            fail($sformatf(
+                 "gtu_quiet high with work left: up %0d phase %0d forwards %0d accesses %0d",
+                 up,
+                 quiesce_phase,
+                 fwd_open,
+                 acc_out
+                 ));
+          quiet_seen = 1;
+        end else if (quiet_seen) begin
+          fail("gtu_quiet fell while quiesce is high");
+          quiet_seen = 0;
+        end
+      end else begin
+        quiesce_phase = 0;
+        quiet_seen = 0;
+        if (gtu_quiet) fail("gtu_quiet high without quiesce");
+      end
 
       // home work
       if ($urandom_range(99) >= stall_pct) begin
@@ -889,6 +998,7 @@ module tb_gpu_tu #(
         lnk_fwd_valid <= 1'b1;
         lnk_fwd_flit  <= fwd_q.pop_front();
         tu_crd_fwd--;
+        fwd_open++;
       end
       if (up && rsp_q.size() > 0 && tu_crd_rsp > 0 && $urandom_range(99) >= stall_pct) begin
         lnk_rspi_valid <= 1'b1;
@@ -931,7 +1041,8 @@ module tb_gpu_tu #(
       if (!areq_v && random_l1 && $urandom_range(99) < 40) l1_random();
       l1_acc_valid <= areq_v;
 
-      if (gtu_proto_err && !fwd_phase) fail("protocol error flagged without a forward");
+      if (gtu_proto_err && !fwd_phase && !expect_proto)
+        fail("protocol error flagged without a forward or a dropped flit");
       if (dut.merge_hit && dut.acc_take && dut.acc_load) events[EV_MERGE]++;
       if (dut.acc_take && dut.acc_write && dut.line_hit != 0) events[EV_STORE_MARK]++;
     end
@@ -977,6 +1088,159 @@ module tb_gpu_tu #(
       for (int i = 0; i < NL; i++) busy |= (hq[i].size() > 0);
     end
     if (busy) fail($sformatf("traffic did not drain: %0d accesses in flight", acc_out));
+  endtask
+
+  // waits for the next ReqV of line i at the home
+  task automatic wait_reqv(input int i, input int n0);
+    int t = 0;
+    while (reqv_count[i] == n0 && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (reqv_count[i] == n0) fail($sformatf("line %0d: no ReqV sent", i));
+  endtask
+
+  // Reset the unit and present a load in the first cycle after the reset.
+  // rst_n is released at the falling edge, so the load is valid at the first
+  // rising edge the unit sees out of reset.
+  task automatic reset_then_load(input int len, input int i, input logic [W-1:0] mask);
+    int id;
+    rst_n <= 1'b0;
+    cycles(len);
+    @(negedge clk);
+    rst_n = 1'b1;
+    gtu_quiesce = 1'b0;
+    id = next_id % 256;
+    l1_issue(GTU_OP_LOAD, i, mask);
+    l1_acc_valid = 1'b1;
+    for (int t = 0; t < 2000 && areq_v; t++) @(posedge clk);
+    if (areq_v) fail("load after the reset never taken");
+    wait_done(id);
+  endtask
+
+  // Quiesce with forwards and Inv arriving around the rise of quiesce, a
+  // load whose RspV is held, a store, and an access presented while
+  // quiesce is high. Quiesce rises off cycles after the first forward is
+  // sent. Once quiet, the unit is reset alone, or quiesce falls and the
+  // unit resumes.
+  task automatic quiesce_case(input int off, input bit with_reset);
+    int t = 0;
+    int id0, id1, id2;
+    int save_stall = stall_pct;
+    settle();
+    stall_pct = 0;
+    fwd_phase = 1;
+    hold_reqv = 1;
+    hold_reqv_line = 1;
+    issue(GTU_OP_LOAD, 1, W'(32'h0000_00F0), id0);
+    issue(GTU_OP_STORE, 2, W'(32'h0000_0006), id1);
+    for (int n = 0; n < 5; n++) begin
+      logic [FWD_W-1:0] f = '0;
+      logic [2:0] op = (n % 2) ? FWD_INV : 3'(n % 5);
+      f[FWD_OP_LSB+:3] = op;
+      f[FWD_DST_LSB+:5] = 5'(CLIENT_ID);
+      f[FWD_SLICE_LSB+:4] = home_of(n);
+      f[FWD_LADDR_LSB+:MSG_LADDR_W] = MSG_LADDR_W'(line_addr(n));
+      f[FWD_WMASK_LSB+:32] = (op == FWD_INV) ? 32'({W{1'b1}}) : 32'h1;
+      f[FWD_TRK_LSB+:6] = 6'(20 + n);
+      fwd_q.push_back(f);
+      fwd_trk_exp.push_back(6'(20 + n));
+      fwd_op_exp.push_back(op);
+    end
+    while (!lnk_fwd_valid && t < 200) begin
+      @(negedge clk);
+      t++;
+    end
+    repeat (off) @(negedge clk);
+    gtu_quiesce = 1'b1;
+    l1_issue(GTU_OP_LOAD, 4, W'(32'h0000_0001));
+    id2 = (next_id - 1) % 256;
+    cycles(60);
+    release_held = 1;
+    t = 0;
+    while (!gtu_quiet && t < 3000) begin
+      @(negedge clk);
+      t++;
+    end
+    release_held = 0;
+    hold_reqv = 0;
+    hold_reqv_line = -1;
+    if (!gtu_quiet) fail($sformatf("gtu_quiet low %0d cycles after quiesce", t));
+    cycles(20);
+    if (!areq_v) fail("L1 access taken while quiesce is high");
+    if (acc[id0].valid || acc[id1].valid)
+      fail("access taken before quiesce not answered before quiet");
+    events[with_reset?EV_QUIESCE_RESET : EV_QUIESCE_RESUME]++;
+    stall_pct = save_stall;
+    if (with_reset) begin
+      reset_then_load(3 + off, 3, W'(32'h0000_0100));
+    end else begin
+      @(negedge clk);
+      gtu_quiesce = 1'b0;
+      wait_done(id2);
+    end
+    settle();
+    if (fwd_trk_exp.size() != 0 && !with_reset) fail("forwards left unanswered after quiesce fell");
+    fwd_trk_exp.delete();
+    fwd_op_exp.delete();
+    cycles(20);
+    if (tu_crd_fwd != FWD_DEPTH || tu_crd_rsp != RSP_DEPTH || tu_crd_dat != DAT_DEPTH)
+      fail($sformatf(
+           "credits after quiesce: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
+    // the forwards set the sticky error, which only a reset clears
+    reset_then_load(4, 0, W'(32'h0000_0001));
+    fwd_phase = 0;
+  endtask
+
+  // A home flit that the unit must drop arrives while a load of words 0 and
+  // 1 of line i waits for its RspV: a RspErr routed to another unit, or a
+  // RspV flit of a chunk that holds no word of the load.
+  localparam DROP_MISROUTED_ERR = 0;
+  localparam DROP_CHUNK_RANGE = 1;
+
+  task automatic drop_case(input int kind, input int i);
+    int id, n0, t;
+    logic [RSP_W-1:0] r;
+    logic [DAT_W-1:0] d;
+    logic [TU_LINE_W-1:0] junk;
+    settle();
+    expect_proto = 1;
+    hold_reqv = 1;
+    hold_reqv_line = i;
+    n0 = reqv_count[i];
+    issue(GTU_OP_LOAD, i, W'(32'h0000_0003), id);
+    wait_reqv(i, n0);
+    if (kind == DROP_MISROUTED_ERR) begin
+      r = mk_rsp(RSP_ERR, i, reqv_txn[i], 6'd0);
+      r[RSP_ERR_LSB+:4] = ERR_PROTOCOL;
+      r[RSP_CLIENT_LSB+:5] = 5'(CLIENT_ID + 1);
+      rsp_q.push_back(r);
+    end else begin
+      for (int k = 0; k < W; k++) junk[32*k+:32] = ~mem[i][k];
+      d = mk_dat(DAT_RSPV, i, reqv_txn[i], 1, W'(1) << 15, 1, junk);
+      dat_q.push_back(d);
+    end
+    t = 0;
+    while (!gtu_proto_err && t < 300) begin
+      @(posedge clk);
+      t++;
+    end
+    cycles(40);
+    if (!gtu_proto_err) fail($sformatf("dropped flit %0d did not set gtu_proto_err", kind));
+    if (!acc[id].valid) fail($sformatf("load answered by flit %0d, which must be dropped", kind));
+    release_held = 1;
+    wait_done(id);
+    release_held = 0;
+    hold_reqv = 0;
+    hold_reqv_line = -1;
+    if ((rsp_wmask_seen[id] & ~W'(32'h0000_0003)) != 0)
+      fail($sformatf(
+           "load answered with words %h that no RspV flit for it carried", rsp_wmask_seen[id]));
+    settle();
+    events[EV_DROP]++;
+    reset_then_load(5, i, W'(32'h0000_0001));
+    expect_proto = 0;
+    if (gtu_proto_err) fail("gtu_proto_err still set after the reset");
   endtask
 
   // stimulus seed, +seed=n
@@ -1057,6 +1321,24 @@ module tb_gpu_tu #(
     if (lv[5][2] || lv[5][3]) fail("poisoned load data installed");
     if (!lv[5][4] || !lv[5][5]) fail("clean load data not installed");
 
+    // CAS of a word, of a pair, and of a pair in the last chunk
+    force_amo = AMO_CAS;
+    issue(GTU_OP_ATOMIC, 4, W'(32'h0000_0020), id0);
+    issue(GTU_OP_ATOMIC, 4, W'(32'h0000_000C), id1);
+    issue(GTU_OP_ATOMIC, 4, W'(3) << (W - 4), id2);
+    force_amo = -1;
+    settle();
+
+    // flits that the unit must drop
+    drop_case(DROP_MISROUTED_ERR, 3);
+    drop_case(DROP_CHUNK_RANGE, 2);
+
+    // quiesce before a reset alone, and quiesce that falls without one
+    for (int k = 0; k < 4; k++) begin
+      quiesce_case(k, 1);
+      quiesce_case(k, 0);
+    end
+
     // random traffic with other writers
     random_l1  = 1;
     phantom_en = 1;
@@ -1067,12 +1349,8 @@ module tb_gpu_tu #(
     // reset in mid-traffic, then an access in the first cycle after it
     random_l1 = 1;
     cycles(3000);
-    rst_n <= 1'b0;
-    cycles(5);
     random_l1 = 0;
-    rst_n <= 1'b1;
-    issue(GTU_OP_LOAD, 4, W'(32'h0000_0001), id0);
-    wait_done(id0);
+    reset_then_load(5, 4, W'(32'h0000_0001));
     random_l1 = 1;
     cycles(10000);
     random_l1  = 0;
