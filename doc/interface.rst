@@ -628,16 +628,18 @@ The L1-side ports of shn_mesi_tu are listed below.
      - 1
      - Quiesce request, held high from before a reset of the unit alone until
        the reset is asserted (section 11). While it is high l1_req_ready is
-       low and the FWD channel is closed. When it falls without a reset, the
-       unit returns the FWD credits it owes. It is ignored in reset, and a
-       request still high after the reset closes the channel again.
+       low, and the unit closes its FWD channel with the steps of section 11:
+       lnk_rdy_o falls in the next cycle and stays low for 3 cycles. When it
+       falls without a reset, the unit returns the FWD credits it owes. It is
+       ignored in reset, and a request still high after the reset closes the
+       channel again.
    * - mtu_quiet
      - out
      - 1
-     - High while mtu_quiesce is high and the unit can be reset: its FWD
-       channel is closed, every FWD taken has been answered, no request is
-       outstanding or waiting, and no flit remains to be sent. Once high it
-       stays high until mtu_quiesce falls.
+     - High while mtu_quiesce is high and the unit can be reset: the link has
+       come up again with the FWD channel closed, every FWD taken has been
+       answered, no request is outstanding or waiting, and no flit remains to
+       be sent. Once high it stays high until mtu_quiesce falls.
 
 The parameters of shn_gpu_tu are listed below.
 
@@ -3200,8 +3202,7 @@ clears its output counters and sends nothing to it until the level rises
 again. The slice keeps its records, so such a client must first be quiesced as
 above. The home can still list a quiesced client as a sharer and send it an
 Inv at any time, and a reset loses every FWD that the client has taken, so the
-client must also close its FWD channel in the steps listed below, the
-translation units included.
+client must also close its FWD channel first, in the steps listed below.
 
 1. The client lowers its link-ready level for at least 3 cycles, so the slice
    clears its FWD credits, and then raises it again. From then until the
