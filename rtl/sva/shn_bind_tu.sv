@@ -49,7 +49,8 @@ bind shn_mesi_tu shn_mesi_tu_chk #(
     .hb_valid_q    (u_fwd.hb_valid_q),
     .fe_rsp_valid  (fe_rsp_valid),
     .lnk_rspo_valid(lnk_rspo_valid),
-    .lnk_dato_valid(lnk_dato_valid)
+    .lnk_dato_valid(lnk_dato_valid),
+    .lnk_req_valid (lnk_req_valid)
 );
 
 bind shn_gpu_tu shn_gpu_tu_chk #(
@@ -97,5 +98,6 @@ bind shn_gpu_tu shn_gpu_tu_chk #(
     .lnk_fwd_crd    (lnk_fwd_crd),
     .fwd_empty      (fwd_empty),
     .lnk_rspo_valid (lnk_rspo_valid),
-    .lnk_dato_valid (lnk_dato_valid)
+    .lnk_dato_valid (lnk_dato_valid),
+    .lnk_req_valid  (lnk_req_valid)
 );

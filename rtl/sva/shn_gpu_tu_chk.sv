@@ -52,7 +52,8 @@ module shn_gpu_tu_chk #(
     input wire lnk_fwd_crd,
     input wire fwd_empty,
     input wire lnk_rspo_valid,
-    input wire lnk_dato_valid
+    input wire lnk_dato_valid,
+    input wire lnk_req_valid
 );
 
   localparam [2:0] OP_ACQUIRE = 3'd3;
@@ -144,33 +145,74 @@ module shn_gpu_tu_chk #(
   // Quiesce
   // ---------------------------------------------------------------------------
 
-  // the level has been low since the request rose
-  reg qs_dropped_q;
+  // quiesce and lnk_rdy_o of the cycles before
+  reg       quiesce_seen_q;
+  reg [3:0] rdy_seen_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qs_dropped_q <= 1'b0;
+      quiesce_seen_q <= 1'b0;
+      rdy_seen_q     <= 4'd0;
     end else begin
-      qs_dropped_q <= gtu_quiesce && (qs_dropped_q || !lnk_rdy_o);
+      quiesce_seen_q <= gtu_quiesce;
+      rdy_seen_q     <= {rdy_seen_q[2:0], lnk_rdy_o};
+    end
+  end
+
+  wire rdy_fell = rdy_seen_q[0] && !lnk_rdy_o;
+
+  wire idle = (ms_valid_q == '0) && (wr_valid_q == '0) && !(l1_acc_valid && !quiesce_seen_q);
+
+  // Phase B: the level fell while quiesce was high with nothing outstanding
+  // or presented, and neither has changed since.
+  reg  phase_b_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_b_q <= 1'b0;
+    end else begin
+      phase_b_q <= gtu_quiesce && idle && (phase_b_q || rdy_fell);
     end
   end
 
   a_qs_no_fwd_crd :
-  assert property (gtu_quiesce && qs_dropped_q |-> !lnk_fwd_crd)
-  else $error("FWD credit returned while quiesced");
+  assert property (phase_b_q |-> !lnk_fwd_crd)
+  else $error("FWD credit returned in phase B of quiesce");
 
   a_rdy_low_min :
   assert property ($fell(lnk_rdy_o) |=> !lnk_rdy_o ##1 !lnk_rdy_o)
   else $error("link level low for less than 3 cycles");
 
+  // cycles since reset release, up to 3
+  reg [1:0] awake_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 2'd0;
+    end else if (awake_q != 2'd3) begin
+      awake_q <= awake_q + 2'd1;
+    end
+  end
+
+  a_rdy_low_reset :
+  assert property (awake_q != 2'd3 |-> !lnk_rdy_o)
+  else $error("link level high within 3 cycles of reset release");
+
   a_qs_no_take :
-  assert property (gtu_quiesce |-> !l1_acc_ready);
+  assert property (quiesce_seen_q |-> !acc_take)
+  else $error("L1 access taken while quiesced");
 
   a_quiet_drained :
-  assert property (gtu_quiet |-> gtu_quiesce && fwd_empty && (fn_state_q == FN_NONE) && !send_rsp && !send_dat
-                   && !lnk_rspo_valid && !lnk_dato_valid)
-  else $error("quiet while a forward or answer is pending");
+  assert property (gtu_quiet |-> quiesce_seen_q && fwd_empty && (fn_state_q == FN_NONE)
+                   && !send_rsp && !send_dat && !lnk_rspo_valid && !lnk_dato_valid && !lnk_req_valid
+                   && (ms_valid_q == '0) && (wr_valid_q == '0))
+  else $error("quiet while a forward, answer or access is pending");
+
+  a_quiet_late :
+  assert property (gtu_quiet |-> lnk_rdy_o && (rdy_seen_q == 4'hF))
+  else $error("quiet within 4 cycles of the level rising");
 
   a_quiet_holds :
-  assert property (gtu_quiet && gtu_quiesce |=> gtu_quiet || !gtu_quiesce);
+  assert property (gtu_quiet && gtu_quiesce |=> gtu_quiet);
+
+  a_quiet_falls :
+  assert property (!gtu_quiesce |=> !gtu_quiet);
 
 endmodule

@@ -54,10 +54,13 @@ module shn_mesi_tu_chk #(
     input wire [FWD_DEPTH-1:0] hb_valid_q,
     input wire                 fe_rsp_valid,
     input wire                 lnk_rspo_valid,
-    input wire                 lnk_dato_valid
+    input wire                 lnk_dato_valid,
+    input wire                 lnk_req_valid
 );
 
   `include "shn_msg.vh"
+
+  localparam [1:0] MTU_OP_PUTM = 2'd3;
 
   localparam [2:0] FE_IDLE = 3'd0;
   localparam [2:0] FE_SNOOP = 3'd2;
@@ -159,33 +162,76 @@ module shn_mesi_tu_chk #(
   // Quiesce
   // ---------------------------------------------------------------------------
 
-  // the level has been low since the request rose
-  reg qs_dropped_q;
+  wire       req_take = l1_req_valid && l1_req_ready;
+  // quiesce and lnk_rdy_o of the cycles before
+  reg        quiesce_seen_q;
+  reg  [3:0] rdy_seen_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qs_dropped_q <= 1'b0;
+      quiesce_seen_q <= 1'b0;
+      rdy_seen_q     <= 4'd0;
     end else begin
-      qs_dropped_q <= mtu_quiesce && (qs_dropped_q || !lnk_rdy_o);
+      quiesce_seen_q <= mtu_quiesce;
+      rdy_seen_q     <= {rdy_seen_q[2:0], lnk_rdy_o};
+    end
+  end
+
+  wire rdy_fell = rdy_seen_q[0] && !lnk_rdy_o;
+
+  wire may_take = l1_req_valid && ((l1_req_op == MTU_OP_PUTM) || !quiesce_seen_q);
+  wire idle = (slot_valid_q == '0) && (wb_valid_q == '0) && !may_take;
+
+  // Phase B: the level fell while quiesce was high with nothing outstanding
+  // or presented, and neither has changed since.
+  reg  phase_b_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_b_q <= 1'b0;
+    end else begin
+      phase_b_q <= mtu_quiesce && idle && (phase_b_q || rdy_fell);
     end
   end
 
   a_qs_no_fwd_crd :
-  assert property (mtu_quiesce && qs_dropped_q |-> !lnk_fwd_crd)
-  else $error("FWD credit returned while quiesced");
+  assert property (phase_b_q |-> !lnk_fwd_crd)
+  else $error("FWD credit returned in phase B of quiesce");
 
   a_rdy_low_min :
   assert property ($fell(lnk_rdy_o) |=> !lnk_rdy_o ##1 !lnk_rdy_o)
   else $error("link level low for less than 3 cycles");
 
-  a_qs_no_take :
-  assert property (mtu_quiesce |-> !l1_req_ready);
+  // cycles since reset release, up to 3
+  reg [1:0] awake_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 2'd0;
+    end else if (awake_q != 2'd3) begin
+      awake_q <= awake_q + 2'd1;
+    end
+  end
+
+  a_rdy_low_reset :
+  assert property (awake_q != 2'd3 |-> !lnk_rdy_o)
+  else $error("link level high within 3 cycles of reset release");
+
+  a_qs_putm_only :
+  assert property (req_take && quiesce_seen_q |-> l1_req_op == MTU_OP_PUTM)
+  else $error("L1 request other than PutM taken while quiesced");
 
   a_quiet_drained :
-  assert property (mtu_quiet |-> mtu_quiesce && fwd_empty && (fe_state_q == FE_IDLE) && (hb_valid_q == '0)
-                   && !l1_snp_valid && !fe_rsp_valid && !fe_dat_valid && !lnk_rspo_valid && !lnk_dato_valid)
-  else $error("quiet while a forward or answer is pending");
+  assert property (mtu_quiet |-> quiesce_seen_q && fwd_empty && (fe_state_q == FE_IDLE) && (hb_valid_q == '0)
+                   && !l1_snp_valid && !fe_rsp_valid && !fe_dat_valid && !lnk_rspo_valid && !lnk_dato_valid
+                   && !lnk_req_valid && (slot_valid_q == '0) && (wb_valid_q == '0))
+  else $error("quiet while a forward, answer or request is pending");
+
+  a_quiet_late :
+  assert property (mtu_quiet |-> lnk_rdy_o && (rdy_seen_q == 4'hF))
+  else $error("quiet within 4 cycles of the level rising");
 
   a_quiet_holds :
-  assert property (mtu_quiet && mtu_quiesce |=> mtu_quiet || !mtu_quiesce);
+  assert property (mtu_quiet && mtu_quiesce && !may_take |=> mtu_quiet);
+
+  a_quiet_falls :
+  assert property (!mtu_quiesce |=> !mtu_quiet);
 
 endmodule

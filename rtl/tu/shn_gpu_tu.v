@@ -154,7 +154,9 @@ module shn_gpu_tu #(
   // ---------------------------------------------------------------------------
 
   wire gtu_up;
-  wire fwd_closed;
+  wire gtu_idle;
+  wire gtu_drained;
+  wire stop_new;
   wire send_gen;
   wire send_rsp;
   wire send_dat;
@@ -181,7 +183,10 @@ module shn_gpu_tu #(
       .clk           (clk),
       .rst_n         (rst_n),
       .quiesce       (gtu_quiesce),
-      .fwd_closed    (fwd_closed),
+      .idle          (gtu_idle),
+      .drained       (gtu_drained),
+      .stop_new      (stop_new),
+      .quiet         (gtu_quiet),
       .lnk_rdy_o     (lnk_rdy_o),
       .lnk_rdy_i     (lnk_rdy_i),
       .link_up       (gtu_up),
@@ -304,7 +309,7 @@ module shn_gpu_tu #(
                   acc_write ? wr_free_any :
                   acc_acq ? (!acc_acq_load || miss_free_any) : acc_rel;
 
-  assign l1_acc_ready = gtu_up && (fn_state_q == FN_NONE) && acc_room && !gtu_quiesce;
+  assign l1_acc_ready = gtu_up && (fn_state_q == FN_NONE) && acc_room && !stop_new;
 
   wire acc_take = l1_acc_valid && l1_acc_ready;
   wire wt_alloc = acc_take && acc_load;
@@ -817,22 +822,13 @@ module shn_gpu_tu #(
   // Quiesce
   // ---------------------------------------------------------------------------
 
-  wire gtu_drained = fwd_closed && fwd_empty && (ms_valid_q == {MISS_ENTRIES{1'b0}})
-      && (wt_valid_q == {LOAD_ENTRIES{1'b0}}) && (wr_valid_q == {WRITE_ENTRIES{1'b0}})
-      && (fn_state_q == FN_NONE) && !l1_inv_valid && !l1_rsp_valid && !pl_valid
-      && !lnk_req_valid && !lnk_rspo_valid && !lnk_dato_valid;
+  // an access that may be taken counts as well, whether or not it is ready
+  assign gtu_idle = (ms_valid_q == {MISS_ENTRIES{1'b0}}) && (wr_valid_q == {WRITE_ENTRIES{1'b0}})
+      && !(l1_acc_valid && !stop_new);
 
-  reg quiet_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_q <= 1'b0;
-    end else begin
-      quiet_q <= gtu_quiesce && gtu_drained;
-    end
-  end
-
-  assign gtu_quiet = gtu_quiesce && quiet_q;
+  assign gtu_drained = fwd_empty && (wt_valid_q == {LOAD_ENTRIES{1'b0}}) && (fn_state_q == FN_NONE)
+      && !l1_inv_valid && !l1_rsp_valid && !pl_valid && !lnk_req_valid && !lnk_rspo_valid
+      && !lnk_dato_valid;
 
   // ---------------------------------------------------------------------------
   // Protocol error

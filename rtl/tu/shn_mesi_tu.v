@@ -153,7 +153,9 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
 
   wire mtu_up;
-  wire fwd_closed;
+  wire mtu_idle;
+  wire mtu_drained;
+  wire stop_new;
   wire send_gen;
   wire send_wb;
   wire send_rsp;
@@ -179,7 +181,10 @@ module shn_mesi_tu #(
       .clk           (clk),
       .rst_n         (rst_n),
       .quiesce       (mtu_quiesce),
-      .fwd_closed    (fwd_closed),
+      .idle          (mtu_idle),
+      .drained       (mtu_drained),
+      .stop_new      (stop_new),
+      .quiet         (mtu_quiet),
       .lnk_rdy_o     (lnk_rdy_o),
       .lnk_rdy_i     (lnk_rdy_i),
       .link_up       (mtu_up),
@@ -288,7 +293,8 @@ module shn_mesi_tu #(
   wire req_putm = (l1_req_op == MTU_OP_PUTM);
   wire req_room = req_putm ? wb_free_any : slot_free_any;
 
-  assign l1_req_ready = mtu_up && !req_line_busy && req_room && !mtu_quiesce;
+  // a quiesced unit still takes PutM, so the L1 can write back its M lines
+  assign l1_req_ready = mtu_up && !req_line_busy && req_room && (req_putm || !stop_new);
 
   wire req_take = l1_req_valid && l1_req_ready;
   wire slot_alloc = req_take && !req_putm;
@@ -624,24 +630,15 @@ module shn_mesi_tu #(
   // ---------------------------------------------------------------------------
   // Quiesce
   // ---------------------------------------------------------------------------
-  // Quiet once the FWD channel is closed and every forward, request and
-  // answer has left, including the flits in the output registers.
 
-  wire mtu_drained = fwd_closed && fwd_empty && (fwd_engine_occ == {OCC_W{1'b0}})
-      && (slot_valid_q == {LINES_IN_FLIGHT{1'b0}}) && (wb_valid_q == {WB_DEPTH{1'b0}}) && !pl_valid
-      && !lnk_req_valid && !lnk_rspo_valid && !lnk_dato_valid && !l1_rsp_valid;
+  // A request that may be taken counts as well, whether or not it is ready,
+  // which keeps the L1 ready logic off this path.
+  assign mtu_idle = (slot_valid_q == {LINES_IN_FLIGHT{1'b0}}) && (wb_valid_q == {WB_DEPTH{1'b0}})
+      && !(l1_req_valid && (req_putm || !stop_new));
 
-  reg quiet_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_q <= 1'b0;
-    end else begin
-      quiet_q <= mtu_quiesce && mtu_drained;
-    end
-  end
-
-  assign mtu_quiet = mtu_quiesce && quiet_q;
+  // the output registers count, so the last answer has been transferred
+  assign mtu_drained = fwd_empty && (fwd_engine_occ == {OCC_W{1'b0}}) && !pl_valid && !lnk_req_valid
+      && !lnk_rspo_valid && !lnk_dato_valid && !l1_rsp_valid;
 
   // ---------------------------------------------------------------------------
   // Protocol error

@@ -11,7 +11,10 @@ module shn_tu_link #(
     clk,
     rst_n,
     quiesce,
-    fwd_closed,
+    idle,
+    drained,
+    stop_new,
+    quiet,
     lnk_rdy_o,
     lnk_rdy_i,
     link_up,
@@ -50,9 +53,12 @@ module shn_tu_link #(
   input wire clk;
   input wire rst_n;
 
-  // quiesce request, and the FWD channel closed behind it
+  // quiesce before a reset of the unit alone
   input wire quiesce;
-  output wire fwd_closed;
+  input wire idle;
+  input wire drained;
+  output wire stop_new;
+  output wire quiet;
 
   // levels and send credits
   output wire lnk_rdy_o;
@@ -151,64 +157,90 @@ module shn_tu_link #(
   // ---------------------------------------------------------------------------
   // Quiesce
   // ---------------------------------------------------------------------------
-  // A quiesce request holds the level low for three cycles, the first one
-  // and the two of QS_DROP, so the peer clears its FWD credits. The level
-  // then rises with no FWD credit returned until the request falls. A FWD
-  // sent before the peer saw the fall keeps its entry.
+  // While quiesce is high and the unit is busy the link works as usual, so a
+  // request parked at the home behind a forward to this unit can complete.
+  // Once idle, QS_DROP holds the level low for three cycles so the peer
+  // clears its FWD credits, and QS_SHUT raises it again with the FWD credits
+  // withheld. A request taken in QS_SHUT (a PutM) reopens the FWD channel.
 
   localparam [1:0] QS_OPEN = 2'd0;
   localparam [1:0] QS_DROP = 2'd1;
   localparam [1:0] QS_SHUT = 2'd2;
 
   reg  [1:0] qs_state_q;
-  reg        qs_wait_q;
-  reg        qs_closed_q;
-  wire       link_now;
+  reg  [2:0] qs_count_q;
+  reg        stop_new_q;
+  reg        quiet_q;
 
-  wire       qs_start = (qs_state_q == QS_OPEN) && quiesce;
-  wire       qs_rdy = !qs_start && (qs_state_q != QS_DROP);
+  wire       qs_drop_end = (qs_state_q == QS_DROP) && (qs_count_q == 3'd2);
+  wire       qs_settled = (qs_state_q == QS_SHUT) && (qs_count_q == 3'd4);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qs_state_q  <= QS_OPEN;
-      qs_wait_q   <= 1'b0;
-      qs_closed_q <= 1'b0;
+      qs_state_q <= QS_OPEN;
+      qs_count_q <= 3'd0;
+      stop_new_q <= 1'b0;
+      quiet_q    <= 1'b0;
     end else begin
+      stop_new_q <= quiesce;
+      quiet_q    <= quiesce && idle && drained && qs_settled;
       case (qs_state_q)
         QS_OPEN: begin
-          if (quiesce) begin
+          if (quiesce && idle) begin
             qs_state_q <= QS_DROP;
-            qs_wait_q  <= 1'b1;
+            qs_count_q <= 3'd0;
           end
         end
         QS_DROP: begin
-          qs_wait_q <= 1'b0;
-          if (!qs_wait_q) begin
+          qs_count_q <= qs_count_q + 3'd1;
+          if (qs_drop_end) begin
             qs_state_q <= quiesce ? QS_SHUT : QS_OPEN;
+            qs_count_q <= 3'd0;
           end
         end
         default: begin
-          if (!quiesce) begin
+          if (!quiesce || !idle) begin
             qs_state_q <= QS_OPEN;
+          end else if (!qs_settled) begin
+            qs_count_q <= qs_count_q + 3'd1;
           end
         end
       endcase
-      qs_closed_q <= (qs_state_q == QS_SHUT) && quiesce && (qs_closed_q || link_now);
     end
   end
 
-  assign fwd_closed = qs_closed_q;
+  assign stop_new = stop_new_q;
+  assign quiet    = quiet_q;
+
+  // Out of reset the level stays low for three cycles, so a short reset
+  // still gives the peer the minimum low time.
+  reg wake_0_q;
+  reg wake_1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_0_q <= 1'b0;
+      wake_1_q <= 1'b0;
+    end else begin
+      wake_0_q <= 1'b1;
+      wake_1_q <= wake_0_q;
+    end
+  end
+
+  wire rdy_next = wake_1_q && (qs_state_q != QS_DROP);
 
   // ---------------------------------------------------------------------------
   // Levels and credits
   // ---------------------------------------------------------------------------
   // Outside QS_OPEN the FWD buffer is shown to the credit block as full up
-  // to the credits the peer holds, so no FWD credit leaves.
+  // to the credits the peer holds, so no FWD credit leaves. Back in QS_OPEN
+  // every free entry is owed a credit, because the peer cleared its count.
 
   localparam [3*CRD_W-1:0] RX_DEPTHS = {
     DAT_DEPTH_NUM[CRD_W-1:0], RSP_DEPTH_NUM[CRD_W-1:0], FWD_DEPTH_NUM[CRD_W-1:0]
   };
 
+  wire link_now;
   wire link_q_unused;
   wire [NUM_TX*CRD_W-1:0] tx_credits_unused;
   wire [2*CRD_W-1:0] rx_held_unused;
@@ -224,7 +256,7 @@ module shn_tu_link #(
   ) u_link (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rdy_in      (qs_rdy),
+      .rdy_in      (rdy_next),
       .lnk_rdy_o   (lnk_rdy_o),
       .lnk_rdy_i   (lnk_rdy_i),
       .link_now    (link_now),
