@@ -1109,7 +1109,9 @@ listed below.
      - Receive buffers of FWD_DEPTH, RSP_DEPTH and DAT_DEPTH flits in flops,
        and shn_link_credit for the link-ready levels and the output credit
        counters (four in the MESI unit, which uses the writeback pool, and
-       three in the GPU unit, which does not)
+       three in the GPU unit, which does not). It also holds the quiesce
+       state (open, level dropped, FWD credits withheld) and the quiet
+       register, from the unit's own idle and drained conditions.
    * - shn_tu_payload
      - A queue of DataPulls, one entry per outstanding write, answered in
        arrival order with one Payload flit per chunk that holds a named word.
@@ -1168,6 +1170,9 @@ shn_rst_sync synchronizes rst_n once in shn_llc, and every unit gets the
 synchronized reset. After reset each slice walks its sets, one per cycle,
 writing every tag invalid and every sharer and PLRU row zero, then raises
 init_done. Only then does its network port raise lnk_rdy_o and return credits.
+The translation units take their rst_n as it comes and keep lnk_rdy_o low for
+3 cycles after its release, so a short reset of a unit alone still keeps the
+level low for the minimum of the link.
 Control state is reset. RAM contents and data-path flops are not, and nothing
 reads them before it has been written.
 

@@ -427,8 +427,9 @@ build. The APB port and irq are shared by all slices.
 The translation units shn_mesi_tu and shn_gpu_tu are separate top modules,
 one instance per client, placed on the client side of the network. Each has an
 L1-side port and a client link. The client link mirrors a slice link and keeps
-every rule of section 3 from the client side. Its ports, common to both units,
-are listed below.
+every rule of section 3 from the client side, except that a unit withholds its
+FWD credits in phase B of a reset alone (section 11). Its ports, common to both
+units, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -446,7 +447,9 @@ are listed below.
    * - lnk_rdy_o, lnk_rdy_i
      - out, in
      - 1, 1
-     - Unit and peer link-ready levels
+     - Unit and peer link-ready levels. lnk_rdy_o is low in reset and for the
+       first 3 cycles after rst_n rises, so a reset of one cycle still keeps
+       it low for the minimum of section 3.2.
    * - lnk_req_valid, lnk_req_flit
      - out
      - 1, REQ_W
@@ -633,20 +636,15 @@ The L1-side ports of shn_mesi_tu are listed below.
    * - mtu_quiesce
      - in
      - 1
-     - Quiesce request, held high from before a reset of the unit alone until
-       the reset is asserted (section 11). While it is high l1_req_ready is
-       low, and the unit closes its FWD channel with the steps of section 11:
-       lnk_rdy_o falls in the next cycle and stays low for 3 cycles. When it
-       falls without a reset, the unit returns the FWD credits it owes. It is
-       ignored in reset, and a request still high after the reset closes the
-       channel again.
+     - Quiesce request, synchronous to clk, held high from the start of a
+       reset of the unit alone until rst_n is asserted (section 11). From the
+       cycle after it is first seen high, l1_req_ready is low for GetS, GetM
+       and upgrades. PutM is still taken.
    * - mtu_quiet
      - out
      - 1
-     - High while mtu_quiesce is high and the unit can be reset: the link has
-       come up again with the FWD channel closed, every FWD taken has been
-       answered, no request is outstanding or waiting, and no flit remains to
-       be sent. Once high it stays high until mtu_quiesce falls.
+     - Registered. High while the unit can be reset, at the end of phase B of
+       section 11. It falls in the cycle after mtu_quiesce falls.
 
 The parameters of shn_gpu_tu are listed below.
 
@@ -756,11 +754,12 @@ The L1-side ports of shn_gpu_tu are listed below.
    * - gtu_quiesce
      - in
      - 1
-     - Quiesce request, as mtu_quiesce. While it is high l1_acc_ready is low.
+     - Quiesce request, as mtu_quiesce. From the cycle after it is first seen
+       high, l1_acc_ready is low for every access.
    * - gtu_quiet
      - out
      - 1
-     - As mtu_quiet, with no access outstanding, no fence in progress and no
+     - As mtu_quiet, and also with no fence in progress and no
        invalidate-all or response pending on the L1 port
 
 The MESI unit maps GetS to ReqS, GetM and upgrades to ReqO+data for the whole
@@ -955,11 +954,16 @@ below.
   cycle in which both are high it returns one credit per free entry of each
   buffer, one pulse per cycle per credit wire, and after that one credit per
   entry it frees. A credit owed for an entry freed while the link was down is
-  therefore returned when the link comes up, and none is returned twice.
+  therefore returned when the link comes up, and none is returned twice. The
+  one exception is a client in phase B of a reset alone (section 11), which
+  returns no FWD credit until it leaves phase B. It then returns the credits
+  owed for its free FWD entries under the same rule.
 * Out of reset, a receiver takes every flit presented to it, whether or not
   the link is up. A flit sent with a credit just before a level fell has a
-  reserved entry and is kept. A flit that finds its buffer full was sent
-  without a credit. It is dropped, and the bound checkers flag it as an error.
+  reserved entry and is kept. With one register stage on the link it can
+  reach the receiver as late as the cycle in which the receiver's level rises
+  again. A flit that finds its buffer full was sent without a credit. It is
+  dropped, and the bound checkers flag it as an error.
 
 The slice and the translation units register lnk_rdy_i before it gates a
 credit or clears a counter, so no path runs from lnk_rdy_i to an output. The
@@ -1006,6 +1010,14 @@ must keep are listed below.
        destinations.
    * - Loss
      - None while the link is up
+   * - Waiting flits
+     - A flit for a client whose level is low, or for which the network holds
+       no credit of its class, is kept and delivered once the link is up and
+       a credit is there. It never blocks flits to other destinations.
+   * - Register stages
+     - A register stage between a client and the network belongs to the
+       network and is not reset by a reset of that client alone, so a flit
+       that has left the client is delivered
 
 A flit with a client or slice field that names no endpoint (possible only in
 RspErr ERR_SRC, section 8.1) is discarded by the network.
@@ -2082,6 +2094,10 @@ the bound B_MNT of section 10.5.4 in place of B_MAX + T_PASS.
 An atomic to a word of an S line waits for one Inv round trip (a = 1). When a
 MESI client re-reads the word with ReqS between atomics, each atomic completes
 within B0 with p = 1 and a = 1 of the one before.
+
+A FWD or Inv to a client in phase B of a reset alone, or in that reset, waits
+in the network until the client's link is up again (section 11). A request
+that waits for its answer has that time added to N.
 
 7 Client obligations
 ====================
@@ -3218,28 +3234,75 @@ A reset of the block alone, in mid-traffic, has the effects listed below.
   client has no request outstanding, owns no word and holds no S copy, and it
   self-invalidates its V copies before using them again.
 
-A client may also be reset alone. Its link-ready level falls and the slice
-clears its output counters and sends nothing to it until the level rises
-again. The slice keeps its records, so such a client must first be quiesced as
-above. The home can still list a quiesced client as a sharer and send it an
-Inv at any time, and a reset loses every FWD that the client has taken, so the
-client must also close its FWD channel first, in the steps listed below.
+A client may also be reset alone. While its level is low, the network, which
+is the client's link peer, clears its counters toward the client and keeps
+every flit for it until the client's link is up again (section 3.3). The
+slice keeps its records, so such a client must first be quiesced as above.
+The home can still list a quiesced client as a sharer and send it an Inv at
+any time, and a reset loses every FWD that the client has taken, so the
+client takes the two phases listed below before its reset.
 
-1. The client lowers its link-ready level for at least 3 cycles, so the slice
-   clears its FWD credits, and then raises it again. From then until the
-   reset it returns no FWD credit, and it returns RSP and DAT credits as
-   usual.
-2. It answers every FWD that it has taken, including one that arrives while
-   its level is low, and completes every request that it has outstanding
-   without sending a new one.
-3. It then asserts its reset. After the reset its level rises and it returns
-   every credit (section 3.2).
+1. Phase A. The client sends no new request other than ReqWB and writes back
+   every word it owns (a MESI L1 writes back its M lines with PutM). Its link
+   works as usual, so it takes and answers every FWD and returns FWD credits.
+   Phase A ends when no request of the client is outstanding or waiting to
+   be sent. Withholding FWD credits any earlier can deadlock, because a
+   request of the client can park at the home behind a line hold that waits
+   for an Inv or forward to this same client (rules 5 and 6 of section 7).
+2. Phase B. The client lowers its level for at least 3 cycles, so the network
+   clears its FWD credits, and raises it again. From then until the reset it
+   returns no FWD credit, and it returns RSP and DAT credits as usual. It
+   answers every FWD that it has taken, including one that arrives as late as
+   the cycle in which its level rises again (section 3.2), until the last
+   answer flit has been transferred. A client that sends a ReqWB in phase B
+   returns to phase A first, returning the FWD credits it owes.
+3. The client's reset is asserted, and its L1 is reset or invalidated with
+   it, which drops every S and V copy. The reset may last a single cycle.
+   After the reset its level rises and it returns every credit (section 3.2).
 
-An Inv that the slice sends the client after step 1 waits in the slice for a
-FWD credit and is acked after the reset as usual. The translation units take
-these steps while their quiesce input is high and raise their quiet output
-after step 2 (section 2.2). The SoC asserts the unit's reset only while quiet
-is high. A native accelerator client must take the steps itself.
+A client that ends its quiesce without a reset returns the FWD credits owed
+for its free entries, once each, and sends requests again. A FWD or Inv that
+the home sends the client during phase B or the reset waits in the network
+and is answered once the link is up again. A reset of the whole block while a
+client is quiescing must also reset the network and that client.
+
+The translation units take both phases while their quiesce input is high,
+and a native accelerator client must take them itself. The steps of the
+units act on the level of quiesce, with the timing listed below, where cycle k
+is the first cycle in which quiesce is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Unit
+   * - k + 1 on
+     - l1_req_ready is low for GetS, GetM and upgrades, and l1_acc_ready for
+       every access. The MESI unit still takes PutM.
+   * - a
+     - The first cycle from k on with quiesce high, no request outstanding or
+       waiting to be sent, and no L1 request presented that the unit may take
+       (a PutM, or any request in cycle k)
+   * - a + 2 to a + 4
+     - lnk_rdy_o low
+   * - a + 5 (R) on
+     - lnk_rdy_o high, no FWD credit returned
+   * - t + 1, t >= R + 3
+     - quiet rises, where t is the first cycle from R + 3 on in which the FWD
+       buffer is empty, no forward or Inv is served or held, no answer flit
+       waits and none is in an output register, no request is outstanding,
+       and no L1 response, fence or invalidate-all is pending
+
+quiet then stays high while quiesce is high, unless the L1 of the MESI unit
+presents a PutM. A PutM presented in phase B returns the unit to phase A in
+the next cycle, so quiet falls, the FWD credits owed are returned, the PutM
+is taken, and phase B starts again once its ReqWB has completed. The SoC
+therefore asserts the unit's reset only while quiet is high and its L1 holds
+no M line. When quiesce falls, the unit returns to normal operation, and in
+the next cycle quiet is low and the L1 ready is no longer held low. A unit
+past cycle a still keeps lnk_rdy_o low for its 3 cycles first. If quiesce is
+still high after a reset, the unit starts again at phase A.
 
 12 Commit report
 ================
