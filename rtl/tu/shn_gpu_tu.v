@@ -571,6 +571,7 @@ module shn_gpu_tu #(
 
   wire ms_fill_last = dat_go && dat_is_fill && dat_last;
   integer u;
+  integer v;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -637,24 +638,24 @@ module shn_gpu_tu #(
   end
 
   always @(posedge clk) begin
-    for (u = 0; u < MISS_ENTRIES; u = u + 1) begin
-      if (ms_alloc && (miss_free_idx == u[MISS_W-1:0])) begin
-        ms_laddr_q[u] <= l1_acc_laddr;
-        ms_mask_q[u]  <= l1_acc_wmask;
+    for (v = 0; v < MISS_ENTRIES; v = v + 1) begin
+      if (ms_alloc && (miss_free_idx == v[MISS_W-1:0])) begin
+        ms_laddr_q[v] <= l1_acc_laddr;
+        ms_mask_q[v]  <= l1_acc_wmask;
       end
     end
-    for (u = 0; u < LOAD_ENTRIES; u = u + 1) begin
-      if (wt_alloc && (wt_free_idx == u[LOAD_W-1:0])) begin
-        wt_miss_q[u] <= wt_miss_idx;
-        wt_id_q[u]   <= l1_acc_id;
+    for (v = 0; v < LOAD_ENTRIES; v = v + 1) begin
+      if (wt_alloc && (wt_free_idx == v[LOAD_W-1:0])) begin
+        wt_miss_q[v] <= wt_miss_idx;
+        wt_id_q[v]   <= l1_acc_id;
       end
     end
-    for (u = 0; u < WRITE_ENTRIES; u = u + 1) begin
-      if (wr_alloc && (wr_free_idx == u[WR_W-1:0])) begin
-        wr_laddr_q[u]  <= l1_acc_laddr;
-        wr_mask_q[u]   <= l1_acc_wmask;
-        wr_amo_op_q[u] <= l1_acc_amo_op;
-        wr_id_q[u]     <= l1_acc_id;
+    for (v = 0; v < WRITE_ENTRIES; v = v + 1) begin
+      if (wr_alloc && (wr_free_idx == v[WR_W-1:0])) begin
+        wr_laddr_q[v]  <= l1_acc_laddr;
+        wr_mask_q[v]   <= l1_acc_wmask;
+        wr_amo_op_q[v] <= l1_acc_amo_op;
+        wr_id_q[v]     <= l1_acc_id;
       end
     end
   end

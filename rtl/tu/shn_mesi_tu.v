@@ -410,6 +410,7 @@ module shn_mesi_tu #(
 
   wire [LINES_IN_FLIGHT-1:0] fe_noinst;
   integer u;
+  integer v;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,23 +449,23 @@ module shn_mesi_tu #(
   end
 
   always @(posedge clk) begin
-    for (u = 0; u < LINES_IN_FLIGHT; u = u + 1) begin
-      if (slot_alloc && (slot_free_idx == u[SLOT_W-1:0])) begin
-        slot_laddr_q[u] <= l1_req_laddr;
-        slot_id_q[u]    <= l1_req_id;
-        slot_poison_q[u] <= {TU_GRANULES{1'b0}};
+    for (v = 0; v < LINES_IN_FLIGHT; v = v + 1) begin
+      if (slot_alloc && (slot_free_idx == v[SLOT_W-1:0])) begin
+        slot_laddr_q[v] <= l1_req_laddr;
+        slot_id_q[v]    <= l1_req_id;
+        slot_poison_q[v] <= {TU_GRANULES{1'b0}};
       end
-      if (dat_go && dat_is_fill && (dat_slot == u[SLOT_W-1:0])) begin
-        slot_data_q[u][dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] <= dat_data;
-        slot_poison_q[u][dat_chunk*MSG_CGRAN+:MSG_CGRAN]   <= dat_poison;
+      if (dat_go && dat_is_fill && (dat_slot == v[SLOT_W-1:0])) begin
+        slot_data_q[v][dat_chunk*MSG_CDATA_W+:MSG_CDATA_W] <= dat_data;
+        slot_poison_q[v][dat_chunk*MSG_CGRAN+:MSG_CGRAN]   <= dat_poison;
       end
     end
-    for (u = 0; u < WB_DEPTH; u = u + 1) begin
-      if (wb_alloc && (wb_free_idx == u[WBI_W-1:0])) begin
-        wb_laddr_q[u]  <= l1_req_laddr;
-        wb_id_q[u]     <= l1_req_id;
-        wb_data_q[u]   <= l1_req_data;
-        wb_poison_q[u] <= l1_req_poison;
+    for (v = 0; v < WB_DEPTH; v = v + 1) begin
+      if (wb_alloc && (wb_free_idx == v[WBI_W-1:0])) begin
+        wb_laddr_q[v]  <= l1_req_laddr;
+        wb_id_q[v]     <= l1_req_id;
+        wb_data_q[v]   <= l1_req_data;
+        wb_poison_q[v] <= l1_req_poison;
       end
     end
   end

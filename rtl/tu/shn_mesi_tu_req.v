@@ -134,7 +134,9 @@ module shn_mesi_tu_req #(
       req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(wb_laddr);
       req_flit[REQ_TXN_LSB+:MSG_TXN_W] = {1'b1, {(TU_TXN_IDX_W - WBI_W) {1'b0}}, wbq_head};
     end else begin
-      req_flit[REQ_OP_LSB+:REQ_OP_W] = gen_own ? REQ_ODATA : REQ_S;
+      // The slot flag of an empty queue's head is unwritten, so it is gated to
+      // keep an unknown out of the flit in the gate-level run.
+      req_flit[REQ_OP_LSB+:REQ_OP_W] = (gen_own && !genq_empty) ? REQ_ODATA : REQ_S;
       req_flit[REQ_GRAN_LSB] = GRAN_LINE;
       req_flit[REQ_WMASK_LSB+:MSG_WMASK_W] = tu_wmask_ext(ALL_WORDS);
       req_flit[REQ_LADDR_LSB+:MSG_LADDR_W] = tu_laddr_ext(gen_laddr);
