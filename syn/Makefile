@@ -23,6 +23,11 @@ REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
                 NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1 LINE_OWNERS 1
 
+# Translation units, one instance per MESI or GPU client, each its own top
+# with the unit defaults of the full build
+TU_UNITS     := shn_mesi_tu shn_gpu_tu
+TU_PARAMS    := NUM_SLICES 8 LINE_BYTES 64 PADDR_WIDTH 48
+
 # Slice units, largest first so that two jobs finish close together
 SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
                 shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
@@ -64,7 +69,8 @@ snapshot:
 # slice glue are mapped in their own Yosys run, and the unit netlists are
 # joined under shn_llc_slice, so OpenSTA times paths between units. The
 # register block and the top level are mapped alone, and the full build is
-# timed with eight copies of the slice's boundary timing model.
+# timed with eight copies of the slice's boundary timing model. Each
+# translation unit is mapped and timed alone.
 define yosys_run
 	mkdir -p $(BUILD)/$(1)
 	SYN_STEP=$(6) SYN_FAST=$(5) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_BLACKBOX="$(4)" \
@@ -84,10 +90,14 @@ endef
 UNIT_NETLISTS := $(foreach unit,$(SLICE_UNITS),$(BUILD)/unit/$(unit)/netlist.v)
 SLICE_NETLIST := $(BUILD)/unit/shn_llc_slice/netlist.v $(UNIT_NETLISTS)
 
+TU_SUMMARIES  := $(foreach unit,$(TU_UNITS),$(BUILD)/tu/$(unit)/sta/summary.txt)
+
 synth: snapshot
-	rm -rf $(BUILD)/split $(BUILD)/unit $(BUILD)/slice $(BUILD)/regs $(BUILD)/top $(BUILD)/llc
-	$(MAKE) -j$(SYNTH_JOBS) $(BUILD)/slice/summary.txt $(BUILD)/llc/summary.txt
-	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) $(SLICE_UNITS) | tee $(BUILD)/report.txt
+	rm -rf $(BUILD)/split $(BUILD)/unit $(BUILD)/slice $(BUILD)/regs $(BUILD)/top $(BUILD)/llc \
+	  $(BUILD)/tu
+	$(MAKE) -j$(SYNTH_JOBS) $(BUILD)/slice/summary.txt $(BUILD)/llc/summary.txt $(TU_SUMMARIES)
+	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) $(SLICE_UNITS) --tu $(TU_UNITS) \
+	  | tee $(BUILD)/report.txt
 
 $(BUILD)/split/design.il:
 	$(call yosys_run,split,shn_llc_slice,$(SLICE_PARAMS),,,split)
@@ -113,6 +123,15 @@ $(BUILD)/slice/summary.txt: $(SLICE_NETLIST)
 $(BUILD)/llc/summary.txt: $(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v $(BUILD)/slice/summary.txt
 	mkdir -p $(BUILD)/llc
 	$(call sta_run,llc,shn_llc,$(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v,$(BUILD)/slice/shn_llc_slice.lib)
+
+$(BUILD)/tu/%/netlist.v:
+	$(call yosys_run,tu/$*,$*,$(TU_PARAMS),,,full)
+
+.PRECIOUS: $(BUILD)/tu/%/netlist.v
+
+$(BUILD)/tu/%/sta/summary.txt: $(BUILD)/tu/%/netlist.v
+	mkdir -p $(BUILD)/tu/$*/sta
+	$(call sta_run,tu/$*/sta,$*,$(BUILD)/tu/$*/netlist.v)
 
 # ----------------------------------------------------------------------------
 # make pnr

@@ -84,7 +84,14 @@ def unit_of(pin):
     return "/".join(units) if units else "(ports)" if len(parts) == 1 else "(glue)"
 
 
-def synth_report(build, units):
+def block_of(pin):
+    """Sub-block of a flattened translation unit holding a path pin."""
+    parts = pin.split("/")
+    found = re.match(r"(u_\w+)\.", parts[0])
+    return found.group(1) if found else "(ports)" if len(parts) == 1 else "(unit)"
+
+
+def synth_report(build, units, tu_units):
     failed = False
     runs = [(unit, build / "unit" / unit) for unit in units]
     runs.append(("shn_llc_slice glue", build / "unit" / "shn_llc_slice"))
@@ -137,8 +144,18 @@ def synth_report(build, units):
         print(f"{name:<22}{count:>10}{count * SLICES:>10}")
     print()
 
+    print("Translation units, one instance per client (slow corner RVT cells, "
+          "area without macros)")
+    print(f"{'block':<22}{'cells':>10}{'flops':>10}{'macros':>8}{'area um2':>12}"
+          f"{'map s':>9}{'peak GB':>9}{'check':>7}")
+    for unit in tu_units:
+        row(unit, build / "tu" / unit)
+    print()
+
+    timed = [("slice", "shn_llc_slice"), ("llc", "shn_llc")] + \
+        [(f"tu/{unit}/sta", unit) for unit in tu_units]
     print("Setup timing at 400 MHz, slow corner, data pins (ps)")
-    for block, title in (("slice", "shn_llc_slice"), ("llc", "shn_llc")):
+    for block, title in timed:
         keys = read_keys(build / block / "summary.txt")
         seconds, peak = usage(build / block / "usage.txt")
         failed |= not keys or float(keys.get("worst_slack_ps", "-1")) < 0
@@ -150,10 +167,11 @@ def synth_report(build, units):
               f" {f'{peak:.2f}' if peak is not None else 'n/a'} GB")
     print()
 
-    for block, title in (("slice", "shn_llc_slice"), ("llc", "shn_llc")):
+    for block, title in timed:
         paths = build / block / "paths.txt"
         lines = paths.read_text().splitlines()[1:] if paths.exists() else []
         failed |= not lines
+        where = block_of if block.startswith("tu/") else unit_of
         # Bits of one register or macro pin bus count as one path.
         print(f"Ten worst paths of {title}, one per start and end bus "
               "(slack ps, stages, start unit, end unit)")
@@ -164,7 +182,7 @@ def synth_report(build, units):
             if key in seen:
                 continue
             seen.add(key)
-            print(f"{float(slack):>9.1f} {int(stages):>4}  {unit_of(start):<22} {unit_of(end):<22}"
+            print(f"{float(slack):>9.1f} {int(stages):>4}  {where(start):<22} {where(end):<22}"
                   f" {start} -> {end}")
             if len(seen) == 10:
                 break
@@ -175,7 +193,7 @@ def synth_report(build, units):
             slack, stages, start, end = line.split()[:4]
             if float(slack) >= 0:
                 continue
-            key = (unit_of(start), unit_of(end))
+            key = (where(start), where(end))
             worst, count, deepest, example = pairs.get(key, (0.0, 0, 0, ""))
             if float(slack) < worst:
                 example = f"{start} -> {end}"
@@ -231,12 +249,13 @@ def main():
     parser.add_argument("--pnr", action="store_true")
     parser.add_argument("build", type=pathlib.Path)
     parser.add_argument("tops", nargs="*")
+    parser.add_argument("--tu", nargs="+", default=[])
     args = parser.parse_args()
     if args.pnr:
         return pnr_report(args.build, args.tops)
-    if not args.tops:
-        parser.error("make synth needs the slice units")
-    return synth_report(args.build, args.tops)
+    if not args.tops or not args.tu:
+        parser.error("make synth needs the slice units and the translation units")
+    return synth_report(args.build, args.tops, args.tu)
 
 
 if __name__ == "__main__":
