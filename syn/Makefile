@@ -35,12 +35,12 @@ SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
 SYNTH_JOBS   ?= 2
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
-# its units one by one, each from config.mk and constraints.sdc. The data
-# unit's size does not follow the slice parameters, so its bank and merge
-# sub-units are laid out in its place.
+# its units one by one, each from config.mk and constraints.sdc, and then
+# the translation units. The data unit's size does not follow the slice
+# parameters, so its bank and merge sub-units are laid out in its place.
 PNR_TOPS     ?= shn_llc_trk shn_llc_data_bank shn_llc_merge shn_llc_miss shn_llc_tp shn_llc_resp \
                 shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
-                shn_llc_maint shn_llc_regs
+                shn_llc_maint shn_llc_regs $(TU_UNITS)
 PNR_TARGET   ?= finish
 
 FLIST        := rtl/shn_llc_full.f
@@ -142,7 +142,9 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SRC)/syn/config.mk SHN_SRC=
 pnr: snapshot
 	for top in $(PNR_TOPS); do \
 	  echo "layout of $$top"; \
-	  $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
+	  mkdir -p $(BUILD)/$$top; \
+	  /usr/bin/time -f "%e s %M kB" -o $(BUILD)/$$top/usage.txt \
+	    $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
 	    || tail -20 $(BUILD)/$$top.log; \
 	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(SRC)/syn/pnr_check.tcl \
 	    RUN_LOG_NAME_STEM=signoff > /dev/null 2>&1 || true; \

@@ -47,6 +47,14 @@ PNR_PARAMS_shn_llc_merge     = CLIENT_W 5
 PNR_PARAMS_shn_llc_resp      = NUM_SETS 64 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
                                NUM_TRACKERS 16 PADDR_WIDTH 48
 
+# The translation units are past 40,000 cells at their defaults, so fewer
+# entries are laid out. The GPU unit keeps its eight write entries, whose
+# line store is its only macro array.
+PNR_PARAMS_shn_mesi_tu       = NUM_SLICES 8 LINE_BYTES 64 PADDR_WIDTH 48 \
+                               LINES_IN_FLIGHT 2 WB_DEPTH 1 DAT_DEPTH 4
+PNR_PARAMS_shn_gpu_tu        = NUM_SLICES 8 LINE_BYTES 64 PADDR_WIDTH 48 \
+                               MISS_ENTRIES 4 LOAD_ENTRIES 8 DAT_DEPTH 4
+
 PNR_PARAMS                 ?= $(or $(PNR_PARAMS_$(PNR_TOP)),$(SLICE_PNR_PARAMS))
 export VERILOG_TOP_PARAMS   = $(PNR_PARAMS)
 

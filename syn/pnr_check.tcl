@@ -43,6 +43,25 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# Reset recovery and removal
+# ----------------------------------------------------------------------------
+# rst_n reaches the reset pins of every unit without a synchronizer. The slack
+# above holds these checks too, and they are also reported on their own, so a
+# unit whose reset pins went untimed cannot pass.
+foreach corner $::env(CORNERS) {
+  foreach {delay role} {max recovery min removal} {
+    set path_ends [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $corner \
+                     -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    puts $fh "${role}_checks_$corner [llength $path_ends]"
+    if {[llength $path_ends] > 0} {
+      set worst [lindex $path_ends 0]
+      puts $fh "${role}_ws_$corner [sta::format_time [$worst slack] 1]"
+      puts $fh "${role}_pin_$corner [get_full_name [$worst pin]]"
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Routing
 # ----------------------------------------------------------------------------
 # A signal net with two or more terminals and no wire is counted unrouted.

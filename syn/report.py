@@ -73,7 +73,7 @@ def check_problems(path):
 
 def usage(path):
     """Return (seconds, GB) of a run from its /usr/bin/time line."""
-    found = re.match(r"([\d.]+) s (\d+) kB", path.read_text()) if path.exists() else None
+    found = re.search(r"^([\d.]+) s (\d+) kB", path.read_text(), re.M) if path.exists() else None
     return (float(found.group(1)), int(found.group(2)) / 1e6) if found else (None, None)
 
 
@@ -219,27 +219,35 @@ def shorten(value):
 
 
 def pnr_report(build, tops):
-    keys = ["std_cells", "macros", "unrouted_nets", "drc_violations",
-            "setup_ws_WC", "hold_ws_WC", "setup_ws_BC", "hold_ws_BC",
-            "clock_spread_WC", "clock_spread_BC"]
-    print(f"{'module':<20}" + "".join(f"{key:>16}" for key in keys) + f"{'result':>8}")
+    slacks = ["setup_ws_WC", "hold_ws_WC", "setup_ws_BC", "hold_ws_BC"]
+    resets = ["recovery_ws_WC", "removal_ws_WC", "recovery_ws_BC", "removal_ws_BC"]
+    keys = ["std_cells", "macros", "unrouted_nets", "drc_violations"] + slacks + resets + \
+        ["clock_spread_WC", "clock_spread_BC"]
+    print(f"{'module':<20}" + "".join(f"{key:>16}" for key in keys)
+          + f"{'wall min':>10}{'peak GB':>9}{'result':>8}")
     failed = False
     for top in tops:
         values = read_keys(build / top / "reports" / "asap7" / top / "base" / "signoff.txt")
+        seconds, peak = usage(build / top / "usage.txt")
         budget = float(values.get("clock_skew_budget", "-1"))
-        # a unit without registers has no sinks of its own to spread
+        # a unit without registers has no sinks of its own to spread and no
+        # reset pins
         if values.get("clock_sinks") == "0":
-            values.update({"clock_spread_WC": "none", "clock_spread_BC": "none"})
+            values.update({key: "none" for key in resets + ["clock_spread_WC", "clock_spread_BC"]})
             spreads = [0.0, 0.0]
+            reset_timed = True
         else:
             spreads = [float(values.get(f"clock_spread_{corner}", "inf")) for corner in ("WC", "BC")]
+            reset_timed = all(float(values.get(key, "-1")) >= 0 for key in resets)
         passed = bool(values) and values.get("unrouted_nets") == "0" \
             and values.get("drc_violations") == "0" \
-            and all(float(values.get(key, "-1")) >= 0 for key in keys[4:8]) \
+            and all(float(values.get(key, "-1")) >= 0 for key in slacks) and reset_timed \
             and "input_reference" in values \
             and budget >= 0 and all(spread <= budget for spread in spreads)
         failed |= not passed
         print(f"{top:<20}" + "".join(f"{shorten(values.get(key, 'n/a')):>16}" for key in keys)
+              + f"{f'{seconds / 60:.0f}' if seconds is not None else 'n/a':>10}"
+              + f"{f'{peak:.1f}' if peak is not None else 'n/a':>9}"
               + f"{'pass' if passed else 'FAIL':>8}")
     return 1 if failed else 0
 
