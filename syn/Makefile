@@ -156,8 +156,10 @@ pnr: snapshot
 # ----------------------------------------------------------------------------
 # The macro tilers are first checked against a flop reference in every
 # shape the slice uses. The bench is then run on the RTL, and the reduced
-# top-level netlist is simulated with it from unknown state: a reset check
-# followed by an exchange between an accelerator, a MESI L1 and a GPU L1.
+# top-level netlist and the netlists of both translation units are
+# simulated with it from unknown state: a reset check followed by an
+# exchange between an accelerator, a MESI L1 behind its unit and a GPU L1
+# behind its unit. The client IDs are those of the bench.
 TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1 16:320:1:1 \
                8:558:1:1 8:1094:1:1 8:1024:4:1 8:576:1:1 8:1152:1:1
 
@@ -173,18 +175,30 @@ tilers: snapshot
 	  grep '^PASS' $(BUILD)/tilers/$$depth.$$width.log; \
 	done
 
-GLS_RTL      = $(addprefix $(SRC)/,$(shell sed -n 's/^\(rtl\/\(common\|llc\)\/.*\.v\|rtl\/shn_llc\.v\)$$/\1/p' \
+GLS_RTL      = $(addprefix $(SRC)/,$(shell sed -n 's/^\(rtl\/\(common\|llc\|tu\)\/.*\.v\|rtl\/shn_llc\.v\)$$/\1/p' \
                  $(ROOT)/$(FLIST)))
+GLS_TU_PARAMS := NUM_SLICES 1 LINE_BYTES 64 PADDR_WIDTH 48
+GLS_NETLISTS := $(BUILD)/gls/netlist.v $(foreach unit,$(TU_UNITS),$(BUILD)/gls/$(unit)/netlist.v)
 
 gls: tilers
+	rm -rf $(BUILD)/gls
 	mkdir -p $(BUILD)/gls
 	iverilog -g2005 -DSHN_GLS_RTL -o $(BUILD)/gls/rtl.vvp -I $(SRC)/rtl/include \
 	  -P shn_llc_gls_tb.NUM_SETS=64 $(CURDIR)/tb/shn_llc_gls_tb.v $(GLS_RTL) 2> $(BUILD)/gls/iverilog_rtl.log
 	vvp -n $(BUILD)/gls/rtl.vvp | tee $(BUILD)/gls/rtl.log | grep -v '^warning'
 	grep -q '^PASS' $(BUILD)/gls/rtl.log
-	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
+	$(MAKE) -j$(SYNTH_JOBS) $(GLS_NETLISTS)
 	iverilog -g2005 -o $(BUILD)/gls/gls.vvp -I $(SRC)/rtl/include -P shn_llc_gls_tb.NUM_SETS=64 \
-	  $(CURDIR)/tb/shn_llc_gls_tb.v $(BUILD)/gls/netlist.v $(MACRO_MODELS) $(CELL_MODELS) \
+	  $(CURDIR)/tb/shn_llc_gls_tb.v $(GLS_NETLISTS) $(MACRO_MODELS) $(CELL_MODELS) \
 	  2> $(BUILD)/gls/iverilog.log
 	vvp -n $(BUILD)/gls/gls.vvp | tee $(BUILD)/gls/sim.log | grep -v '^warning'
 	grep -q '^PASS' $(BUILD)/gls/sim.log
+
+$(BUILD)/gls/netlist.v:
+	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
+
+$(BUILD)/gls/shn_mesi_tu/netlist.v:
+	$(call yosys_run,gls/shn_mesi_tu,shn_mesi_tu,CLIENT_ID 0 $(GLS_TU_PARAMS),,1,full)
+
+$(BUILD)/gls/shn_gpu_tu/netlist.v:
+	$(call yosys_run,gls/shn_gpu_tu,shn_gpu_tu,CLIENT_ID 1 $(GLS_TU_PARAMS),,1,full)
