@@ -105,9 +105,9 @@ wrote, so no simulation is compiled or run twice. Other targets:
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make mutants` | planted faults of `dv/mutants/table.tsv` against their tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
-| `make synth` | full configuration synthesized for ASAP7 and timed at 400 MHz (outside CI) |
-| `make pnr` | OpenROAD flow on the units of one slice at 64 KiB, four of them at reduced sizes and the data unit as its bank and merge sub-units (syn/README.rst section 2.1; outside CI) |
-| `make -C syn gls` | reset check and a three-client exchange on the synthesized netlist of a reduced top level, in Icarus (outside CI) |
+| `make synth` | full configuration and both translation units synthesized for ASAP7 and timed at 400 MHz (outside CI) |
+| `make pnr` | OpenROAD flow on the units of one slice at 64 KiB, four of them at reduced sizes and the data unit as its bank and merge sub-units, and on both translation units at reduced sizes (syn/README.rst section 2.1; outside CI) |
+| `make -C syn gls` | reset check and a three-client exchange on the synthesized netlists of a reduced top level and both translation units, in Icarus (outside CI) |
 
 CI runs `.ci/run`, which installs the packages it needs, runs lint, elab and
 formal beside `make test COVER=1`, and then runs coverage and mutants.
