@@ -18,7 +18,7 @@ module shn_llc_gls_tb;
   `include "shn_tu.vh"
 
   localparam HOME_CONTROL_W = 15;
-  localparam UNIT_CONTROL_W = 11;
+  localparam UNIT_CONTROL_W = 12;
   localparam CONTROL_W = HOME_CONTROL_W + 2 * UNIT_CONTROL_W;
 
   localparam WORDS = 16;
@@ -129,6 +129,7 @@ module shn_llc_gls_tb;
   wire    [      NUM_UNITS-1:0] unit_rspi_crd;
   wire    [      NUM_UNITS-1:0] unit_dati_crd;
   wire    [      NUM_UNITS-1:0] unit_proto_err;
+  wire    [      NUM_UNITS-1:0] unit_quiet;
 
   reg     [      NUM_UNITS-1:0] unit_rdy_i;
   reg     [      NUM_UNITS-1:0] unit_req_crd_gen;
@@ -315,6 +316,8 @@ module shn_llc_gls_tb;
       .l1_sna_data    (mesi_sna_data),
       .l1_sna_poison  ({TU_GRANULES{1'b0}}),
       .mtu_proto_err  (unit_proto_err[0]),
+      .mtu_quiesce    (1'b0),
+      .mtu_quiet      (unit_quiet[0]),
       .lnk_rdy_o      (unit_rdy_o[0]),
       .lnk_rdy_i      (unit_rdy_i[0]),
       .lnk_req_valid  (unit_req_valid[0]),
@@ -362,6 +365,8 @@ module shn_llc_gls_tb;
       .l1_inv_valid   (gpu_inv_valid),
       .l1_inv_ready   (gpu_inv_ready),
       .gtu_proto_err  (unit_proto_err[1]),
+      .gtu_quiesce    (1'b0),
+      .gtu_quiet      (unit_quiet[1]),
       .lnk_rdy_o      (unit_rdy_o[1]),
       .lnk_rdy_i      (unit_rdy_i[1]),
       .lnk_req_valid  (unit_req_valid[1]),
@@ -408,6 +413,7 @@ module shn_llc_gls_tb;
     gpu_rsp_valid,
     gpu_inv_valid,
     unit_proto_err,
+    unit_quiet,
     unit_rdy_o,
     unit_req_valid,
     unit_rspo_valid,
@@ -1837,8 +1843,9 @@ module shn_llc_gls_tb;
       $display("ERROR: %0d MESI snoops, expected 1", mesi_snoops);
       errors = errors + 1;
     end
-    if (unit_proto_err !== {NUM_UNITS{1'b0}}) begin
-      $display("ERROR: protocol error flags of the units %b", unit_proto_err);
+    if (unit_proto_err !== {NUM_UNITS{1'b0}} || unit_quiet !== {NUM_UNITS{1'b0}}) begin
+      $display("ERROR: protocol error flags %b and quiet outputs %b of the units", unit_proto_err,
+               unit_quiet);
       errors = errors + 1;
     end
     if (unknown_cycles != 0) begin
