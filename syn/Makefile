@@ -23,6 +23,11 @@ REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
                 NUM_TRACKERS 8 PADDR_WIDTH 48 SHARERS_EN 1 LINE_OWNERS 1
 
+# Translation units, one instance per MESI or GPU client, each its own top
+# with the unit defaults of the full build
+TU_UNITS     := shn_mesi_tu shn_gpu_tu
+TU_PARAMS    := NUM_SLICES 8 LINE_BYTES 64 PADDR_WIDTH 48
+
 # Slice units, largest first so that two jobs finish close together
 SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
                 shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
@@ -30,12 +35,12 @@ SLICE_UNITS  := shn_llc_trk shn_llc_data shn_llc_miss shn_llc_tp shn_llc_resp \
 SYNTH_JOBS   ?= 2
 
 # A 64 KiB slice is far past what routes in an hour, so make pnr lays out
-# its units one by one, each from config.mk and constraints.sdc. The data
-# unit's size does not follow the slice parameters, so its bank and merge
-# sub-units are laid out in its place.
+# its units one by one, each from config.mk and constraints.sdc, and then
+# the translation units. The data unit's size does not follow the slice
+# parameters, so its bank and merge sub-units are laid out in its place.
 PNR_TOPS     ?= shn_llc_trk shn_llc_data_bank shn_llc_merge shn_llc_miss shn_llc_tp shn_llc_resp \
                 shn_llc_owner shn_llc_netport shn_llc_shr shn_llc_lbuf shn_llc_ingress \
-                shn_llc_maint shn_llc_regs
+                shn_llc_maint shn_llc_regs $(TU_UNITS)
 PNR_TARGET   ?= finish
 
 FLIST        := rtl/shn_llc_full.f
@@ -64,7 +69,8 @@ snapshot:
 # slice glue are mapped in their own Yosys run, and the unit netlists are
 # joined under shn_llc_slice, so OpenSTA times paths between units. The
 # register block and the top level are mapped alone, and the full build is
-# timed with eight copies of the slice's boundary timing model.
+# timed with eight copies of the slice's boundary timing model. Each
+# translation unit is mapped and timed alone.
 define yosys_run
 	mkdir -p $(BUILD)/$(1)
 	SYN_STEP=$(6) SYN_FAST=$(5) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_BLACKBOX="$(4)" \
@@ -84,10 +90,14 @@ endef
 UNIT_NETLISTS := $(foreach unit,$(SLICE_UNITS),$(BUILD)/unit/$(unit)/netlist.v)
 SLICE_NETLIST := $(BUILD)/unit/shn_llc_slice/netlist.v $(UNIT_NETLISTS)
 
+TU_SUMMARIES  := $(foreach unit,$(TU_UNITS),$(BUILD)/tu/$(unit)/sta/summary.txt)
+
 synth: snapshot
-	rm -rf $(BUILD)/split $(BUILD)/unit $(BUILD)/slice $(BUILD)/regs $(BUILD)/top $(BUILD)/llc
-	$(MAKE) -j$(SYNTH_JOBS) $(BUILD)/slice/summary.txt $(BUILD)/llc/summary.txt
-	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) $(SLICE_UNITS) | tee $(BUILD)/report.txt
+	rm -rf $(BUILD)/split $(BUILD)/unit $(BUILD)/slice $(BUILD)/regs $(BUILD)/top $(BUILD)/llc \
+	  $(BUILD)/tu
+	$(MAKE) -j$(SYNTH_JOBS) $(BUILD)/slice/summary.txt $(BUILD)/llc/summary.txt $(TU_SUMMARIES)
+	set -o pipefail; python3 $(CURDIR)/report.py $(BUILD) $(SLICE_UNITS) --tu $(TU_UNITS) \
+	  | tee $(BUILD)/report.txt
 
 $(BUILD)/split/design.il:
 	$(call yosys_run,split,shn_llc_slice,$(SLICE_PARAMS),,,split)
@@ -114,6 +124,15 @@ $(BUILD)/llc/summary.txt: $(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v $(BUILD
 	mkdir -p $(BUILD)/llc
 	$(call sta_run,llc,shn_llc,$(BUILD)/top/netlist.v $(BUILD)/regs/netlist.v,$(BUILD)/slice/shn_llc_slice.lib)
 
+$(BUILD)/tu/%/netlist.v:
+	$(call yosys_run,tu/$*,$*,$(TU_PARAMS),,,full)
+
+.PRECIOUS: $(BUILD)/tu/%/netlist.v
+
+$(BUILD)/tu/%/sta/summary.txt: $(BUILD)/tu/%/netlist.v
+	mkdir -p $(BUILD)/tu/$*/sta
+	$(call sta_run,tu/$*/sta,$*,$(BUILD)/tu/$*/netlist.v)
+
 # ----------------------------------------------------------------------------
 # make pnr
 # ----------------------------------------------------------------------------
@@ -123,7 +142,9 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SRC)/syn/config.mk SHN_SRC=
 pnr: snapshot
 	for top in $(PNR_TOPS); do \
 	  echo "layout of $$top"; \
-	  $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
+	  mkdir -p $(BUILD)/$$top; \
+	  /usr/bin/time -f "%e s %M kB" -o $(BUILD)/$$top/usage.txt \
+	    $(MAKE) $(call FLOW_ARGS,$$top) $(PNR_TARGET) > $(BUILD)/$$top.log 2>&1 \
 	    || tail -20 $(BUILD)/$$top.log; \
 	  $(MAKE) $(call FLOW_ARGS,$$top) run RUN_SCRIPT=$(SRC)/syn/pnr_check.tcl \
 	    RUN_LOG_NAME_STEM=signoff > /dev/null 2>&1 || true; \
@@ -135,8 +156,10 @@ pnr: snapshot
 # ----------------------------------------------------------------------------
 # The macro tilers are first checked against a flop reference in every
 # shape the slice uses. The bench is then run on the RTL, and the reduced
-# top-level netlist is simulated with it from unknown state: a reset check
-# followed by an exchange between an accelerator, a MESI L1 and a GPU L1.
+# top-level netlist and the netlists of both translation units are
+# simulated with it from unknown state: a reset check followed by an
+# exchange between an accelerator, a MESI L1 behind its unit and a GPU L1
+# behind its unit. The client IDs are those of the bench.
 TILER_CASES := 4096:288:1:0 512:288:1:0 512:864:1:1 64:912:1:1 48:256:32:1 512:15:1:1 64:512:1:1 16:320:1:1 \
                8:558:1:1 8:1094:1:1 8:1024:4:1 8:576:1:1 8:1152:1:1
 
@@ -152,18 +175,30 @@ tilers: snapshot
 	  grep '^PASS' $(BUILD)/tilers/$$depth.$$width.log; \
 	done
 
-GLS_RTL      = $(addprefix $(SRC)/,$(shell sed -n 's/^\(rtl\/\(common\|llc\)\/.*\.v\|rtl\/shn_llc\.v\)$$/\1/p' \
+GLS_RTL      = $(addprefix $(SRC)/,$(shell sed -n 's/^\(rtl\/\(common\|llc\|tu\)\/.*\.v\|rtl\/shn_llc\.v\)$$/\1/p' \
                  $(ROOT)/$(FLIST)))
+GLS_TU_PARAMS := NUM_SLICES 1 LINE_BYTES 64 PADDR_WIDTH 48
+GLS_NETLISTS := $(BUILD)/gls/netlist.v $(foreach unit,$(TU_UNITS),$(BUILD)/gls/$(unit)/netlist.v)
 
 gls: tilers
+	rm -rf $(BUILD)/gls
 	mkdir -p $(BUILD)/gls
 	iverilog -g2005 -DSHN_GLS_RTL -o $(BUILD)/gls/rtl.vvp -I $(SRC)/rtl/include \
 	  -P shn_llc_gls_tb.NUM_SETS=64 $(CURDIR)/tb/shn_llc_gls_tb.v $(GLS_RTL) 2> $(BUILD)/gls/iverilog_rtl.log
 	vvp -n $(BUILD)/gls/rtl.vvp | tee $(BUILD)/gls/rtl.log | grep -v '^warning'
 	grep -q '^PASS' $(BUILD)/gls/rtl.log
-	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
+	$(MAKE) -j$(SYNTH_JOBS) $(GLS_NETLISTS)
 	iverilog -g2005 -o $(BUILD)/gls/gls.vvp -I $(SRC)/rtl/include -P shn_llc_gls_tb.NUM_SETS=64 \
-	  $(CURDIR)/tb/shn_llc_gls_tb.v $(BUILD)/gls/netlist.v $(MACRO_MODELS) $(CELL_MODELS) \
+	  $(CURDIR)/tb/shn_llc_gls_tb.v $(GLS_NETLISTS) $(MACRO_MODELS) $(CELL_MODELS) \
 	  2> $(BUILD)/gls/iverilog.log
 	vvp -n $(BUILD)/gls/gls.vvp | tee $(BUILD)/gls/sim.log | grep -v '^warning'
 	grep -q '^PASS' $(BUILD)/gls/sim.log
+
+$(BUILD)/gls/netlist.v:
+	$(call yosys_run,gls,shn_llc,$(GLS_PARAMS),,1,full)
+
+$(BUILD)/gls/shn_mesi_tu/netlist.v:
+	$(call yosys_run,gls/shn_mesi_tu,shn_mesi_tu,CLIENT_ID 0 $(GLS_TU_PARAMS),,1,full)
+
+$(BUILD)/gls/shn_gpu_tu/netlist.v:
+	$(call yosys_run,gls/shn_gpu_tu,shn_gpu_tu,CLIENT_ID 1 $(GLS_TU_PARAMS),,1,full)
