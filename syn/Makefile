@@ -15,9 +15,11 @@ export TMPDIR := /tmp
 
 # Full build, one slice of which is synthesized (the eight slices are one
 # module, told their number by a port). The netlist check uses the real top level with one
-# reduced slice, so that synthesis and simulation take minutes.
+# reduced slice, so that synthesis and simulation take minutes. The full
+# build is taken with eight MESI clients (LINE_OWNERS 255), so that the
+# line-granular owner logic is kept.
 FULL_PARAMS  := NUM_SETS 512 NUM_WAYS 16 LINE_BYTES 64 NUM_CLIENTS 32 \
-                NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1
+                NUM_TRACKERS 48 PADDR_WIDTH 48 SHARERS_EN 1 LINE_OWNERS 255
 SLICE_PARAMS := NUM_SLICES 8 $(FULL_PARAMS)
 REGS_PARAMS  := NUM_SLICES 8 $(FULL_PARAMS)
 GLS_PARAMS   := NUM_SLICES 1 NUM_SETS 64 NUM_WAYS 4 LINE_BYTES 64 NUM_CLIENTS 4 \
