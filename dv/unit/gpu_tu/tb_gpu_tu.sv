@@ -353,6 +353,8 @@ module tb_gpu_tu #(
   int quiesce_phase = 0;
   int quiesce_count = 0;
   bit quiet_seen = 0;
+  bit quiesce_q = 0;
+  int fwd_crd_phase_a = 0;
 
   // granules of one line that the home returns poisoned
   int pois_line = -1;
@@ -834,6 +836,7 @@ module tb_gpu_tu #(
     fwd_open = 0;
     quiesce_phase = 0;
     quiet_seen = 0;
+    quiesce_q = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -917,24 +920,27 @@ module tb_gpu_tu #(
       end
       link_up_q = up;
 
-      // Quiesce: the level falls for at least 3 cycles, rises again with no
-      // FWD credit returned, and no L1 access is taken. Quiet rises only
-      // with the link up, every forward sent answered and no access or
-      // request outstanding, and stays high until quiesce falls.
+      // Quiesce phase A: after the first cycle no L1 access is taken, and
+      // FWD credits flow as usual. The level falls only with no request
+      // outstanding, stays low at least 3 cycles, and rises again with no FWD
+      // credit returned (phase B). Quiet rises no earlier than 4 cycles after
+      // the rise, with every forward answered and no access or request
+      // outstanding, and stays high until quiesce falls.
       if (gtu_quiesce) begin
-        if (l1_acc_valid && l1_acc_ready) fail("L1 access taken while quiesce is high");
+        if (quiesce_phase != 0 && l1_acc_valid && l1_acc_ready)
+          fail("L1 access taken while quiesce is high");
         case (quiesce_phase)
-          0: begin
-            quiesce_phase = 1;
-            quiesce_count = 0;
-          end
+          0: quiesce_phase = 1;
           1: begin
+            if (lnk_fwd_crd) fwd_crd_phase_a++;
             if (!lnk_rdy_o) begin
+              automatic bit busy;
+              busy = held.size() > 0 || rsp_q.size() > 0 || dat_q.size() > 0;
+              busy |= lnk_req_valid || lnk_rspi_valid || lnk_dati_valid;
+              for (int i = 0; i < NL; i++) busy |= (hq[i].size() > 0);
+              if (busy) fail("lnk_rdy_o fell on quiesce with a request outstanding");
               quiesce_phase = 2;
               quiesce_count = 1;
-            end else if (++quiesce_count > 3) begin
-              fail("lnk_rdy_o still high 3 cycles after quiesce rose");
-              quiesce_phase = 4;
             end
           end
           2: begin
@@ -942,21 +948,28 @@ module tb_gpu_tu #(
               if (quiesce_count < 3)
                 fail($sformatf("lnk_rdy_o low for %0d cycles on quiesce", quiesce_count));
               quiesce_phase = 3;
+              quiesce_count = 0;
             end else begin
               quiesce_count++;
             end
           end
-          3: if (lnk_fwd_crd) fail("FWD credit returned while quiesce is high");
+          3: begin
+            quiesce_count++;
+            if (lnk_fwd_crd) fail("FWD credit returned in phase B of quiesce");
+          end
           default: ;
         endcase
         if (gtu_quiet) begin
-          automatic bit open = !up || quiesce_phase != 3 || fwd_open != 0 || acc_out != 0;
+          automatic
+          bit
+          open = !up || quiesce_phase != 3 || quiesce_count < 4 || fwd_open != 0 || acc_out != 0;
           for (int i = 0; i < NL; i++) open |= (hq[i].size() > 0);
           if (open)
             fail($sformatf(
-                 "gtu_quiet high with work left: up %0d phase %0d forwards %0d accesses %0d",
+                 "gtu_quiet high with work left: up %0d phase %0d rise %0d forwards %0d accesses %0d",
                  up,
                  quiesce_phase,
+                 quiesce_count,
                  fwd_open,
                  acc_out
                  ));
@@ -968,8 +981,9 @@ module tb_gpu_tu #(
       end else begin
         quiesce_phase = 0;
         quiet_seen = 0;
-        if (gtu_quiet) fail("gtu_quiet high without quiesce");
+        if (gtu_quiet && !quiesce_q) fail("gtu_quiet high without quiesce");
       end
+      quiesce_q = gtu_quiesce;
 
       // home work
       if ($urandom_range(99) >= stall_pct) begin
@@ -1121,11 +1135,13 @@ module tb_gpu_tu #(
   // Quiesce with forwards and Inv arriving around the rise of quiesce, a
   // load whose RspV is held, a store, and an access presented while
   // quiesce is high. Quiesce rises off cycles after the first forward is
-  // sent. Once quiet, the unit is reset alone, or quiesce falls and the
+  // sent. Two more Inv come while the held RspV keeps the unit in phase A,
+  // and are answered with their FWD credits returned before the level falls. Once quiet, the unit is reset alone, or quiesce falls and the
   // unit resumes.
   task automatic quiesce_case(input int off, input bit with_reset);
     int t = 0;
     int id0, id1, id2;
+    int crd;
     int save_stall = stall_pct;
     settle();
     stall_pct = 0;
@@ -1155,7 +1171,27 @@ module tb_gpu_tu #(
     gtu_quiesce = 1'b1;
     l1_issue(GTU_OP_LOAD, 4, W'(32'h0000_0001));
     id2 = (next_id - 1) % 256;
+    cycles(2);
+    crd = fwd_crd_phase_a;
+    for (int n = 0; n < 2; n++) begin
+      logic [FWD_W-1:0] f = '0;
+      f[FWD_OP_LSB+:3] = FWD_INV;
+      f[FWD_DST_LSB+:5] = 5'(CLIENT_ID);
+      f[FWD_SLICE_LSB+:4] = home_of(5 + n);
+      f[FWD_LADDR_LSB+:MSG_LADDR_W] = MSG_LADDR_W'(line_addr(5 + n));
+      f[FWD_WMASK_LSB+:32] = 32'({W{1'b1}});
+      f[FWD_TRK_LSB+:6] = 6'(30 + n);
+      fwd_q.push_back(f);
+      fwd_trk_exp.push_back(6'(30 + n));
+      fwd_op_exp.push_back(FWD_INV);
+    end
     cycles(60);
+    if (quiesce_phase != 1) fail("lnk_rdy_o fell while a ReqV was held at the home");
+    if (fwd_q.size() != 0 || fwd_open != 0 || fwd_trk_exp.size() != 0)
+      fail("forwards of phase A not answered while the ReqV was held");
+    if (fwd_crd_phase_a < crd + 2)
+      fail($sformatf(
+           "%0d FWD credits returned in phase A, expected at least 2", fwd_crd_phase_a - crd));
     release_held = 1;
     t = 0;
     while (!gtu_quiet && t < 3000) begin
