@@ -184,7 +184,8 @@ module tb_mesi_tu #(
   localparam EV_DROP_ROUTE = 17;
   localparam EV_QUIESCE_RESET = 18;
   localparam EV_QUIESCE_RESUME = 19;
-  localparam EV_N = 20;
+  localparam EV_QUIESCE_PHASE_A = 20;
+  localparam EV_N = 21;
   int events[EV_N];
   string ev_name[EV_N] = '{
       "Inv during ReqS",
@@ -206,7 +207,8 @@ module tb_mesi_tu #(
       "wrong-kind DAT dropped",
       "misrouted RSP dropped",
       "quiesce and reset alone",
-      "quiesce and resume"
+      "quiesce and resume",
+      "PutM and forwards in phase A"
   };
 
   function automatic [TU_LADDR_W-1:0] line_addr(input int i);
@@ -335,6 +337,8 @@ module tb_mesi_tu #(
   int quiesce_phase = 0;
   int quiesce_count = 0;
   bit quiet_seen = 0;
+  bit quiesce_q = 0;
+  int fwd_crd_phase_a = 0;
   logic [L1_ID_W-1:0] put_id[NL];
 
   // ---------------------------------------------------------------------------
@@ -495,6 +499,7 @@ module tb_mesi_tu #(
     fwd_open = 0;
     quiesce_phase = 0;
     quiet_seen = 0;
+    quiesce_q = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1126,24 +1131,29 @@ module tb_mesi_tu #(
       end
       link_up_q = up;
 
-      // Quiesce: the level falls for at least 3 cycles, rises again with no
-      // FWD credit returned, and no L1 request is taken. Quiet rises only
-      // with the link up, every forward sent answered, no snoop open and no
-      // request outstanding, and stays high until quiesce falls.
+      // Quiesce phase A: after the first cycle only PutM is taken, and FWD
+      // credits flow as usual. The level falls only with no request
+      // outstanding, stays low at least 3 cycles, and rises again with no FWD
+      // credit returned (phase B). A PutM presented in phase B sends the unit
+      // back to phase A. Quiet rises no earlier than 4 cycles after the rise,
+      // with every forward answered, no snoop open and no request
+      // outstanding, and stays high until quiesce falls.
       if (mtu_quiesce) begin
-        if (l1_req_valid && l1_req_ready) fail("L1 request taken while quiesce is high");
+        automatic bit put_back = 0;
+        if (quiesce_phase != 0 && l1_req_valid && l1_req_ready && l1_req_op != MTU_OP_PUTM)
+          fail("L1 request other than PutM taken while quiesce is high");
         case (quiesce_phase)
-          0: begin
-            quiesce_phase = 1;
-            quiesce_count = 0;
-          end
+          0: quiesce_phase = 1;
           1: begin
+            if (lnk_fwd_crd) fwd_crd_phase_a++;
             if (!lnk_rdy_o) begin
+              automatic bit busy;
+              busy = arrivals.size() > 0 || held.size() > 0 || rsp_q.size() > 0 || dat_q.size() > 0;
+              busy |= lnk_req_valid || lnk_rspi_valid || lnk_dati_valid;
+              for (int i = 0; i < NL; i++) busy |= pv[i];
+              if (busy) fail("lnk_rdy_o fell on quiesce with a request outstanding");
               quiesce_phase = 2;
               quiesce_count = 1;
-            end else if (++quiesce_count > 3) begin
-              fail("lnk_rdy_o still high 3 cycles after quiesce rose");
-              quiesce_phase = 4;
             end
           end
           2: begin
@@ -1151,36 +1161,47 @@ module tb_mesi_tu #(
               if (quiesce_count < 3)
                 fail($sformatf("lnk_rdy_o low for %0d cycles on quiesce", quiesce_count));
               quiesce_phase = 3;
+              quiesce_count = 0;
             end else begin
               quiesce_count++;
             end
           end
-          3: if (lnk_fwd_crd) fail("FWD credit returned while quiesce is high");
+          3: begin
+            quiesce_count++;
+            if (lnk_fwd_crd) fail("FWD credit returned in phase B of quiesce");
+            if (l1_req_valid && l1_req_op == MTU_OP_PUTM) begin
+              quiesce_phase = 1;
+              quiet_seen = 0;
+              put_back = 1;
+            end
+          end
           default: ;
         endcase
-        if (mtu_quiet) begin
+        if (mtu_quiet && !put_back) begin
           automatic bit open;
-          open = !up || quiesce_phase != 3 || fwd_open != 0 || snp_busy || l1_snp_valid;
+          open = !up || quiesce_phase != 3 || quiesce_count < 4 || fwd_open != 0 || snp_busy || l1_snp_valid;
           open |= arrivals.size() > 0;
           for (int i = 0; i < NL; i++) open |= (lpend[i] != 0) || pv[i] || hs[i] == H_PAY;
           if (open)
             fail($sformatf(
-                 "mtu_quiet high with work left: up %0d phase %0d forwards %0d snoop %0d",
+                 "mtu_quiet high with work left: up %0d phase %0d rise %0d forwards %0d snoop %0d",
                  up,
                  quiesce_phase,
+                 quiesce_count,
                  fwd_open,
                  snp_busy
                  ));
           quiet_seen = 1;
-        end else if (quiet_seen) begin
+        end else if (!mtu_quiet && quiet_seen) begin
           fail("mtu_quiet fell while quiesce is high");
           quiet_seen = 0;
         end
       end else begin
         quiesce_phase = 0;
         quiet_seen = 0;
-        if (mtu_quiet) fail("mtu_quiet high without quiesce");
+        if (mtu_quiet && !quiesce_q) fail("mtu_quiet high without quiesce");
       end
+      quiesce_q = mtu_quiesce;
 
       // home: take one arrival, serve one line, maybe start a forward
       if (arrivals.size() > 0 && $urandom_range(99) >= stall_pct) begin
@@ -1608,6 +1629,71 @@ module tb_mesi_tu #(
            "credits after quiesce: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
   endtask
 
+  // Phase A of quiesce: a GetS of line 7 is outstanding, with its RspS held
+  // for 80 cycles, when quiesce rises. A PutM of line 3 is then taken, and an
+  // Inv of the S line 0 and an RvkO of the M line 1 are answered with their
+  // FWD credits returned, all before the level falls. Quiesce falls once the
+  // unit is quiet.
+  task automatic phase_a_case();
+    int t = 0;
+    int crd;
+    int save_stall = stall_pct;
+    for (int i = 0; i < 8; i++) begin
+      int want = (i == 0) ? ST_S : (i == 1 || i == 3) ? ST_M : ST_I;
+      if (st[i] != want) begin
+        if (st[i] == ST_M) l1_do(i, MTU_OP_PUTM, 0);
+        else if (st[i] == ST_S) st[i] = ST_I;
+        settle();
+        if (want == ST_S) l1_do(i, MTU_OP_GETS, 0);
+        if (want == ST_M) l1_do(i, MTU_OP_GETM, 0);
+        settle();
+      end
+    end
+    stall_pct = 0;
+    rsp_delay = 80;
+    l1_start(7, MTU_OP_GETS);
+    while (!pstarted[7] && t < 200) begin
+      @(posedge clk);
+      t++;
+    end
+    rsp_delay = 0;
+    @(negedge clk);
+    mtu_quiesce = 1'b1;
+    cycles(2);
+    l1_start(3, MTU_OP_PUTM);
+    if (quiesce_phase != 1) fail("PutM of line 3 not taken in phase A");
+    crd = fwd_crd_phase_a;
+    start_inv(0, A_WRITE);
+    start_fwd(1, FWD_RVKO, ALL, 0, 0);
+    t = 0;
+    while ((hs[0] != H_IDLE || hs[1] != H_IDLE || fwd_crd_phase_a < crd + 2) && quiesce_phase == 1 && t < 300) begin
+      @(negedge clk);
+      t++;
+    end
+    if (quiesce_phase != 1 || hs[0] != H_IDLE || hs[1] != H_IDLE)
+      fail("Inv and RvkO not answered in phase A");
+    if (fwd_crd_phase_a < crd + 2)
+      fail($sformatf("%0d FWD credits returned in phase A, expected 2", fwd_crd_phase_a - crd));
+    if (lpend[7] == 0) fail("GetS of line 7 answered before the forwards of phase A");
+    t = 0;
+    while (!mtu_quiet && t < 3000) begin
+      @(negedge clk);
+      t++;
+    end
+    if (!mtu_quiet) fail($sformatf("mtu_quiet low %0d cycles after quiesce", t));
+    if (lpend[7] != 0 || lpend[3] != 0) fail("GetS of line 7 or PutM of line 3 open at quiet");
+    if (st[3] != ST_I || own[3] != 0) fail("line 3 held after its PutM in phase A");
+    events[EV_QUIESCE_PHASE_A]++;
+    stall_pct = save_stall;
+    @(negedge clk);
+    mtu_quiesce = 1'b0;
+    settle();
+    cycles(20);
+    if (tu_crd_fwd != FWD_DEPTH || tu_crd_rsp != RSP_DEPTH || tu_crd_dat != DAT_DEPTH)
+      fail($sformatf(
+           "credits after phase A: fwd %0d rsp %0d dat %0d", tu_crd_fwd, tu_crd_rsp, tu_crd_dat));
+  endtask
+
   // A GetS of line i meets an RspO+data for its txn, or a RspErr for its
   // txn routed to another unit. The flit is dropped and flagged, and the
   // GetS is answered by its own RspS.
@@ -1860,9 +1946,28 @@ module tb_mesi_tu #(
     if (st[1] != ST_I || own[1] != 0) fail("line 1 held after a PutM that followed the refusals");
     cycles(10);
 
+    // a forward of an M line whose PutM is presented but not yet taken
+    for (int n = 0; n < 2; n++) begin
+      int t = 0;
+      if (st[2] == ST_S) st[2] = ST_I;
+      if (st[2] != ST_M) l1_do(2, MTU_OP_GETM, 0);
+      settle();
+      l1_force_line = 2;
+      l1_force_op = MTU_OP_PUTM;
+      l1_force_writes = 0;
+      l1_force = 1;
+      while (!lreq_v && t < 200) begin
+        @(negedge clk);
+        t++;
+      end
+      start_fwd(2, (n == 0) ? FWD_RVKO : FWD_REQS, ALL, 0, 0);
+      settle();
+    end
+
     for (int k = 0; k < PE_N; k++) proto_case(k);
     drop_case(1, 5);
     drop_case(0, 6);
+    phase_a_case();
     for (int k = 0; k < 4; k++) begin
       quiesce_case(k, 1);
       quiesce_case(k, 0);
