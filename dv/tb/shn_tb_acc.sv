@@ -40,13 +40,21 @@ module shn_tb_acc #(
   bit up_q, up_qq;
   bit rdy_en = 1;
 
-  // Before a reset of this client alone the level falls for 3 cycles and
-  // rises again with no FWD credit returned, and quiet rises once every
-  // forward taken is answered and no request is outstanding.
+  // Before a reset of this client alone it issues no new command and keeps
+  // its link as usual until no request is outstanding or waiting (phase A).
+  // The level then falls for 3 cycles and rises again with no FWD credit
+  // returned (phase B). Quiet rises 4 cycles after that rise at the
+  // earliest, once every forward taken is answered and its last answer flit
+  // has been sent.
+  localparam int Q_NORMAL = 0;
+  localparam int Q_DRAIN = 1;
+  localparam int Q_LOW = 2;
+  localparam int Q_CLOSED = 3;
   bit quiesce = 0;
   bit quiet = 0;
-  bit quiesce_q = 0;
+  int quiesce_phase = Q_NORMAL;
   int quiesce_low = 0;
+  int quiesce_up = 0;
 
   initial void'($value$plusargs("acc_fwd_delay=%d", m.fwd_delay));
 
@@ -72,10 +80,12 @@ module shn_tb_acc #(
       up_q = 0;
       up_qq = 0;
       quiet = 0;
-      quiesce_q = 0;
+      quiesce_phase = Q_NORMAL;
       quiesce_low = 0;
+      quiesce_up = 0;
     end else begin
       automatic bit up = lnk_rdy_o && lnk_rdy_i;
+      automatic bit sent = 0;
 
       // receive
       if (lnk_rspi_valid) begin
@@ -115,7 +125,7 @@ module shn_tb_acc #(
       lnk_rspi_crd <= 0;
       lnk_dati_crd <= 0;
       if (up && up_qq) begin
-        if (owe_fwd > 0 && !quiesce && !m.stall()) begin
+        if (owe_fwd > 0 && quiesce_phase < Q_LOW && !m.stall()) begin
           lnk_fwd_crd <= 1;
           owe_fwd--;
         end
@@ -152,20 +162,39 @@ module shn_tb_acc #(
           lnk_rspo_valid <= 1;
           lnk_rspo_flit  <= m.rsp_q.pop_front();
           crd_rsp--;
+          sent = 1;
         end
         if (m.dat_q.size() > 0 && crd_dat > 0 && !m.stall()) begin
           lnk_dato_valid <= 1;
           lnk_dato_flit  <= m.dat_q.pop_front();
           crd_dat--;
+          sent = 1;
         end
       end
 
       // quiesce for a reset alone
-      if (quiesce && !quiesce_q) quiesce_low = 3;
-      else if (quiesce_low > 0) quiesce_low--;
-      quiesce_q = quiesce;
-      quiet = quiesce && quiesce_low == 0 && up && m.held.size() == 0 && m.rsp_q.size() == 0 &&
-          m.dat_q.size() == 0 && m.req_q.size() == 0 && m.wbq_q.size() == 0 && m.n_out == 0;
+      if (quiesce_low > 0) quiesce_low--;
+      if (!quiesce) begin
+        quiesce_phase = Q_NORMAL;
+      end else begin
+        case (quiesce_phase)
+          Q_NORMAL: quiesce_phase = Q_DRAIN;
+          Q_DRAIN:
+          if (m.req_q.size() == 0 && m.wbq_q.size() == 0 && m.n_out == 0) begin
+            quiesce_phase = Q_LOW;
+            quiesce_low   = 3;
+          end
+          Q_LOW:
+          if (quiesce_low == 0) begin
+            quiesce_phase = Q_CLOSED;
+            quiesce_up    = 0;
+          end
+          default:  if (quiesce_up < 4) quiesce_up++;
+        endcase
+      end
+      quiet = quiesce_phase == Q_CLOSED && quiesce_up >= 4 && up && !sent && m.held.size() == 0 &&
+          m.rsp_q.size() == 0 && m.dat_q.size() == 0 && m.req_q.size() == 0 && m.wbq_q.size() == 0 &&
+          m.n_out == 0;
     end
   end
 

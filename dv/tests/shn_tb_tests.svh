@@ -194,10 +194,13 @@ endtask
 // ---------------------------------------------------------------------------
 // Reset of one client alone
 // ---------------------------------------------------------------------------
-// The client is quiesced first. Its link level falls for at least 3 cycles
-// and rises again with no FWD credit returned, and quiet rises once every
-// forward it took is answered and none of its requests is outstanding. The
-// link log of the client must run from the start of the test.
+// The client is quiesced first. In phase A it keeps returning FWD credits,
+// and its link level falls only once none of its requests is outstanding.
+// The level stays low for at least 3 cycles and rises again with no FWD
+// credit returned (phase B). Quiet rises no earlier than 4 cycles after that
+// rise, once every forward it took is answered and none of its requests is
+// outstanding. The link log of the client must run from the start of the
+// test.
 int alone_client = -1;
 int alone_phase = 0;
 int alone_count = 0;
@@ -215,11 +218,14 @@ always @(negedge clk) begin
         end
         1: begin
           if (!c_rdy_o[c]) begin
+            if (cli_taken[c] != 0)
+              fail($sformatf(
+                   "client %0d link level fell on quiesce with %0d requests outstanding",
+                   c,
+                   cli_taken[c]
+                   ));
             alone_phase = 2;
             alone_count = 1;
-          end else if (++alone_count > 8) begin
-            fail($sformatf("client %0d link level still high 8 cycles after quiesce rose", c));
-            alone_phase = 4;
           end
         end
         2: begin
@@ -231,16 +237,25 @@ always @(negedge clk) begin
                    alone_count
                    ));
             alone_phase = 3;
+            alone_count = 0;
           end else begin
             alone_count++;
           end
         end
         3: begin
+          alone_count++;
           if (c_fwd_crd[c])
-            fail($sformatf("client %0d returned a FWD credit while quiesce is high", c));
+            fail($sformatf("client %0d returned a FWD credit in phase B of quiesce", c));
         end
         default: ;
       endcase
+      if (cli_quiet[c] && (alone_phase != 3 || alone_count < 4))
+        fail($sformatf(
+             "client %0d quiet in phase %0d, %0d cycles after its level rose",
+             c,
+             alone_phase,
+             alone_count
+             ));
     end
   end
 end
