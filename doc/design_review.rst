@@ -746,3 +746,164 @@ were settled in the specification, and the RTL was not changed.
      - test_evict_notowner (main, acc and clients6),
        test_vote_void_evict_maint and test_vote_void_mesi (main and
        clients6), pass
+
+6 Faults found at the ports
+===========================
+
+The faults below were found by cases run at the ports of a shipped revision,
+after the code review above. Each changed the RTL or the specification, and
+each has a test that fails on the RTL before the fix and passes after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A MESI L1 drops an S copy silently, and the home sends its client Inv
+       for a write of another client. The unit takes the Inv and is reset
+       alone before its InvAck leaves. The reset clears its FWD buffer, no
+       InvAck is ever sent, and the writer's request never completes.
+     - critical
+     - A client reset alone follows the two-phase quiesce of section 11 of
+       the specification. The translation units do it on their quiesce input
+       and raise quiet when a reset is safe, and a native accelerator keeps
+       the same steps (see the review in section 7).
+     - test_reset_alone_fwd and test_s5_one_sided_link_reset (main), the
+       quiesce cases of tb_mesi_tu and tb_gpu_tu
+   * - P2
+     - Both shipped builds set every LINE_OWNERS bit, so an accelerator that
+       keeps rule 13 of section 7 takes whole lines, and two of them writing
+       disjoint words of one line forward or revoke it on every turn.
+     - major
+     - LINE_OWNERS defaults to zero, and the integrator sets the bit of each
+       client behind shn_mesi_tu. The accelerator model keeps rule 13 when
+       its bit is set, and the reference model flags a partial ReqO from
+       such a client.
+     - test_target_norvk (main and acc, acc on the default LINE_OWNERS)
+   * - P3
+     - Two line-granular owners own half of a fully owned line each. A request
+       naming words of one half also revokes the other owner, none of whose
+       words it names.
+     - minor
+     - A line-granular owner gives up its words whole only to a request
+       that names one of them (section 6.4).
+     - test_unnamed_line_owner_kept (big)
+   * - P4
+     - A ReqWT, ReqO or ReqO+data miss that writes a granule whole keeps the
+       poison of the fill beat in it, so the granule reads poisoned after it
+       has been written with good data.
+     - major
+     - The install pass drops the fill poison of granules that the payload
+       enables whole or that the request names whole.
+     - test_fill_poison_whole_write (main and acc)
+   * - P5
+     - A stale ReqWB stores the poison of its payload in granules whose words
+       are owned by another client and which it does not write.
+     - major
+     - The merge stores a write's poison only in a granule in which it changes
+       a word.
+     - test_stale_wb_poison (main and acc)
+   * - P6
+     - An APB read of STATUS held through the tag walk returns 0 when PREADY
+       completes it after the walk.
+     - minor
+     - STATUS reads the slices' init-done bits directly.
+     - test_status_held_read (main and acc)
+   * - P7
+     - A forward waiting for a FWD credit changes its opcode when S_CAPABLE
+       is written, and the checker a_fwdo_hold fires.
+     - minor
+     - The owner engine samples the S-capable bit once for each job.
+     - test_waiting_fwd_keeps_op (main)
+   * - P8
+     - The GPU unit sends a CAS payload without byte enables on the compare
+       lanes, against section 4.7.
+     - major
+     - The unit forms the payload byte enables when it takes the access, the
+       compare lanes of a CAS included.
+     - tb_gpu_tu CAS cases, test_cas_payload_lanes (main)
+   * - P9
+     - Both translation units act on flits they flag: a misrouted RspErr, a
+       DAT flit for a chunk holding no word of the request, an RspO+data for
+       a ReqS.
+     - major
+     - Such flits are dropped and set the unit's protocol error flag
+       (section 2.2).
+     - tb_gpu_tu and tb_mesi_tu drop cases
+   * - P10
+     - The translation units were never synthesized or laid out.
+     - major
+     - make synth, make pnr and make -C syn gls take both units.
+     - syn/README.rst section 4
+
+7 Review of the client reset procedure
+======================================
+
+The quiesce procedure of fault P1 changes the reset architecture, so its
+first plan was reviewed against the requirements and the specification only.
+The plan then closed the FWD channel as soon as quiesce rose and refused
+every L1 request. The findings and the fixes taken into section 11 of the
+specification are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A request of the quiescing client parks at the home behind a line hold
+       that waits for an Inv to that same client. The closed FWD channel
+       keeps the Inv out, so neither completes.
+     - critical
+     - Two phases. The FWD channel stays open until nothing of the client is
+       outstanding, and only then is it closed.
+     - quiesce cases of tb_mesi_tu and tb_gpu_tu with a request outstanding
+   * - Q2
+     - With one register stage each way, a FWD sent with a credit just
+       before the level fell reaches the unit in the cycle its level rises
+       again, after a check that found the buffer empty.
+     - major
+     - quiet rises no earlier than 4 cycles after the level rises again.
+     - bound checker of each unit
+   * - Q3
+     - The last answer flit is still valid when quiet rises, and a reset in
+       that cycle drops it.
+     - major
+     - quiet is registered and rises only after the last answer flit has
+       been transferred.
+     - bound checker of each unit
+   * - Q4
+     - A GetM taken just before quiesce installs M, and no PutM can follow
+       while every L1 request is refused, so the reset loses the line.
+     - major
+     - PutM is still taken in the first phase.
+     - tb_mesi_tu quiesce cases
+   * - Q5
+     - The bound of section 6.6 and the network rules of section 3.3 do not
+       cover a forward that waits for a quiesced client.
+     - major
+     - Sections 3.3 and 6.6 state that the network keeps such flits without
+       blocking others and that the wait adds to the bound.
+     - specification only (README known issues)
+   * - Q6
+     - A block reset during a client's quiesce leaves stale forwards in the
+       network.
+     - minor
+     - Section 11 requires the network and that client to be reset with the
+       block.
+     - specification only
+   * - Q7
+     - A one-cycle reset gives a one-cycle low level, which overfills a
+       buffer behind a link register.
+     - minor
+     - The units hold lnk_rdy_o low for at least 3 cycles after the release.
+     - bound checker of each unit

@@ -43,10 +43,14 @@ SystemVerilog under Verilator.
   ownership per word and the owner ID kept in the data field.
 - Forwarded ReqV, ReqO, ReqO+data and ReqS, RvkO and Inv to clients; requests
   to disjoint words of one line proceed concurrently. A line-granular owner
-  (a MESI translation unit, marked in LINE_OWNERS) only ever gives up all of
-  its words of a line.
+  (a MESI translation unit, whose bit the integrator sets in LINE_OWNERS)
+  only ever gives up all of its words of a line. GPU units and accelerators
+  are word-granular in both shipped builds (LINE_OWNERS defaults to zero).
 - Credit-flow link per slice with four message classes, two REQ credit pools
   (writeback and general) and link-ready levels in each direction.
+- A client can be reset alone. The translation units quiesce on request in
+  two phases (every request completed, then the FWD channel closed and every
+  forward taken answered) and report when the reset is safe.
 - 48 trackers per slice with a reserved writeback tracker, tree-PLRU
   replacement that prefers lines with no owned words, tag parity.
 - Four-bank data array with SECDED(72,64) per 64-bit granule, poison stored in
@@ -123,7 +127,7 @@ for the bandwidth figure.
 |---|---|---|---|
 | Accepted requests per cycle per slice, uniform random hit mix, the seven request types in equal shares | >= 0.85 | 1.000 on main and acc (top level) and in the slice testbench with and without sharers; every type within 0.1% of its share (1/7, or 1/6 without ReqS in the accelerator-only build) | `make test` (test_target_throughput on main and acc, and the perf and perf_accel runs of `dv/unit/slice`) |
 | Read hit to an unowned word, acceptance to first data flit, unloaded | <= 16 cycles | 12 cycles | `make test` (test_target_latency) |
-| Revocations for disjoint-word ReqO by two accelerators | 0 | 0 | `make test` (test_target_norvk) |
+| Revocations for disjoint-word ReqO by two accelerators | 0 | 0 RvkO and 0 forwards (CNT_RVK and CNT_FWD unchanged) on main and acc, with accelerators that keep every client rule and the LINE_OWNERS of the shipped builds (acc takes the default) | `make test` (test_target_norvk on main and acc) |
 | Atomics to a hot non-owned word | >= 1 per 4 cycles | 1 per 2.00 cycles (several clients), 1 per 3.74 cycles (one GPU unit) | `make test` (test_target_amo) |
 | Fill bandwidth at 120-cycle latency, 47 misses in flight | >= 23.5 bytes/cycle | 23.59 bytes/cycle, against 25.6 (48 x 64 / 120, which leaves out the pipeline) | `make test` (test_target_membw) |
 
@@ -231,18 +235,12 @@ found by a probe, with its reason.
   read-write fields. At the top level test_counter_clear shows only that a
   clearing write beside one event leaves 0 or 1, because the specification
   does not give the cycle in which an event at the ports is counted.
-- test_target_latency_kinds with +atomic_second_pass fails on two of its
-  39 cases, which the list line without it reports but does not judge. An atomic
-  (ReqWT+data) on a word owned by another client ends its RspWT+data 16
-  cycles after the owner's FwdData reaches the slice, and an atomic that
-  misses ends it 14 cycles after the last fill beat, where bound B0 of
-  section 6.6 of the specification allows one T_PASS of 12 cycles. Section
-  6.5 has the atomic pass again after the commit pass of its revocation or
-  the install pass of its miss, so the two sections disagree and one of
-  them must change. Every other kind is within T_HIT and T_PASS. The release
-  of a hold is not seen at the ports, so the test measures a parked request
-  from its holder's completion, the latest cycle at which the release may
-  come, which makes those three cases a weaker check than T_PASS. The test
+- test_target_latency_kinds judges an atomic after a revocation and after a
+  miss against two T_PASS, because such an atomic passes again after the
+  commit or install pass (term x T_PASS of bound B0, section 6.6 of the
+  specification). The release of a hold is not seen at the ports, so the
+  test measures a parked request from its holder's completion, the latest
+  cycle at which the release may come, which makes those three cases a weaker check than T_PASS. The test
   does not fail a response that ends before the last fill beat, its credit
   check after link-up stops one cycle past each buffer depth (a slice that
   returned one credit too many would be caught only by the network's limit
@@ -250,6 +248,19 @@ found by a probe, with its reason.
   main only. Replays after a fill-pending, victim buffer or write-pending
   park, parked ReqO, ReqS and atomics, misses with a revoked or dirty
   victim and the RspErr of ERR_OWNED are not measured.
+- test_reset_alone_fwd resets a client alone only through the quiesce
+  procedure of section 11 of the specification, so it shows that no
+  forward is lost when the procedure is kept. A client reset without it
+  can still lose a forward it has taken, which section 11 forbids.
+  While a client is quiesced or its link is down, a forward to it waits in
+  the network, and a request waiting for its answer gets that time added to
+  its bound (section 6.6). The watchdog allows it only because the tests
+  hold a client's reset for a few cycles.
+- shn_gpu_tu at 128-byte lines fails setup at 400 MHz before placement by
+  up to 4,556 ps in the project's own synthesis: one gate drives the 256
+  write-mask pins of the miss line RAM's macros, unbuffered. The sign-off
+  size (64-byte lines) is unaffected, and the 128-byte unit was neither
+  pipelined nor laid out. One RAM per chunk would remove the fan-out.
 - test_dat_room_wait shows that the two misses stay parked and that the
   other set's releases happen, but not that the misses replay at those
   releases, which is the case of design review row C35. Its ReqV waits are
