@@ -394,11 +394,18 @@ module shn_llc_owner #(
   // the rest of their group is left with them.
   localparam [31:0] LINE_OWNERS_FULL = LINE_OWNERS;
   wire [NUM_CLIENTS-1:0] line_owner = LINE_OWNERS_FULL[NUM_CLIENTS-1:0];
-  wire take_all = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT) ||
+  wire take_fixed = h_vic || (h_op == REQ_S) || (h_op == OP_MAINT);
+  wire take_all = take_fixed ||
       (!cur_void && line_owner[cur_owner] && ((grp & h_wmask) != {WORDS{1'b0}}));
   wire [WORDS-1:0] step = h_s_fwd ? remain : grp;
   wire [WORDS-1:0] fwd_mask = take_all ? step : (step & h_wmask);
   wire take_more = (fwd_mask & ~h_wmask) != {WORDS{1'b0}};
+
+  // Nothing to send for this step
+  // A live step is never empty, and a line-granular group is taken whole only
+  // when it holds a named word, so the test needs neither take_all nor the
+  // owner lookup. This keeps them off the pop path into the tracker.
+  wire fwd_none = !take_fixed && ((step & h_wmask) == {WORDS{1'b0}});
 
   reg [2:0] fop;
   always @(*) begin
@@ -419,9 +426,9 @@ module shn_llc_owner #(
   // Nothing is sent for them. They are counted as sent and answered NotOwner
   // in one cycle, which holds the RSP input for that cycle.
   wire h_live = !empty && !h_err && (remain != {WORDS{1'b0}});
-  wire h_skip = h_live && (fwd_mask == {WORDS{1'b0}});
-  wire void_go = h_live && cur_void && (fwd_mask != {WORDS{1'b0}});
-  wire oe_fwd_valid = h_live && !cur_void && (fwd_mask != {WORDS{1'b0}});
+  wire h_skip = h_live && fwd_none;
+  wire void_go = h_live && cur_void && !fwd_none;
+  wire oe_fwd_valid = h_live && !cur_void && !fwd_none;
   wire oe_fwd_ready;
   wire send = oe_fwd_valid && oe_fwd_ready;
   wire advance = send || h_skip || void_go;

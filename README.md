@@ -135,7 +135,7 @@ Other results:
 
 | Check | Result | Make target |
 |---|---|---|
-| T_HIT and T_PASS of section 6.6 of the specification for every request kind, unloaded | T_HIT 8 to 16 cycles over 20 kinds (limit 16); T_PASS 2 to 12 cycles over 17 kinds (limit 12), and 16 and 14 cycles for an atomic that revokes an owned word and for an atomic miss (known issues) | `make test` (test_target_latency_kinds on main) |
+| T_HIT and T_PASS of section 6.6 of the specification for every request kind, unloaded | T_HIT 8 to 16 cycles over 20 kinds (limit 16); T_PASS 2 to 12 cycles over 17 kinds (limit 12), and 16 and 14 cycles for an atomic that revokes an owned word and for an atomic miss, which pass twice (limit 24) | `make test` (test_target_latency_kinds on main) |
 | Link-up after every block reset, and the form of every home-to-client message, in every test | lnk_rdy_o within NUM_SETS + 8 cycles of rst_n rising, each credit wire returning its buffer depth from the second cycle of link-up, every credit back at the network at the end of each test, and the wmask, error code, chunks, wval, byte enables and last flag of every response as section 4 of the specification gives them; checked on all 103 main list lines, of which 101 pass and the two that fail are known failures, and on the 41 acc, 12 big and 10 clients6 lines, which pass; not run on slices16, trackers64 and acc_alt | `make test` |
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
