@@ -152,7 +152,7 @@ Other results:
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 119 and 129 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 114 and 116 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each of the six variants reports one violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients, 48 trackers), ASAP7 RVT slow corner | 5,366,779 cells, 602,452 flops, 2,192 macros, 674,545 um2 cell area; one slice 666,965 cells, 74,713 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +20.7 ps with none of 144,987 endpoints failing; top level and register block +504.7 ps; RTL of revision fec127f | `make synth` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients of which 8 line-granular, 48 trackers) and of both translation units, ASAP7 RVT slow corner | 5,367,960 cells, 602,468 flops, 2,192 macros, 674,859 um2 cell area; one slice 667,112 cells, 74,715 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst -15.1 ps with 20 of 144,895 endpoints failing (known issues); top level and register block +310.2 ps; shn_mesi_tu 48,345 cells, +975.9 ps; shn_gpu_tu 52,868 cells and 13 macros, +417.0 ps; RTL of revision 0033abe | `make synth` |
 | Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, and shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, each routed with no DRC violation and positive setup and hold slack at both corners; own sink spreads 20.1 to 89.9 ps (none in the merge unit); the register block (41,532 cells) and the data bank (25,929 cells, 4 macros, second attempt with its macros placed in one row) on the RTL of revision fec127f (syn/README.rst section 4.2) | `make pnr` |
 | Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (249,402 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision fec127f; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 25 minutes beside two layouts and test builds | `make -C syn gls` |
 
@@ -256,6 +256,15 @@ found by a probe, with its reason.
   the network, and a request waiting for its answer gets that time added to
   its bound (section 6.6). The watchdog allows it only because the tests
   hold a client's reset for a few cycles.
+- `make synth` of the slice misses 400 MHz before placement by 15.1 ps on
+  20 endpoints, on paths from the owner engine's job queue read pointer
+  through the head job's step decision and pop into the tracker (55
+  stages). The RTL of fec127f passed with +20.7 ps. A request that names
+  none of a line-granular owner's words now leaves that owner alone, which
+  put the owner's named-word test on this path. The first run failed by
+  54.1 ps, and taking the owner lookup off the pop path brought it to
+  15.1 ps. A registered job head would remove the path at the cost of a
+  cycle on every forward. The owner engine's own layout passes.
 - shn_gpu_tu at 128-byte lines fails setup at 400 MHz before placement by
   up to 4,556 ps in the project's own synthesis: one gate drives the 256
   write-mask pins of the miss line RAM's macros, unbuffered. The sign-off
