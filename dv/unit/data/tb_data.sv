@@ -372,7 +372,10 @@ module tb_data #(
     if (c.op != OP_READ) begin
       for (int g = 0; g < GRANS; g++) begin
         if (chunk_hit[g/4]) begin
-          bit p = c.wpoison[g] || (gd[g].bad && !(whole[2*g] && whole[2*g+1]));
+          // a write's poison lands only in a granule where it changes a word
+          bit changed = written[2*g] || written[2*g+1] || c.own_mask[2*g] || c.own_mask[2*g+1];
+          bit p = (c.wpoison[g] && (c.op == OP_AMO || changed)) ||
+              (gd[g].bad && !(whole[2*g] && whole[2*g+1]));
           ref_raw[line][g] = {new_word[2*g+1], new_word[2*g]};
           ref_syn[line][g] = p ? POISON_SYN : 8'd0;
         end
@@ -894,11 +897,11 @@ module tb_data #(
       int   w = $urandom_range(NUM_WAYS - 1);
       int   g = $urandom_range(GRANS - 1);
       cmd_t c = blank(s, w);
-      // store poisoned, with or without data
+      // store poisoned, with or without data bytes
       c.op = OP_WRITE;
       c.wpoison = 16'd1 << g;
+      c.wmask = 32'd3 << (2 * g);
       if (i % 2) begin
-        c.wmask = 32'd3 << (2 * g);
         c.be = '1;
         c.wdata = random_line();
       end
