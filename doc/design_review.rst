@@ -307,8 +307,8 @@ way.
      - The logic and HOLD_DEPTH are removed. A ReqO, ReqO+data, RvkO or ReqS
        that names part of the line is a malformed forward, answered NotOwner
        with mtu_proto_err set and asserted in the unit's checker. Every
-       client behind shn_mesi_tu must have its LINE_OWNERS bit set, as both
-       shipped builds have.
+       client behind shn_mesi_tu must have its LINE_OWNERS bit set, which
+       the integrator does (P2).
      - tb_mesi_tu malformed-forward cases
 
 5 Code review

@@ -153,8 +153,8 @@ Other results:
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 114 and 116 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each of the six variants reports one violation as required | `make -C model variants` |
 | Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients of which 8 line-granular, 48 trackers) and of both translation units, ASAP7 RVT slow corner | 5,367,960 cells, 602,468 flops, 2,192 macros, 674,859 um2 cell area; one slice 667,112 cells, 74,715 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst -15.1 ps with 20 of 144,895 endpoints failing (known issues); top level and register block +310.2 ps; shn_mesi_tu 48,345 cells, +975.9 ps; shn_gpu_tu 52,868 cells and 13 macros, +417.0 ps; RTL of revision 0033abe | `make synth` |
-| Layout of slice units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all thirteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, and shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, each routed with no DRC violation and positive setup and hold slack at both corners; own sink spreads 20.1 to 89.9 ps (none in the merge unit); the register block (41,532 cells) and the data bank (25,929 cells, 4 macros, second attempt with its macros placed in one row) on the RTL of revision fec127f (syn/README.rst section 4.2) | `make pnr` |
-| Gate-level reset check and three-client exchange (accelerator, MESI L1, GPU L1, 16 requests) on the reduced top level (249,402 cells, 52 of them macros) | passes, zero-delay in Icarus, on the RTL of revision fec127f; every control output known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 25 minutes beside two layouts and test builds | `make -C syn gls` |
+| Layout of slice units and translation units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all fifteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, and shn_mesi_tu (37,360 cells) and shn_gpu_tu (38,429 cells, 13 macros) at reduced sizes, each routed with no DRC violation and positive setup, hold, recovery and removal slack at both corners; own sink spreads 20.1 to 92.2 ps (none in the merge unit). shn_llc_owner on the RTL of 0033abe, shn_llc_merge, shn_llc_regs and shn_llc_tp on that of 847df72, and the translation units on that of 2061ba6, each unchanged since; the other units on the RTL of fec127f or earlier, unchanged since (syn/README.rst section 4.2) | `make pnr` |
+| Gate-level reset check and three-client exchange (accelerator, MESI L1 behind the shn_mesi_tu netlist, GPU L1 behind the shn_gpu_tu netlist, 17 requests) on the reduced top level (250,335 cells) | passes, zero-delay in Icarus, on the RTL of revision 50220cb; 39 control outputs of the top level and both units known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 10 minutes beside a layout and a CI run | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
 
@@ -175,17 +175,15 @@ for b in main acc big clients6; do for s in $(seq 1 20); do echo $b $s; done; do
     +verilator+seed+$1 +net_stall=30 +net_crd_stall=30 +axi_ready=50 +axi_interleave=1 $x | grep -m1 -E "^TEST|Assertion"'
 ```
 
-## Release 1.0
+## Release status
 
-Release 1.0 is the RTL of revision fec127f, which later revisions leave
-unchanged. It passed every check of the tables above: lint, elab, test,
-coverage, formal and mutants in `.ci/run`, and `make model`, `make synth`,
-`make pnr` (all thirteen slice units) and `make -C syn gls` outside it, each
-run on this RTL in its last run except `make model`, whose models do not
-depend on it. Its known issues below hold no missing feature, data corruption
-or hang. One test line fails, test_target_latency_kinds with
-+atomic_second_pass, on two sections of the specification that disagree on
-the latency of an atomic's second pass.
+Release 1.0 was the RTL of revision fec127f. Cases run at its ports later
+found faults that the present RTL mends (doc/design_review.rst section 6),
+among them a hang when a client is reset alone and line-granular
+accelerators in both shipped builds, so that release should not be used.
+The present RTL is not a release, because `make synth` of the slice misses
+400 MHz before placement by 15.1 ps (known issues). It passes every other
+check of the tables above, each on the revision given there.
 
 ## Known issues
 
