@@ -136,14 +136,14 @@ Other results:
 | Check | Result | Make target |
 |---|---|---|
 | T_HIT and T_PASS of section 6.6 of the specification for every request kind, unloaded | T_HIT 8 to 16 cycles over 20 kinds (limit 16); T_PASS 2 to 12 cycles over 17 kinds (limit 12), and 16 and 14 cycles for an atomic that revokes an owned word and for an atomic miss, which pass twice (limit 24) | `make test` (test_target_latency_kinds on main) |
-| Link-up after every block reset, and the form of every home-to-client message, in every test | lnk_rdy_o within NUM_SETS + 8 cycles of rst_n rising, each credit wire returning its buffer depth from the second cycle of link-up, every credit back at the network at the end of each test, and the wmask, error code, chunks, wval, byte enables and last flag of every response as section 4 of the specification gives them; checked on all 103 main list lines, of which 101 pass and the two that fail are known failures, and on the 41 acc, 12 big and 10 clients6 lines, which pass; not run on slices16, trackers64 and acc_alt | `make test` |
+| Link-up after every block reset, and the form of every home-to-client message, in every test | lnk_rdy_o within NUM_SETS + 8 cycles of rst_n rising, each credit wire returning its buffer depth from the second cycle of link-up, every credit back at the network at the end of each test, and the wmask, error code, chunks, wval, byte enables and last flag of every response as section 4 of the specification gives them; checked on every main, acc, big and clients6 list line, which pass; not run on slices16, trackers64 and acc_alt | `make test` |
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | in the last CI run 186 of 187 list lines and all 58 unit runs passed from random initial state, the one failure being test_target_latency_kinds, a listed known failure; that test now runs as two lines, which were run alone after the CI run: without +atomic_second_pass it passes, and with it it is the listed known failure (known issues) | `make test COVER=1` |
-| Coverage over the unit runs and every test list line | lines 3,167 of 3,183 (99.5%), branches 1,040 of 1,048 (99.2%), cover points 62 of 62, over 187 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
+| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | in the last CI run, on revision 34d3adf, all 197 list lines and all 58 unit runs passed from random initial state; no known failure is listed | `make test COVER=1` |
+| Coverage over the unit runs and every test list line | lines 3,226 of 3,242 (99.5%), branches 1,064 of 1,072 (99.3%), cover points 62 of 62, over 197 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants), limited to two cores (taskset) while other cores ran a layout's detailed route, the message models and test builds | 60 minutes (3,595 s) in one run on revision 66cbf09, every step passing: tests and coverage ended 48 minutes in, the planted faults took the remaining 12. The commits after it add the +atomic_second_pass line of test_target_latency_kinds and documentation only | `.ci/run` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants) | 21 minutes (1,258 s) on all eight cores of the machine, every step passing, on revision 34d3adf. Limited to two cores (taskset) beside two layouts and a synthesis run, the run on revision 0033abe took 38 minutes (2,253 s) to the end of the tests and stopped there on the data unit testbench, whose expectation the commit after it corrects; its coverage and planted-fault steps were not reached. The planted faults took 12 minutes on two cores in the run before | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on an earlier revision, before the tracker and tag pipeline were split and issue rule S2a was added; on this revision seeds 1 to 12 of both tests on main only, 24 of 24 pass; no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
@@ -190,10 +190,12 @@ check of the tables above, each on the revision given there.
 Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
-- `.ci/run` limited to two cores misses the aim of 30 minutes. It took
-  60 minutes on its last run, 48 of them in the instrumented test builds,
-  the test runs and coverage, and 12 in the 44 planted faults. Earlier runs
-  beside heavier load took 68 to 86 minutes. Instrumented test builds are
+- `.ci/run` limited to two cores misses the aim of 30 minutes. Its last
+  two-core run reached the end of the instrumented test builds and runs in
+  38 minutes beside two layouts, and the 44 planted faults took 12 minutes
+  in the run before, so a whole run takes about 50 minutes. No complete
+  two-core run was made on the present revision. Earlier runs beside
+  heavier load took 60 to 86 minutes. Instrumented test builds are
   most of the run. The 16-slice build alone took 793 s and 1,020
   CPU-seconds on two cores, 201 s of it in Verilator before the C++ compile.
 - The 16-slice build still compiles the slice code once per slice, because
