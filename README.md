@@ -265,6 +265,14 @@ found by a probe, with its reason.
   54.1 ps, and taking the owner lookup off the pop path brought it to
   15.1 ps. A registered job head would remove the path at the cost of a
   cycle on every forward. The owner engine's own layout passes.
+- With one register stage on a client link, a FWD sent with a credit just
+  before a quiescing unit's level fell can arrive in the cycle the level
+  rises again, which section 11 allows. The link checker's a_push_promised
+  would flag that flit, because the unit's count of promised credits is
+  cleared while the link is down. The testbench network has no register
+  stage, so the case is not reached. A PutM presented in the second phase
+  of a quiesce returns the MESI unit to the first phase, so quiet stays high
+  only while its L1 presents no PutM (section 11).
 - shn_gpu_tu at 128-byte lines fails setup at 400 MHz before placement by
   up to 4,556 ps in the project's own synthesis: one gate drives the 256
   write-mask pins of the miss line RAM's macros, unbuffered. The sign-off
