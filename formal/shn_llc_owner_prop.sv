@@ -134,7 +134,6 @@ module shn_llc_owner_prop #(
   wire                  lb_nw_valid;
   wire                  pz_valid;
   wire [        NT-1:0] tk_ans_ok_all;
-  wire [     TRK_W-1:0] oe_head_trk;
   wire [     TRK_W-1:0] oe_ri_trk;
   wire [     TRK_W-1:0] oe_di_trk;
   reg  [MODEL_W*NT-1:0] count_q;
@@ -161,12 +160,11 @@ module shn_llc_owner_prop #(
       .tk_res_op         (tk_op_all[dp_res_trk*3+:3]),
       .tk_res_src        (tk_src_all[dp_res_trk*CLIENT_W+:CLIENT_W]),
       .tk_res_laddr      (tk_laddr_all[dp_res_trk*LADDR_W+:LADDR_W]),
+      .tk_res_wmask      (tk_wmask_all[dp_res_trk*WORDS+:WORDS]),
       .tk_res_fwd        (tk_fwd_all[dp_res_trk*WORDS+:WORDS]),
       .tk_res_vic_laddr  (tk_vic_laddr_all[dp_res_trk*LADDR_W+:LADDR_W]),
       .tk_res_vic_owned  (tk_vic_owned_all[dp_res_trk*WORDS+:WORDS]),
       .tk_res_vb_id      ({VB_W{1'b0}}),
-      .oe_head_trk       (oe_head_trk),
-      .tk_head_wmask     (tk_wmask_all[oe_head_trk*WORDS+:WORDS]),
       .oe_ri_trk         (oe_ri_trk),
       .tk_ri_op          (tk_op_all[oe_ri_trk*3+:3]),
       .tk_ri_vmode       (tk_vmode_all[oe_ri_trk]),
@@ -256,7 +254,7 @@ module shn_llc_owner_prop #(
   // ---------------------------------------------------------------------------
   // T3 reserves a job slot only while oe_room is set, and a data result
   // becomes a job only after its reservation, so the job queue never
-  // overflows. A tracker keeps its word mask while its job is at the head.
+  // overflows.
   // The Inv fan-out offers only Inv flits and lets go of one only when it is
   // taken, and the RSP and DAT queue heads stay until popped, as the link
   // proofs show. A line buffer grant answers a write request.
@@ -296,21 +294,6 @@ module shn_llc_owner_prop #(
     dat_held_q <= np_dati_flit;
   end
 
-  reg [WORDS-1:0] h_wmask_q;
-  reg head_kept_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_kept_q <= 1'b0;
-    end else begin
-      head_kept_q <= at_head && !oe_done_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    h_wmask_q <= u_dut.h_wmask;
-  end
-
   always @(*) begin
     assume (!oe_resv || oe_room);
     assume (!u_dut.push || (u_dut.resv_q != 0));
@@ -324,9 +307,6 @@ module shn_llc_owner_prop #(
     end
     if (started_q && rst_n && dat_wait_q) begin
       assume (np_dati_valid && (np_dati_flit == dat_held_q));
-    end
-    if (started_q && rst_n && head_kept_q) begin
-      assume (u_dut.h_wmask == h_wmask_q);
     end
   end
 

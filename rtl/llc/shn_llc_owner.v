@@ -24,12 +24,11 @@ module shn_llc_owner #(
     tk_res_op,
     tk_res_src,
     tk_res_laddr,
+    tk_res_wmask,
     tk_res_fwd,
     tk_res_vic_laddr,
     tk_res_vic_owned,
     tk_res_vb_id,
-    oe_head_trk,
-    tk_head_wmask,
     oe_ri_trk,
     tk_ri_op,
     tk_ri_vmode,
@@ -119,7 +118,7 @@ module shn_llc_owner #(
 
   localparam VB_W = (NUM_VBUFS > 1) ? $clog2(NUM_VBUFS) : 1;
   localparam VOTE_W = WORDS * OWNID_W;
-  localparam JOB_W = TRK_W + 1 + WORDS + VOTE_W + 3 + CLIENT_W + LADDR_W;
+  localparam JOB_W = TRK_W + 1 + WORDS + VOTE_W + 3 + CLIENT_W + LADDR_W + WORDS + CLIENT_W + 1;
   localparam [OWNID_W:0] CLIENT_END = NUM_CLIENTS[OWNID_W:0];
   localparam RESV_W = $clog2(OE_DEPTH + 1) + 1;
 
@@ -140,13 +139,11 @@ module shn_llc_owner #(
   input wire [2:0] tk_res_op;
   input wire [CLIENT_W-1:0] tk_res_src;
   input wire [LADDR_W-1:0] tk_res_laddr;
+  input wire [WORDS-1:0] tk_res_wmask;
   input wire [WORDS-1:0] tk_res_fwd;
   input wire [LADDR_W-1:0] tk_res_vic_laddr;
   input wire [WORDS-1:0] tk_res_vic_owned;
   input wire [VB_W-1:0] tk_res_vb_id;
-
-  output wire [TRK_W-1:0] oe_head_trk;
-  input wire [WORDS-1:0] tk_head_wmask;
 
   output wire [TRK_W-1:0] oe_ri_trk;
   input wire [2:0] tk_ri_op;
@@ -265,6 +262,45 @@ module shn_llc_owner #(
   wire [LADDR_W-1:0] res_laddr = res_vic ? tk_res_vic_laddr : tk_res_laddr;
   wire push = dp_res_valid && (res_vic || res_own) && (res_words != {WORDS{1'b0}});
 
+  // Fields decided when the job is taken
+  // The request's word mask (fixed while its tracker is live), the owner of
+  // the job's first word, and whether a ReqS job may be forwarded as ReqS,
+  // that is it takes the whole line from one owner, are stored with the job
+  // so that none of them is worked out between the head read and the pop.
+  reg [CLIENT_W-1:0] res_lead;
+  reg res_single;
+  reg [WORDS-1:0] res_void;
+  integer p;
+  always @(*) begin
+    res_void = void_words(dp_res_vote);
+    res_lead = {CLIENT_W{1'b0}};
+    for (p = WORDS - 1; p >= 0; p = p - 1) begin
+      if (res_words[p]) begin
+        res_lead = dp_res_vote[p*OWNID_W+:CLIENT_W];
+      end
+    end
+    res_single = 1'b1;
+    for (p = 0; p < WORDS; p = p + 1) begin
+      if (res_words[p] && (res_void[p] || (dp_res_vote[p*OWNID_W+:CLIENT_W] != res_lead))) begin
+        res_single = 1'b0;
+      end
+    end
+  end
+
+  wire res_s_job = !res_vic && (res_op == REQ_S) && (res_words == {WORDS{1'b1}}) && res_single;
+
+  wire [JOB_W-1:0] job_in = {
+    res_s_job,
+    res_lead,
+    tk_res_wmask,
+    res_laddr,
+    res_src,
+    res_op,
+    dp_res_vote,
+    res_words,
+    res_vic,
+    dp_res_trk
+  };
   wire [JOB_W-1:0] head;
   wire empty;
   wire full;
@@ -278,7 +314,7 @@ module shn_llc_owner #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (push),
-      .push_data({res_laddr, res_src, res_op, dp_res_vote, res_words, res_vic, dp_res_trk}),
+      .push_data(job_in),
       .pop      (pop),
       .pop_data (head),
       .full     (full),
@@ -308,10 +344,11 @@ module shn_llc_owner #(
   wire [2:0] h_op = head[TRK_W+1+WORDS+VOTE_W+:3];
   wire [CLIENT_W-1:0] h_src = head[TRK_W+1+WORDS+VOTE_W+3+:CLIENT_W];
   wire [LADDR_W-1:0] h_laddr = head[TRK_W+1+WORDS+VOTE_W+3+CLIENT_W+:LADDR_W];
-  wire [WORDS-1:0] h_wmask = tk_head_wmask;
+  localparam H_WMASK_LSB = TRK_W + 1 + WORDS + VOTE_W + 3 + CLIENT_W + LADDR_W;
+  wire [WORDS-1:0] h_wmask = head[H_WMASK_LSB+:WORDS];
+  wire [CLIENT_W-1:0] lead_owner = head[H_WMASK_LSB+WORDS+:CLIENT_W];
+  wire h_s_job = head[H_WMASK_LSB+WORDS+CLIENT_W];
   wire [WORDS-1:0] h_void = void_words(h_vote);
-
-  assign oe_head_trk = h_trk;
 
   reg [WORDS*CLIENT_W-1:0] h_owner;
   integer o;
@@ -328,35 +365,25 @@ module shn_llc_owner #(
   reg [CLIENT_W-1:0] cur_owner;
   reg [OWNID_W-1:0] cur_vote;
   reg cur_void;
-  reg [CLIENT_W-1:0] lead_owner;
   reg [WORDS-1:0] grp;
   reg [WORDS-1:0] is_src;
-  reg single;
   integer w;
 
   always @(*) begin
-    cur_owner  = {CLIENT_W{1'b0}};
-    cur_vote   = {OWNID_W{1'b0}};
-    cur_void   = 1'b0;
-    lead_owner = {CLIENT_W{1'b0}};
+    cur_owner = {CLIENT_W{1'b0}};
+    cur_vote  = {OWNID_W{1'b0}};
+    cur_void  = 1'b0;
     for (w = WORDS - 1; w >= 0; w = w - 1) begin
       if (first[w]) begin
         cur_owner = h_owner[w*CLIENT_W+:CLIENT_W];
         cur_vote  = h_vote[w*OWNID_W+:OWNID_W];
         cur_void  = h_void[w];
       end
-      if (h_words[w]) begin
-        lead_owner = h_owner[w*CLIENT_W+:CLIENT_W];
-      end
     end
-    single = 1'b1;
     for (w = 0; w < WORDS; w = w + 1) begin
       grp[w] = remain[w] && (cur_void ? h_void[w] : (h_vote[w*OWNID_W+:OWNID_W] == cur_vote));
       is_src[w] = h_words[w] && h_wmask[w] && !h_void[w] &&
                   (h_owner[w*CLIENT_W+:CLIENT_W] == h_src);
-      if (h_words[w] && (h_void[w] || (h_owner[w*CLIENT_W+:CLIENT_W] != lead_owner))) begin
-        single = 1'b0;
-      end
     end
   end
 
@@ -383,7 +410,7 @@ module shn_llc_owner #(
   // forward leaves.
   wire h_err = !empty && !h_vic && (h_op != OP_MAINT) && (sent_q == {WORDS{1'b0}}) &&
       (is_src != {WORDS{1'b0}});
-  wire h_s_fwd = !h_vic && (h_op == REQ_S) && (h_words == {WORDS{1'b1}}) && single && h_s_capable;
+  wire h_s_fwd = h_s_job && h_s_capable;
 
   // Line-granular owners
   // A write or ReqO that finds a fully owned line brings every owned word

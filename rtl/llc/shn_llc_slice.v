@@ -382,8 +382,6 @@ module shn_llc_slice #(
   wire [LADDR_W-1:0] tk_res_vic_laddr;
   wire [WORDS-1:0] tk_res_vic_owned;
   wire [VB_W-1:0] tk_res_vb_id;
-  wire [TRK_W-1:0] oe_head_trk;
-  wire [WORDS-1:0] tk_head_wmask;
   wire [TRK_W-1:0] oe_ri_trk;
   wire [2:0] tk_ri_op;
   wire tk_ri_vmode;
@@ -974,8 +972,6 @@ module shn_llc_slice #(
       .tk_res_vic_laddr  (tk_res_vic_laddr),
       .tk_res_vic_owned  (tk_res_vic_owned),
       .tk_res_vb_id      (tk_res_vb_id),
-      .oe_head_trk       (oe_head_trk),
-      .tk_head_wmask     (tk_head_wmask),
       .oe_ri_trk         (oe_ri_trk),
       .tk_ri_op          (tk_ri_op),
       .tk_ri_vmode       (tk_ri_vmode),
@@ -1207,12 +1203,11 @@ module shn_llc_slice #(
       .tk_res_op         (tk_res_op),
       .tk_res_src        (tk_res_src),
       .tk_res_laddr      (tk_res_laddr),
+      .tk_res_wmask      (tk_res_wmask),
       .tk_res_fwd        (tk_res_fwd),
       .tk_res_vic_laddr  (tk_res_vic_laddr),
       .tk_res_vic_owned  (tk_res_vic_owned),
       .tk_res_vb_id      (tk_res_vb_id),
-      .oe_head_trk       (oe_head_trk),
-      .tk_head_wmask     (tk_head_wmask),
       .oe_ri_trk         (oe_ri_trk),
       .tk_ri_op          (tk_ri_op),
       .tk_ri_vmode       (tk_ri_vmode),

@@ -197,8 +197,6 @@ module shn_llc_trk #(
     tk_res_vic_laddr,
     tk_res_vic_owned,
     tk_res_vb_id,
-    oe_head_trk,
-    tk_head_wmask,
     oe_ri_trk,
     tk_ri_op,
     tk_ri_vmode,
@@ -439,9 +437,6 @@ module shn_llc_trk #(
   output wire [LADDR_W-1:0] tk_res_vic_laddr;
   output wire [WORDS-1:0] tk_res_vic_owned;
   output wire [VB_W-1:0] tk_res_vb_id;
-
-  input wire [TRK_W-1:0] oe_head_trk;
-  output wire [WORDS-1:0] tk_head_wmask;
 
   input wire [TRK_W-1:0] oe_ri_trk;
   output wire [2:0] tk_ri_op;
@@ -1087,9 +1082,6 @@ module shn_llc_trk #(
   assign tk_res_vic_laddr = vladdr_all[dp_res_trk*LADDR_W+:LADDR_W];
   assign tk_res_vic_owned = vowned_all[dp_res_trk*WORDS+:WORDS];
   assign tk_res_vb_id     = vb_id_all[dp_res_trk*VB_W+:VB_W];
-
-  // owner engine head job
-  assign tk_head_wmask    = wmask_all[oe_head_trk*WORDS+:WORDS];
 
   // owner engine RSP answer
   assign tk_ri_op         = op_all[oe_ri_trk*3+:3];

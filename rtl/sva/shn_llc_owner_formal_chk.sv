@@ -19,7 +19,6 @@ module shn_llc_owner_formal_chk #(
     input wire                      oe_room,
     input wire [         TRK_W-1:0] h_trk,
     input wire [         WORDS-1:0] h_words,
-    input wire [         WORDS-1:0] h_wmask,
     input wire [WORDS*CLIENT_W-1:0] h_owner,
     input wire [         WORDS-1:0] h_void,
     input wire                      void_go,
@@ -146,20 +145,6 @@ module shn_llc_owner_formal_chk #(
   // ---------------------------------------------------------------------------
   // Rules assumed by the proof
   // ---------------------------------------------------------------------------
-  logic kept_q;
-  logic [WORDS-1:0] h_wmask_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kept_q <= 1'b0;
-    end else begin
-      kept_q <= !empty && !pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    h_wmask_q <= h_wmask;
-  end
-
   a_resv_room :
   assert property (@(posedge clk) disable iff (!rst_n) oe_resv |-> oe_room)
   else $error("owner engine: reservation without room");
@@ -167,10 +152,6 @@ module shn_llc_owner_formal_chk #(
   a_push_resv :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> resv_nonzero)
   else $error("owner engine: job without a reservation");
-
-  a_wmask_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) kept_q |-> h_wmask == h_wmask_q)
-  else $error("owner engine: word mask of the head job changed");
 
   a_lb_gnt :
   assert property (@(posedge clk) disable iff (!rst_n) lb_nw_gnt |-> lb_nw_valid)
@@ -208,7 +189,6 @@ bind shn_llc_owner shn_llc_owner_formal_chk #(
     .oe_room      (oe_room),
     .h_trk        (h_trk),
     .h_words      (h_words),
-    .h_wmask      (h_wmask),
     .h_owner      (h_owner),
     .h_void       (h_void),
     .void_go      (void_go),
