@@ -483,6 +483,49 @@ module shn_llc_owner_prop #(
 
   wire [WORDS-1:0] done_words = fwded_q | left_q | sent_now | left_now;
 
+  // Stored fields of every queued job
+  // The first owner and the ReqS test are taken when the job is pushed, so
+  // they must agree with its words and votes for the forward properties to
+  // be inductive.
+  localparam J_WORDS_LSB = TRK_W + 1;
+  localparam J_VOTE_LSB = J_WORDS_LSB + WORDS;
+  localparam J_OP_LSB = J_VOTE_LSB + VOTE_W;
+  localparam J_LEAD_LSB = J_OP_LSB + 3 + CLIENT_W + LADDR_W + WORDS;
+  localparam Q_PTR_W = $clog2(OE_DEPTH);
+
+  reg jobs_ok;
+  reg [CLIENT_W-1:0] job_lead;
+  reg job_single;
+  reg [J_LEAD_LSB+CLIENT_W:0] job;
+  integer j;
+  integer jw;
+
+  always @(*) begin
+    jobs_ok = 1'b1;
+    for (j = 0; j < OE_DEPTH; j = j + 1) begin
+      job = u_dut.u_jobs.entry_q[j];
+      job_lead = {CLIENT_W{1'b0}};
+      for (jw = WORDS - 1; jw >= 0; jw = jw - 1) begin
+        if (job[J_WORDS_LSB+jw]) begin
+          job_lead = job[J_VOTE_LSB+jw*OWNID_W+:CLIENT_W];
+        end
+      end
+      job_single = 1'b1;
+      for (jw = 0; jw < WORDS; jw = jw + 1) begin
+        if (job[J_WORDS_LSB+jw] && (({1'b0, job[J_VOTE_LSB+jw*OWNID_W+:OWNID_W]} >=
+            NUM_CLIENTS[OWNID_W:0]) || (job[J_VOTE_LSB+jw*OWNID_W+:CLIENT_W] != job_lead))) begin
+          job_single = 1'b0;
+        end
+      end
+      if ((Q_PTR_W'(j - u_dut.u_jobs.rd_ptr_q) < u_dut.u_jobs.count_q) &&
+          ((job[J_LEAD_LSB+:CLIENT_W] != job_lead) || (job[J_LEAD_LSB+CLIENT_W] !=
+          (!job[TRK_W] && (job[J_OP_LSB+:3] == REQ_S) &&
+           (job[J_WORDS_LSB+:WORDS] == {WORDS{1'b1}}) && job_single)))) begin
+        jobs_ok = 1'b0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -543,6 +586,9 @@ module shn_llc_owner_prop #(
       u_dut.u_jobs.wr_ptr_q == u_dut.u_jobs.rd_ptr_q + u_dut.u_jobs.count_q[$clog2(
       OE_DEPTH
   )-1:0]));
+
+  a_job_fields :
+  assert property (@(posedge clk) !rst_n || !CHECK[0] || jobs_ok);
 
   // The head history matches the sent words of the unit. This helper
   // makes the forward properties inductive.

@@ -84,5 +84,9 @@ bind shn_llc_slice shn_llc_core_chk #(
     .fwd_sd_valid (sd_fwd_valid),
     .fwd_out_valid(np_fwdo_valid),
     .fwd_out_ready(np_fwdo_ready),
-    .fwd_out_inv  (np_fwdo_flit[FWD_OP_LSB+:FWD_OP_W] == FWD_INV)
+    .fwd_out_inv  (np_fwdo_flit[FWD_OP_LSB+:FWD_OP_W] == FWD_INV),
+    .oe_head_valid(!u_owner.empty),
+    .oe_head_trk  (u_owner.h_trk),
+    .oe_head_wmask(u_owner.h_wmask),
+    .wmask_all    (u_trk.wmask_all)
 );

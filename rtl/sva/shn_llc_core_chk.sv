@@ -100,7 +100,13 @@ NUM_SETS
     input logic fwd_sd_valid,
     input logic fwd_out_valid,
     input logic fwd_out_ready,
-    input logic fwd_out_inv
+    input logic fwd_out_inv,
+
+    // owner engine head job
+    input logic oe_head_valid,
+    input logic [$clog2(NUM_TRACKERS)-1:0] oe_head_trk,
+    input logic [LINE_BYTES/4-1:0] oe_head_wmask,
+    input logic [NUM_TRACKERS*LINE_BYTES/4-1:0] wmask_all
 );
 
   `include "shn_cfg.vh"
@@ -381,6 +387,12 @@ NUM_SETS
 
   c_fwd_meet :
   cover property (fwd_oe_valid && fwd_sd_valid && fwd_sent_q && !fwd_held_q);
+
+  // The owner engine keeps the word mask it took with the job, which holds
+  // only while the tracker's own mask stays put.
+  a_oe_wmask :
+  assert property (oe_head_valid |-> oe_head_wmask == wmask_all[oe_head_trk*WORDS+:WORDS])
+  else $error("owner engine: head job word mask differs from its tracker's");
 
   // ---------------------------------------------------------------------------
   // Cover points
