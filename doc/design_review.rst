@@ -633,7 +633,7 @@ were settled in the specification, and the RTL was not changed.
        information.
      - minor
      - The tracker has one read port per index and selects the entry
-       itself, with the same timing. The owner engine has 1,516 ports and
+       itself, with the same timing. The owner engine has 1,510 ports and
        the response builder 2,924.
      - make synth (+69.5 ps at 400 MHz), make pnr (shn_llc_owner at 30 %
        utilization), test_target_latency and test_target_throughput on main

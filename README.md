@@ -152,9 +152,9 @@ Other results:
 | Message model with a maintenance agent, MESI, accelerator and GPU | 730,410 states (clean) and 803,621 (invalidate), no violation; 119 and 129 CPU-seconds | `make model` |
 | Tag pipeline model, 1 set, 2 ways, 3 lines, 2 trackers, with clean and invalidate, with and without the hold lookup on a clean's replay | 1,200,548 states each, no violation; 114 and 116 CPU-seconds | `make model` |
 | Models without a rule that must hold (line hold of a whole-line take, hold lookup past a waiter, hold rules of the line operations) | each of the six variants reports one violation as required | `make -C model variants` |
-| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients of which 8 line-granular, 48 trackers) and of both translation units, ASAP7 RVT slow corner | 5,367,960 cells, 602,468 flops, 2,192 macros, 674,859 um2 cell area; one slice 667,112 cells, 74,715 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst -15.1 ps with 20 of 144,895 endpoints failing (known issues); top level and register block +310.2 ps; shn_mesi_tu 48,345 cells, +975.9 ps; shn_gpu_tu 52,868 cells and 13 macros, +417.0 ps; RTL of revision 0033abe | `make synth` |
-| Layout of slice units and translation units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all fifteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, and shn_mesi_tu (37,360 cells) and shn_gpu_tu (38,429 cells, 13 macros) at reduced sizes, each routed with no DRC violation and positive setup, hold, recovery and removal slack at both corners; own sink spreads 20.1 to 92.2 ps (none in the merge unit). shn_llc_owner on the RTL of 0033abe, shn_llc_merge, shn_llc_regs and shn_llc_tp on that of 847df72, and the translation units on that of 2061ba6, each unchanged since; the other units on the RTL of fec127f or earlier, unchanged since (syn/README.rst section 4.2) | `make pnr` |
-| Gate-level reset check and three-client exchange (accelerator, MESI L1 behind the shn_mesi_tu netlist, GPU L1 behind the shn_gpu_tu netlist, 17 requests) on the reduced top level (250,335 cells) | passes, zero-delay in Icarus, on the RTL of revision 50220cb; 39 control outputs of the top level and both units known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 10 minutes beside a layout and a CI run | `make -C syn gls` |
+| Synthesis of the full build (8 slices, 512 sets, 16 ways, 64-byte lines, 32 clients of which 8 line-granular, 48 trackers) and of both translation units, ASAP7 RVT slow corner | 5,357,504 cells, 603,172 flops, 2,192 macros, 674,183 um2 cell area; one slice 665,805 cells, 74,803 flops, 274 macros; slice setup at 400 MHz before placement, with paths between units and no exception, worst +28.6 ps, none of 144,983 endpoints failing; top level and register block +638.4 ps; shn_mesi_tu 48,345 cells, +975.9 ps; shn_gpu_tu 52,868 cells and 13 macros, +417.0 ps; RTL of revision a006b7b | `make synth` |
+| Layout of slice units and translation units, slow and fast corners, input delays against a 100 ps slice clock skew budget | all fifteen units pass: shn_llc_maint, shn_llc_shr, shn_llc_ingress, shn_llc_owner, shn_llc_netport, shn_llc_lbuf, shn_llc_merge and shn_llc_regs at slice sizes, shn_llc_resp, shn_llc_trk, shn_llc_miss, shn_llc_tp and the data bank at reduced sizes, and shn_mesi_tu (37,360 cells) and shn_gpu_tu (38,429 cells, 13 macros) at reduced sizes, each routed with no DRC violation and positive setup, hold, recovery and removal slack at both corners; own sink spreads 20.1 to 92.2 ps (none in the merge unit). shn_llc_owner and shn_llc_trk on the RTL of a006b7b, shn_llc_merge, shn_llc_regs and shn_llc_tp on that of 847df72, and the translation units on that of 2061ba6, each unchanged since; the other units on the RTL of fec127f or earlier, unchanged since (syn/README.rst section 4.2) | `make pnr` |
+| Gate-level reset check and three-client exchange (accelerator, MESI L1 behind the shn_mesi_tu netlist, GPU L1 behind the shn_gpu_tu netlist, 17 requests) on the reduced top level (250,847 cells) | passes, zero-delay in Icarus, on the RTL of revision a006b7b; 39 control outputs of the top level and both units known for the 464 cycles after reset; the macro tilers match their flop reference in all 13 shapes; 10 minutes beside a layout, a synthesis run and test builds | `make -C syn gls` |
 
 The seed sweep runs as below, after `make -C dv build`.
 
@@ -181,9 +181,8 @@ Release 1.0 was the RTL of revision fec127f. Cases run at its ports later
 found faults that the present RTL mends (doc/design_review.rst section 6),
 among them a hang when a client is reset alone and line-granular
 accelerators in both shipped builds, so that release should not be used.
-The present RTL is not a release, because `make synth` of the slice misses
-400 MHz before placement by 15.1 ps (known issues). It passes every other
-check of the tables above, each on the revision given there.
+The present RTL passes every check of the tables above, each on the
+revision given there.
 
 ## Known issues
 
@@ -256,15 +255,6 @@ found by a probe, with its reason.
   the network, and a request waiting for its answer gets that time added to
   its bound (section 6.6). The watchdog allows it only because the tests
   hold a client's reset for a few cycles.
-- `make synth` of the slice misses 400 MHz before placement by 15.1 ps on
-  20 endpoints, on paths from the owner engine's job queue read pointer
-  through the head job's step decision and pop into the tracker (55
-  stages). The RTL of fec127f passed with +20.7 ps. A request that names
-  none of a line-granular owner's words now leaves that owner alone, which
-  put the owner's named-word test on this path. The first run failed by
-  54.1 ps, and taking the owner lookup off the pop path brought it to
-  15.1 ps. A registered job head would remove the path at the cost of a
-  cycle on every forward. The owner engine's own layout passes.
 - With one register stage on a client link, a FWD sent with a credit just
   before a quiescing unit's level fell can arrive in the cycle the level
   rises again, which section 11 allows. The link checker's a_push_promised
