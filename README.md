@@ -145,6 +145,7 @@ Other results:
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
 | The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants) | 21 minutes (1,258 s) on all eight cores of the machine, every step passing, on revision 34d3adf. Limited to two cores (taskset) beside two layouts and a synthesis run, the run on revision 0033abe took 38 minutes (2,253 s) to the end of the tests and stopped there on the data unit testbench, whose expectation the commit after it corrects; its coverage and planted-fault steps were not reached. The planted faults took 12 minutes on two cores in the run before | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
+| Same stimulus on the RTL before and after the owner engine took its job fields at the push (a27070b against a006b7b), with `+port_trace` and random initial state seeded as the list runs do: every list line of main, acc, big and clients6, test_random seeds 3 to 12 on main and 3 to 8 on big, and test_maint_walk_random seeds 1 to 4 on clients6 | 204 runs pass on both. In all of them what the block receives and both sides of every client link are identical in every cycle. What it drives is identical in 198; in 6 it differs only in the word mask field of a slice's FWD flit while its valid is low, which holds a different unreset value, until that slice's first forward. The AXI length, size and burst fields and APB pslverr are not in the trace | `make -C dv build BUILDS="main acc big clients6"` on each revision |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on an earlier revision, before the tracker and tag pipeline were split and issue rule S2a was added; on this revision seeds 1 to 12 of both tests on main only, 24 of 24 pass; no run evicted a line with owned words or sharers | loop below |
 | Seed sweep of test_random_evict, seeds 1 to 20 on main, acc, big and clients6, with the stall plusargs above, `+axi_interleave=1`, `+ops=80` on big and `+ops=300` on clients6, and random initial flops seeded by the test seed | 20 of 20 pass on each build, run with `+trk_wait`; the longest wait is 62 cycles on main, 33 on acc, 13 on big and 17 on clients6, against 96, 128, 16 and 24. Per run, main evicts 53 to 96 lines with owned words and 215 to 255 with sharers, acc 64 to 100 with owned words, big 196 to 238 and 127 to 187, and clients6 28 to 66 and 104 to 163. Requests meeting an eviction number 50 to 99 per run on main, 24 to 61 on acc, 243 to 316 on big and 26 to 55 on clients6. A run takes about 4 CPU-seconds on main and acc, 17 on big and 9 on clients6 | second loop below |
 | Victim order check of the reference model in the test_random_evict sweep above (run on the RTL before the issue rule that holds back a tracker which issued within a wait, when 7 main seeds stopped on the issue wait assertion and were rerun with `+verilator+error+limit+100000`) | no victim against the order on any of the 80 runs. Evictions checked per run: main 287 to 320, acc 62 to 97, big 354 to 400, clients6 156 to 193, of which with owned words 1,382, 1,633, 4,432 and 911 over the 20 runs. Misses for which the model knew a free way: 1,280, 160, 480 and 960. Misses for which it knew an unheld way without owned words: 0 to 66 per run on main, 0 to 2 on acc, 12 to 33 on big and 125 to 192 on clients6. The check adds no list line. On big it took test_random_evict seeds 1 to 4 from 62 to 71 CPU-seconds in all, and three big list lines of test_random and test_maint_walk_random from 66 to 68 | second loop below |
