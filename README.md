@@ -139,11 +139,11 @@ Other results:
 | Link-up after every block reset, and the form of every home-to-client message, in every test | lnk_rdy_o within NUM_SETS + 8 cycles of rst_n rising, each credit wire returning its buffer depth from the second cycle of link-up, every credit back at the network at the end of each test, and the wmask, error code, chunks, wval, byte enables and last flag of every response as section 4 of the specification gives them; checked on every main, acc, big and clients6 list line, which pass; not run on slices16, trackers64 and acc_alt | `make test` |
 | Lint, both builds and both translation units | Verilator -Wall and slang clean, Verible format clean on the RTL, checkers, testbenches and proof harnesses | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | in the last CI run, on revision 34d3adf, all 197 list lines and all 58 unit runs passed from random initial state; no known failure is listed | `make test COVER=1` |
-| Coverage over the unit runs and every test list line | lines 3,226 of 3,242 (99.5%), branches 1,064 of 1,072 (99.3%), cover points 62 of 62, over 197 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
+| Unit and top-level tests, seven builds (main, acc, big, slices16, trackers64, clients6 with six clients, and acc_alt, which is acc compiled with `--unroll-count 4 -fno-dfg`) | in the last CI run, on revision f1e63d0, all 197 list lines and all 58 unit runs passed from random initial state; no known failure is listed | `make test COVER=1` |
+| Coverage over the unit runs and every test list line | lines 3,230 of 3,246 (99.5%), branches 1,064 of 1,072 (99.3%), cover points 62 of 62, over 197 test list lines and 58 unit runs, every run from random initial state; toggle not collected | `make coverage` |
 | Formal proofs: FIFO, RAM-backed FIFO, arbiter, network port with the link credit block (with a two-cycle link-low variant that must fail), victim buffers, tracker age order, link-to-queue delivery, hold lookup, issue spacing, progress and the wait bound of a ready pass with forced maintenance cycles, one pass of each tracker within one wait, tag pipeline line state, owner-ID protection and the ReqWB commit pass, owner engine forwards, answer count and head-job bound, sharer directory Inv fan-out and Inv-ack counting with the tracker's wait state, and the T3 sharer row on Inv | 33 SymbiYosys tasks pass (the link-low variant fails as it must); the tag pipeline bounded at depth 20, the victim buffers at depth 12, the others unbounded; the RAM-backed FIFO unbounded at depths 3 and 4 | `make formal` |
 | Planted faults, 44 one-line deliberate test bugs across every unit (rows 33 to 42 drawn over the maintenance sequencer, split tracker, tag pipeline parts, translation-unit parts and link credit block, rows 43 to 47 over the lost-ownership log, the DAT queue in RAM (now in shn_fifo_ram) and the tag pipeline's registered RAM inputs; rows whose lines moved follow them; rows 12, 22 and 30 left the table when their lines were removed) | 42 killed by their tests, 2 waived as unobservable, none survives | `make mutants` |
-| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants) | 21 minutes (1,258 s) on all eight cores of the machine, every step passing, on revision 34d3adf. Limited to two cores (taskset) beside two layouts and a synthesis run, the run on revision 0033abe took 38 minutes (2,253 s) to the end of the tests and stopped there on the data unit testbench, whose expectation the commit after it corrects; its coverage and planted-fault steps were not reached. The planted faults took 12 minutes on two cores in the run before | `.ci/run` |
+| The whole CI run on a clean clone with an empty HOME (lint, elab and formal beside test with coverage, then coverage and mutants) | 61 minutes (3,666 s) limited to two cores (taskset), every step passing, on revision f1e63d0, beside a port trace comparison for its first 35 minutes: 197 of 197 list lines and 58 unit runs, coverage lines 3,230 of 3,246 and branches 1,064 of 1,072, cover points 62 of 62, formal passing, 42 planted faults killed of 44 with 2 waived; the planted faults took 13 minutes. On all eight cores the run on revision 34d3adf took 21 minutes (1,258 s) | `.ci/run` |
 | Same stimulus under other code generation (acc against acc_alt) | identical logs, apart from Verilator's run-time report, with `+port_trace` and `+verbose` for test_random seeds 2 to 5 and test_maint_walk_random seed 20, and for test_random seed 3 from random initial state (`+verilator+rand+reset+2 +verilator+seed+77 +shn_ram_random`), on an earlier revision (before the tracker read ports); not run on this revision | `make -C dv build BUILDS="acc acc_alt"` |
 | Same stimulus on the RTL before and after the owner engine took its job fields at the push (a27070b against a006b7b), with `+port_trace` and random initial state seeded as the list runs do: every list line of main, acc, big and clients6, test_random seeds 3 to 12 on main and 3 to 8 on big, and test_maint_walk_random seeds 1 to 4 on clients6 | 204 runs pass on both. In all of them what the block receives and both sides of every client link are identical in every cycle. What it drives is identical in 198; in 6 it differs only in the word mask field of a slice's FWD flit while its valid is low, which holds a different unreset value, until that slice's first forward. The AXI length, size and burst fields and APB pslverr are not in the trace | `make -C dv build BUILDS="main acc big clients6"` on each revision |
 | Seed sweeps of test_random and test_maint_walk_random, seeds 1 to 20 on main, acc and big and 1 to 10 on clients6, with `+shn_ram_random +net_stall=30 +net_crd_stall=30 +axi_ready=50` and random initial flops seeded by the test seed (`+axi_interleave=1` on test_random, `+ops=150` and `+ops=60` on big and clients6), and seeds 1 to 10 of test_random on acc with `+axi_w_toggle=1` added | 150 of 150 pass on an earlier revision, before the tracker and tag pipeline were split and issue rule S2a was added; on this revision seeds 1 to 12 of both tests on main only, 24 of 24 pass; no run evicted a line with owned words or sharers | loop below |
@@ -191,12 +191,8 @@ Each line is a missing feature, a missed target, a failing test or a weakness
 found by a probe, with its reason.
 
 - `.ci/run` limited to two cores misses the aim of 30 minutes. Its last
-  two-core run reached the end of the instrumented test builds and runs in
-  38 minutes beside two layouts, and the 44 planted faults took 12 minutes
-  in the run before, so a whole run takes about 50 minutes. No complete
-  two-core run was made on the present revision. Earlier runs beside
-  heavier load took 60 to 86 minutes. Instrumented test builds are
-  most of the run. The 16-slice build alone took 793 s and 1,020
+  two-core run took 61 minutes, within the limit of 90, partly beside other
+  test builds. Instrumented test builds are most of the run. The 16-slice build alone took 793 s and 1,020
   CPU-seconds on two cores, 201 s of it in Verilator before the C++ compile.
 - The 16-slice build still compiles the slice code once per slice, because
   Verilator emits the scheduled logic of every slice instance as functions of
